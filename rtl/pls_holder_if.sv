@@ -1,0 +1,24 @@
+// Executor state seen by the local stop controller.
+interface pls_holder_if;
+  import pls_pkg::*;
+
+  logic   idle;             // no operation and no fabric access outstanding
+  logic   abort_done;       // pulse, the executor has settled after Abort
+  logic   abort_committed;  // the aborted epoch's write had completed and Unlock was sent
+  epoch_t abort_epoch;
+  logic   torn_valid;       // pulse, a split write was cut between its lines and poisoned
+  paddr_t torn_addr0;
+  paddr_t torn_addr1;
+
+  modport rmw(
+      output idle,
+      output abort_done,
+      output abort_committed,
+      output abort_epoch,
+      output torn_valid,
+      output torn_addr0,
+      output torn_addr1
+  );
+  modport local_ctrl(input idle, input abort_done, input abort_committed, input abort_epoch);
+  modport mon(input torn_valid, input torn_addr0, input torn_addr1);
+endinterface

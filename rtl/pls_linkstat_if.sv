@@ -1,0 +1,25 @@
+// Messenger replay reports and link state.
+interface pls_linkstat_if;
+  import pls_pkg::*;
+
+  logic         replay_valid;  // a message was replayed, or a replayed one delivered
+  socket_t      replay_socket;
+  msg_type_e    replay_type;
+  epoch_t       replay_epoch;
+  socket_mask_t link_up;
+
+  modport xmsg(
+      output replay_valid,
+      output replay_socket,
+      output replay_type,
+      output replay_epoch,
+      output link_up
+  );
+  modport mon(
+      input replay_valid,
+      input replay_socket,
+      input replay_type,
+      input replay_epoch,
+      input link_up
+  );
+endinterface

@@ -1,0 +1,10 @@
+// Lock messages delivered by the messenger, one per source socket per cycle.
+interface pls_msg_rx_if;
+  import pls_pkg::*;
+
+  logic [MaxSockets-1:0] valid;
+  lock_msg_t [MaxSockets-1:0] msg;
+
+  modport xmsg(output valid, output msg);
+  modport consumer(input valid, input msg);
+endinterface
