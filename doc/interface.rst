@@ -1,0 +1,599 @@
+Pereira-SLU port-level specification
+====================================
+
+Pereira-SLU is the global bus-lock and far-atomics unit of a four-socket server
+fabric. Every socket carries one identical copy (``pls_top``). The copies talk to
+each other only through lock messages on credited links, and one of them, chosen
+by a strap, is the lock master. This document says what is seen at the ports of
+one copy and of a system of copies, fully enough to write a reference model and
+tests from it. The names of flits, fields and enumerations are those of the
+package ``pls_pkg``.
+
+System and clocking
+-------------------
+
+Each copy runs on one fabric clock (333 MHz) with one synchronous active-low
+reset, ``rst_n``. APB runs on the same clock. A system has ``NUM_SOCKETS`` copies
+(2 to 4). Each copy has two static straps: ``socket_id_i`` and
+``master_socket_i``. Every copy of a system must see the same master.
+
+Agents of one socket are numbered as follows. A *node* (``node_t``) is a socket
+number and one of these agent numbers, and it names every source and destination
+on the fabric.
+
+========= ================================================
+agent     meaning
+========= ================================================
+0 to 15   core clusters, one lock requester each
+16 to 19  root ports
+20 to 23  home slices
+24        locked-operation executor (``pls_rmw``)
+25 to 28  far-atomics engines at home slices 0 to 3
+========= ================================================
+
+A *requester* is ``{socket, cluster}`` (6 bits, 64 in a four-socket system).
+A tenant is a 6-bit number carried in every locked request.
+
+Parameters
+----------
+
+============== ======= ===========================================================
+parameter      default meaning
+============== ======= ===========================================================
+NUM_SOCKETS    4       Sockets in the system, 2 to 4. Sizes the link ports.
+FAR_ENABLE     1       Far-atomics engine present. With 0 every far atomic is
+                       answered ``RspUnsupported`` and memory is not touched.
+REG_ENABLE     1       Tenant regulator present. With 0 every tenant is always
+                       eligible and no request is denied.
+============== ======= ===========================================================
+
+Ports
+-----
+
+Every channel is a valid/ready pair with one flit (``*_valid``, ``*_ready`` and
+the flit itself). A transfer happens in a cycle where both are high. A source
+must hold valid and keep the flit stable until the transfer. Replicated ports
+are packed arrays indexed by cluster, root port, home slice or peer socket.
+
+.. list-table:: Ports of ``pls_top``
+   :header-rows: 1
+   :widths: 24 8 14 54
+
+   * - port group
+     - dir
+     - flit
+     - use
+   * - ``cl_req``
+     - in
+     - ``fab_req_t``
+     - New requests of each cluster, locked requests included.
+   * - ``cl_wb``
+     - in
+     - ``fab_req_t``
+     - Writebacks (``OpWriteBack``) and clean evictions (``OpEvict``).
+   * - ``cl_snprsp``
+     - in
+     - ``fab_rsp_t``
+     - Snoop responses without data.
+   * - ``cl_dout``
+     - in
+     - ``fab_data_t``
+     - Snoop responses with a dirty line (kind ``DataSnoop``).
+   * - ``cl_snp``
+     - out
+     - ``fab_snp_t``
+     - Snoops to the cluster.
+   * - ``cl_rsp``
+     - out
+     - ``fab_rsp_t``
+     - Completions to the cluster, including locked-request responses.
+   * - ``cl_din``
+     - out
+     - ``fab_data_t``
+     - Read data to the cluster.
+   * - ``fc_*``
+     - mirror
+     - as ``cl_*``
+     - The fabric side of each cluster port: ``fc_req``, ``fc_wb``,
+       ``fc_snprsp`` and ``fc_dout`` out, ``fc_snp``, ``fc_rsp`` and ``fc_din``
+       in.
+   * - ``rp_in_p``, ``rp_in_np``, ``rp_in_cpl``
+     - in
+     - ``pcie_tlp_t``
+     - Inbound posted writes (DMA writes), non-posted requests (DMA reads) and
+       completions (of MMIO reads) from each root port.
+   * - ``rp_out_p``, ``rp_out_np``, ``rp_out_cpl``
+     - out
+     - ``pcie_tlp_t``
+     - Outbound MMIO writes, MMIO reads and DMA read completions.
+   * - ``fr_req``
+     - out
+     - ``fab_req_t``
+     - DMA requests of each root port into the fabric.
+   * - ``fr_rsp``, ``fr_din``
+     - in
+     - ``fab_rsp_t``, ``fab_data_t``
+     - Completions of those DMA requests.
+   * - ``fr_tgt``
+     - in
+     - ``fab_req_t``
+     - MMIO requests from the fabric to each root port.
+   * - ``fr_tgt_rsp``, ``fr_tgt_data``
+     - out
+     - ``fab_rsp_t``, ``fab_data_t``
+     - Completions of MMIO writes and reads.
+   * - ``hs_far_req``, ``hs_far_rsp``
+     - in, out
+     - ``fab_req_t``, ``fab_rsp_t``
+     - Far atomics delivered by each home slice, and their results.
+   * - ``hs_far_rd``, ``hs_far_rdata``
+     - out, in
+     - ``far_rd_t``, ``far_rdata_t``
+     - Line reads of the far-atomics engine and their data.
+   * - ``hs_far_wb``
+     - out
+     - ``far_wb_t``
+     - Line write-backs of the far-atomics engine.
+   * - ``hs_line_wanted``
+     - in
+     - ``line_addr_t``
+     - Valid only (no ready). The home has another access waiting for a line
+       that the engine holds.
+   * - ``hs_stop_o``, ``hs_stop_ack_i``
+     - out, in
+     - level
+     - Stop handshake of each home slice.
+   * - ``rmw_req``, ``rmw_rsp``, ``rmw_din``
+     - out, in, in
+     - ``fab_req_t``, ``fab_rsp_t``, ``fab_data_t``
+     - Fabric requester port of the locked-operation executor.
+   * - ``link_tx``, ``link_rx``
+     - out, in
+     - ``link_flit_t``
+     - One link per peer socket, valid only (no ready), indexed by the peer's
+       socket number. The entry of the own socket is unused (``link_tx_valid``
+       low, ``link_rx`` ignored).
+   * - APB4
+     - slave
+     - 32-bit
+     - ``psel``, ``penable``, ``pwrite``, ``paddr`` (12 bits), ``pwdata``,
+       ``pstrb``, ``pprot``, ``prdata``, ``pready``, ``pslverr``.
+   * - ``irq_o``
+     - out
+     - level
+     - Interrupt.
+
+Fabric channels
+---------------
+
+Addresses are 52-bit physical and lines are 64 bytes. A request names its source
+node and a 6-bit tag, and every request ends with exactly one completion: a
+``fab_rsp_t`` whose ``dst`` and ``tag`` match, or for a read one ``fab_data_t`` of
+kind ``DataRead``. A requester never has two requests outstanding with one tag.
+A cluster uses one tag space across its request and writeback channels.
+
+A write carries its line in the request (``data`` and ``byte_en``), so there is
+no separate write-data flit and a request that is held back never leaves stray
+data in the fabric. A request with ``poison`` set writes a poisoned line.
+
+================= ======================================================================
+opcode            meaning
+================= ======================================================================
+OpReadShared      Cacheable read of a whole line, shared copy.
+OpReadUnique      Cacheable read of a whole line for ownership.
+OpReadNoSnoop     Uncacheable or MMIO read of the enabled bytes. With no byte enabled
+                  it is a zero-length read: it completes in order behind earlier
+                  accesses to the device and has no effect on the target.
+OpWriteNoSnoop    Uncacheable or MMIO write of the enabled bytes. An MMIO write is
+                  posted and completes once the root port has sent it.
+OpWriteUnique     Coherent write of the enabled bytes.
+OpWriteBack       Dirty full-line eviction (writeback channel only).
+OpEvict           Clean eviction (writeback channel only).
+OpAtomic          Far atomic (``amo``, ``size``, ``operand``, ``compare``), executed
+                  at the home slice and completed by a response with ``result``.
+OpLocked          Locked read-modify-write. Diverted to the lock intake and
+                  completed by one response with ``result``.
+================= ======================================================================
+
+Snoops go from a home to a cluster on ``fc_snp``/``cl_snp`` and are answered by
+exactly one flit: a ``fab_rsp_t`` on the snoop-response channel, or a
+``fab_data_t`` of kind ``DataSnoop`` carrying the dirty line. A home never waits
+for a cluster's writeback to answer a snoop. A cluster that has a writeback of the
+snooped line waiting at its blocked port answers the snoop with that line's data
+and gives up ownership, and the home discards a writeback from a node that no
+longer owns the line. This keeps a locked operation from waiting on a writeback
+that cannot move until ``Resume``, and keeps that writeback from overwriting the
+lock's result after ``Resume``.
+
+A home slice stops only traffic that it starts on its own (scrubs and similar).
+Back-invalidations that an accepted request needs always proceed, so a home
+slice completes every request that reaches it, stopped or not.
+
+Response status
+---------------
+
+=============== =====================================================================
+status          meaning
+=============== =====================================================================
+RspOk           Done. ``result`` holds the old value of an atomic or locked
+                operation, right-aligned.
+RspError        The request is not valid, or is a cacheable locked request inside
+                one line (not a bus lock).
+RspFaultTrap    The tenant's policy traps this class of locked request. Nothing
+                left the socket.
+RspFaultAbort   The lock was aborted before its write. Memory is unchanged.
+RspFaultPoison  The locked read returned poisoned data (nothing was written), or an
+                abort cut a split lock between its two writes (the cacheable lines
+                of the pair are poisoned).
+RspFaultDeny    The tenant's budget is exhausted and the tenant is in deny mode.
+RspUnsupported  Far atomic in a build without the far-atomics engine, or an
+                operation and size that the engine does not support.
+=============== =====================================================================
+
+Cluster ports
+-------------
+
+Every cluster channel passes between ``cl_*`` and ``fc_*`` unchanged, except that
+locked requests (``OpLocked``) are taken by the lock intake and never reach
+``fc_req``, and the responses to them are merged into ``cl_rsp``. A merged
+response is never dropped. Snoops, snoop responses, snoop data, completions and
+read data always flow.
+
+Stop has three stages seen at a cluster port.
+
+* From the cycle after the socket's stop begins, ``cl_req_ready`` is low. Locked
+  requests are held too.
+* Writebacks keep flowing on ``cl_wb`` until the port has drained: every request
+  and writeback that it forwarded has completed. From then until ``Resume``,
+  ``cl_wb_ready`` is low as well.
+* At ``Resume`` both request channels open again.
+
+A copy leaves reset with both request channels of every cluster port closed, and
+they open at the first ``Resume``. A port that leaves reset counts itself drained
+only after a settle time (``settle_time``, default 1,024 cycles) so that
+completions of requests forwarded before the reset have arrived. Completions for
+requests that the port did not forward since its reset are passed to the cluster
+and otherwise ignored.
+
+Root ports
+----------
+
+A root port presents three inbound classes, each independently. Every inbound
+transfer carries an 8-bit ``stamp`` that the root port assigns in link order,
+compared as a serial number. Fewer than 128 stamps may be unconsumed at any time.
+
+Inbound traffic is ordered by these rules:
+
+* A posted write (DMA write) may pass non-posted requests and completions.
+* A non-posted request (DMA read) or a completion (of an MMIO read) never passes a
+  posted write with a smaller stamp. It is forwarded only after every such write
+  has been forwarded and has completed in the fabric.
+* Posted writes are forwarded in stamp order. Non-posted requests are forwarded in
+  stamp order.
+
+The reference model checks the producer-consumer rule that follows: once a core
+has seen a completion, every posted write the device sent before it is visible.
+
+A DMA write becomes ``OpWriteUnique`` to memory and a DMA read ``OpReadShared``,
+with tags that the shim allocates. A DMA read's data returns on ``rp_out_cpl``
+with the device's tag. An MMIO write from the fabric goes out on ``rp_out_p`` and
+is completed to its requester with ``RspOk`` once sent. An MMIO read goes out on
+``rp_out_np`` with a shim-allocated tag, and the device's completion returns to
+the requester on ``fr_tgt_data``. Outbound traffic is never blocked by stop.
+
+Stop at a root port runs as follows.
+
+* Drain. Inbound posted writes and non-posted requests that have not been
+  forwarded are held. While a non-posted request that the port passed outbound,
+  other than one from an executor (agent 24), is still outstanding, posted writes
+  keep being forwarded. A device may run out of posted credits otherwise, and the
+  completion that the drain waits for would then be stuck behind its posted
+  writes. A completion that is ordered behind a held posted write pushes that
+  write into the fabric and is delivered after the write has completed. The port
+  has drained when every inbound transaction it forwarded and every outbound
+  non-posted request not from an executor have completed.
+* Hold. After the port has drained, the only completions are those of the
+  executor's MMIO reads. Such a completion passes held posted writes. It is
+  delivered at once, with ``debt`` set in its ``fab_data_t`` if any posted write
+  with a smaller stamp is held, and the port records an order debt. The port keeps
+  accepting posted writes into a 16-entry hold buffer while stopped. A device may
+  have at most 16 posted writes ahead of the completion of a locked MMIO read.
+  Beyond that the completion cannot arrive and the lock ends in a hold timeout.
+* Flush. When the lock master runs a flush (see below), a port with debt forwards
+  its held posted writes in stamp order and reports done once they have completed.
+* At ``Resume`` held traffic is released in order and debt clears.
+
+Locked operations
+-----------------
+
+A cluster has at most one locked request outstanding. The intake classifies it by
+its bytes (``addr`` to ``addr + 2**size - 1``):
+
+============== ======================================================================
+class          condition, checked in this order
+============== ======================================================================
+SplitPage      The bytes cross a 4 KB boundary. The bytes past the boundary are at
+               the start of page ``page_hi``, whose attribute is ``attr_hi``.
+SplitLine      The bytes cross a 64-byte boundary within one page.
+Uncached       ``attr`` is ``AttrUncached`` or ``AttrMmio``.
+(none)         Cacheable and inside one line: not a bus lock, answered ``RspError``.
+============== ======================================================================
+
+A request with an ``amo`` code above ``AmoCas`` or a size above ``Size16`` is
+answered ``RspError``. The tenant's policy for the class (``PolicyAllow``,
+``PolicyCount``, ``PolicyTrap``) is applied next. Trap answers ``RspFaultTrap``
+at once and nothing leaves the socket. Count increments the tenant's counter and
+proceeds. Until the register file is present every policy is Allow.
+
+The operation runs while every agent of the system is stopped:
+
+* Both lines are read at once. Cacheable lines use ``OpReadUnique``. Uncacheable
+  and MMIO lines use ``OpReadNoSnoop`` with exactly the operation's bytes enabled.
+* The new value is computed from the old value, ``operand`` and ``compare``
+  (``AmoAdd`` wraps, signed minimum and maximum use the sign bit of the size,
+  ``AmoSwap`` stores ``operand``, ``AmoCas`` stores ``operand`` only if the old
+  value equals ``compare``). The core's result is the old value, right-aligned.
+* The lines are written in address order, the lower line address first, the
+  second only after the first has completed. Cacheable lines use
+  ``OpWriteUnique`` and the others ``OpWriteNoSnoop``, with the operation's bytes
+  enabled. A compare-and-swap whose compare fails writes nothing.
+* An MMIO write is followed by a zero-length read to the same address, and the
+  write counts as done when that read completes.
+* Poisoned read data cancels the write and the core gets ``RspFaultPoison``.
+
+No other agent's request enters the fabric between the last ``StopAck`` and
+``Unlock``, so no write to either line can fall between the operation's read and
+its write.
+
+Lock protocol
+-------------
+
+Lock messages (``lock_msg_t``) travel between the copies over the links. The
+messages of the master's own socket take the same path through a loopback, so a
+copy treats its own socket exactly as a peer.
+
+============= ===================== ===================== ===========================
+message       from                  to                    fields used
+============= ===================== ===================== ===========================
+LockReq       requester's socket    master                requester, tenant, lclass
+Deny          master                requester's socket    requester
+StopReq       master                every socket          epoch, requester (holder),
+                                                          tenant
+StopAck       every socket          master                epoch
+Grant         master                holder's socket       epoch, requester
+Unlock        holder's socket       master                epoch, debt
+Flush         master                every socket          epoch
+FlushAck      every socket          master                epoch
+Abort         master                every socket          epoch, cause, requester
+AbortAck      every socket          master                epoch, committed,
+                                                          stuck_valid, stuck_agent
+Resume        master                every socket, or one  epoch
+                                    restarted socket
+Init          messenger after reset every peer            none
+InitAck       messenger             the Init's sender     none
+============= ===================== ===================== ===========================
+
+A normal lock runs in this order.
+
+1. The intake sends ``LockReq``.
+2. The arbiter picks it. The sequencer opens a new epoch and sends
+   ``StopReq(E, holder)``. The holder's intake marks its entry selected in E.
+3. Each socket raises stop to its 24 agents and sends ``StopAck(E)`` once every
+   agent has drained and its executor is idle.
+4. With every ``StopAck(E)`` in, the master sends ``Grant(E)`` to the holder's
+   socket. This is the global stop point.
+5. The holder's executor reads, computes and writes, then sends ``Unlock(E)``
+   and returns the result to the core.
+6. If ``Unlock`` carries debt, the master sends ``Flush(E)``, each socket flushes
+   its root ports and answers ``FlushAck(E)``.
+7. The master sends ``Resume(E)`` to every socket, and each releases its agents.
+   The tenure ends here and the next ``StopReq`` may follow at once.
+
+Epochs are 8 bits and advance by one per ``StopReq``. Every message after
+``LockReq`` carries the epoch, and a message whose epoch is not the current one is
+dropped and counted. A socket that is stopped since its reset, or since the
+master's ``Init``, accepts ``StopReq`` and ``Resume`` of any epoch.
+
+Arbitration
+~~~~~~~~~~~
+
+The arbiter on the master holds one slot per requester and orders the slots by
+arrival. ``LockReq`` messages from different sockets that arrive in the same
+cycle are ordered by a socket priority that rotates by one after each grant. The
+next holder is the oldest slot whose tenant is eligible, and a grant is made only
+while no lock is held, so there is at most one holder. With every tenant eligible
+a request is granted within 64 tenures of its arrival. A tenant in deny mode with
+an exhausted budget has its arriving ``LockReq`` answered with ``Deny``, which
+the intake turns into ``RspFaultDeny``. Until the regulator is present every
+tenant is eligible and none is denied.
+
+Flush
+~~~~~
+
+A completion must not overtake a posted write that its device sent earlier,
+because a stopped core can read stale data from its own cache once it sees the
+completion. During the drain a completion pushes the writes ahead of it. During
+the hold the executor's own MMIO completion passes them instead and carries
+``debt``. The executor reports the debt in ``Unlock`` and holds the core's result
+until ``Resume``. The master then runs the flush before ``Resume``. An idle system
+never pays for it.
+
+Abort
+~~~~~
+
+The master sends ``Abort(E, cause)`` in place of ``Grant``, ``Unlock`` or
+``FlushAck`` when a watchdog fires, when a message of the open epoch was lost and
+replayed, or when a peer restarts. Each socket keeps its agents stopped, waits
+until its executor has no access outstanding, and answers ``AbortAck(E)`` with the
+lowest-numbered agent that never acknowledged the stop, if any. After every
+``AbortAck(E)``, or after the abort-ack timeout, the master sends ``Resume(E)``.
+Every stop therefore ends in ``Resume``.
+
+The holder's socket owns the outcome and answers the core exactly once:
+
+================================ ====================== =========== =================
+when Abort(E) reaches the holder core's response        committed   memory
+================================ ====================== =========== =================
+selected, Grant not yet arrived  RspFaultAbort          no          unchanged
+reads issued, no write issued    RspFaultAbort          no          unchanged
+single write issued              RspOk after it ends    yes         written
+split lock, first write issued   RspFaultPoison         no          first line
+or done, second not issued                                          written, then
+                                                                    cacheable lines
+                                                                    of the pair
+                                                                    poisoned
+Unlock already sent              none (already sent)    yes         written
+================================ ====================== =========== =================
+
+An ``Unlock(E)`` that reaches the master during the abort of E counts as the
+commit of E, debt included, so a flush runs before ``Resume``. An ``Abort`` never
+touches an intake entry selected or granted in another epoch.
+
+Messenger
+~~~~~~~~~
+
+Each link is in order per direction and can, as a fault, drop or duplicate a
+flit. A ``link_flit_t`` carries at most one message with an 8-bit sequence number
+and, independently, a cumulative acknowledgement (``ack``: the next sequence
+number the receiver expects from that peer). The sender keeps every
+unacknowledged message in an 8-entry replay buffer, which is also the credit
+window, so at most 8 messages per link are unacknowledged. A message is
+acknowledged once the receiver has delivered it. The receiver sends the
+acknowledgement in its next flit, or in a flit without a message after an
+acknowledgement interval of quiet, and again after receiving a duplicate. A
+message below the expected number is a duplicate and is dropped, and one above it
+follows a loss and is dropped. When the oldest unacknowledged message has waited
+longer than the link timeout, the sender replays every unacknowledged message in
+order, with ``replayed`` set. After a programmed number of replays without
+progress the link is down, which is treated like a restart of the peer.
+
+A broadcast enters every destination link in the same cycle. A link whose credits
+are exhausted delays only its own copy of the message.
+
+A replay is reported to the recovery unit of the sending socket, and a replayed
+message is reported by the receiving socket when delivered. On the master, a
+report of a message of the open epoch aborts that epoch with cause
+``CauseLinkLoss``. A replayed ``LockReq`` or ``Deny``, or a message of an epoch
+that has ended, is only logged.
+
+Restart of one socket
+~~~~~~~~~~~~~~~~~~~~~
+
+A copy in reset accepts no transfer on any port. It leaves reset with every agent
+stopped and its messenger sends ``Init`` to every peer.
+
+* A non-master socket restarts. The master drops that socket's queued requests.
+  If an epoch is open the master aborts it with ``CausePeerRestart``, and the
+  abort's ``Resume`` releases the restarted socket too. If no epoch is open the
+  master sends it ``Resume`` at once.
+* The master restarts. Every other socket stops its executor as in an abort,
+  answers every locked request waiting for a grant with ``RspFaultAbort``, stops
+  its agents and answers ``InitAck``. The master sends ``Resume`` to every socket
+  once each peer has answered, or after the init timeout.
+* The holder restarts during its operation. The operation is lost (no response
+  reaches the core, which was reset with it) and the master logs a possibly torn
+  split write.
+
+An access in the first cycle after reset is held at the port until the first
+``Resume``, which is the only thing that opens the request channels.
+
+Recovery and timers
+-------------------
+
+The master runs a stop watchdog (``StopReq`` to the last ``StopAck``), a hold
+watchdog (``Grant`` to ``Unlock``), a flush watchdog (``Flush`` to the last
+``FlushAck``) and an abort-ack timeout. Every socket runs a local watchdog that
+releases its own agents if no ``Resume`` arrives, and logs it. The error log keeps
+the first error in full (cause, epoch, socket, agent, requester, address) and a
+count of later ones, and raises the interrupt.
+
+================== ========= =========================================================
+timer              default   rule
+================== ========= =========================================================
+ack_interval       32        Quiet cycles before a flit that carries only an
+                             acknowledgement.
+link_timeout       512       Above two link latencies plus ``ack_interval``.
+stop_timeout       4,096     Above ``link_timeout`` plus one link latency.
+hold_timeout       4,096     As above.
+flush_timeout      4,096     As above.
+abort_ack_timeout  4,096     As above.
+local_timeout      32,768    Above the sum of the four limits above plus six link
+                             latencies.
+init_timeout       4,096     Master waits this long for ``InitAck`` after its reset.
+settle_time        1,024     Above the longest completion latency in the fabric.
+link_down_replays  8         Replays without progress before a link is down.
+================== ========= =========================================================
+
+The defaults assume a link latency of at most 200 cycles one way.
+
+Far atomics
+-----------
+
+Far atomics (``OpAtomic``) reach a home slice and are executed there. The
+operations are ``AmoAdd``, ``AmoAnd``, ``AmoOr``, ``AmoXor``, ``AmoSmin``,
+``AmoSmax``, ``AmoUmin``, ``AmoUmax``, ``AmoSwap`` and ``AmoCas`` at 1, 2, 4 and
+8 bytes, and ``AmoCas`` at 16 bytes, all naturally aligned. Atomics to one line
+take effect in their order of arrival at the slice. Atomics to different lines
+are unordered. The result is the old value.
+
+The far-atomics engine is not yet part of the block. Every far atomic is answered
+``RspUnsupported`` as in a build with ``FAR_ENABLE`` at 0, the home-slice read and
+write-back channels stay idle, and memory is not touched.
+
+Where requests meet
+-------------------
+
+================================================ ==========================================
+case                                             outcome
+================================================ ==========================================
+Two locked requests of different sockets arrive  Same-cycle arrivals are ordered by the
+at the master in one cycle                       rotating socket priority, later ones by
+                                                 arrival.
+A locked request arrives mid-quiesce from        It is queued and granted in a later
+another socket                                   tenure. Its cluster is stopped from the
+                                                 cycle after stop, so a request not yet
+                                                 accepted waits at the port.
+A second locked request from one cluster         Not allowed. The cluster waits for the
+                                                 response of the first.
+Locked operation and any other access to one     The other access is either complete
+of its lines                                     before the global stop point or enters
+                                                 after ``Resume``.
+Snoop to a line whose writeback waits at a       The snoop is answered with the data and
+stopped port                                     the later writeback is discarded by the
+                                                 home.
+``Abort(E)`` crosses ``Unlock(E)`` on the link   ``Unlock`` counts as commit. The core
+                                                 gets exactly one response.
+Completion behind a held posted write, drain     The write is pushed first, the completion
+                                                 follows its completion.
+Executor's MMIO completion behind a held posted  The completion passes with debt, a flush
+write, hold                                      runs before ``Resume``.
+Far atomics to one line                          Arrival order at the slice.
+Far atomics to different lines                   Order is free.
+Responses to different clusters                  Order is free.
+Lock messages on one link                        In order, never lost or duplicated at
+                                                 delivery, only delayed.
+Lock messages from different sockets             Order is free, one per source socket per
+                                                 cycle at each consumer.
+================================================ ==========================================
+
+Invariants
+----------
+
+The testbench checks these at all times:
+
+* At most one holder in the system.
+* No new request enters the fabric from a stopped cluster or root port (only
+  writebacks until the port has drained, and the pushes and flushes above).
+* No write to either line of a locked operation between its read and its write.
+* Every stop ends in ``Resume``, or in a local-watchdog release that is logged.
+* Every locked request is answered exactly once.
+
+Latency
+-------
+
+On an idle four-socket system with the link at 100 cycles one way and the home
+answering in 16 cycles, a locked operation from a cluster on a socket other than
+the master, to a line homed on its own socket and uncached elsewhere, completes
+within 6 link latencies plus 120 cycles (720 cycles), measured from the intake
+accepting the request to the last agent released. This holds for uncacheable
+single-line and split-line locks.
