@@ -536,6 +536,14 @@ operations are ``AmoAdd``, ``AmoAnd``, ``AmoOr``, ``AmoXor``, ``AmoSmin``,
 take effect in their order of arrival at the slice. Atomics to different lines
 are unordered. The result is the old value.
 
+A reset of a copy clears its engines' chains. The home slice records the
+requester and tag of every atomic it delivers, and when the copy is reset it
+answers each atomic that has no result yet with ``RspFaultPoison``, writes poison
+to every line it holds for an engine write-back, and releases those lines. An
+atomic that was answered before the reset and whose line was not yet written back
+is lost with the line's poison, so its requester's later read sees poison rather
+than stale data.
+
 The far-atomics engine is not yet part of the block. Every far atomic is answered
 ``RspUnsupported`` as in a build with ``FAR_ENABLE`` at 0, the home-slice read and
 write-back channels stay idle, and memory is not touched.

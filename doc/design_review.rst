@@ -1,0 +1,148 @@
+Design review
+=============
+
+The plan was reviewed before any design work by reviewers who had only the
+requirements and the plan. They worked concrete cases through it and reported
+faults they could show. A second reading of the plan later added the cases
+marked R. Each row gives the failing case against the plan, its severity, the
+fix now in the design, and the test or run that covers it. A covering test
+marked *planned* is not yet in the suite, and the known issues in the README list
+it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 38 7 30 20
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covering test or run
+   * - DR1
+     - A far atomic forwarded just before a stop is refused by an engine that
+       stops with its slice. The cluster never drains and the stop times out on
+       ordinary traffic.
+     - high
+     - Home slices and far-atomics engines are targets and are never stopped. A
+       slice stops only its own traffic.
+     - *planned* (far-atomics engine not yet present)
+   * - DR2
+     - A chain capped at 16 atomics makes back-to-back adds to one line run at one
+       every 3 to 4 cycles, and an add arriving as a chain closes can join a chain
+       whose write-back has gone, losing its update.
+     - high
+     - No cap. A chain closes when nothing waits or the home wants the line, and
+       its tag is closed in the cycle the close is decided.
+     - *planned* (far-atomics engine not yet present)
+   * - DR3
+     - One request channel to the home cannot carry a line read and a write-back
+       per cycle, so distinct-line atomics run at half rate.
+     - high
+     - Separate read and write-back channels, one of each per cycle.
+     - *planned* (far-atomics engine not yet present)
+   * - DR4
+     - A completion passes a held posted write after the stop, and a core reads
+       stale data from its own cache.
+     - high
+     - During the drain a completion pushes the write ahead of it. During the hold
+       only the executor's MMIO completion passes, with debt, a flush before
+       ``Resume`` and the core's result held until then.
+     - *planned*
+   * - DR5
+     - A read forwarded before the stop needs a victim writeback to take its
+       fill, the writeback is blocked, and the stop times out.
+     - high
+     - Writebacks have their own channel and flow until the port has drained.
+     - *planned*
+   * - DR6
+     - The hold watchdog fires as the holder commits. The abort faults the core's
+       next locked request or sends a second response.
+     - high
+     - The holder answers once. Intake entries carry their epoch, ``AbortAck``
+       says committed or not, and an ``Unlock`` during an abort is a commit.
+     - *planned*
+   * - DR7
+     - A lost ``LockReq`` aborts an unrelated holder and leaves its requester
+       waiting. A lost ``Resume`` aborts the next epoch or leaves a socket
+       stopped.
+     - high
+     - Links replay unacknowledged messages. A replay aborts only the epoch of the
+       lost message, if still open.
+     - *planned*
+   * - DR8
+     - A socket reset during another's hold leaves reset with its agents running
+       and writes the locked line. Its shims' counters restart while old requests
+       are in flight.
+     - high
+     - A copy leaves reset stopped and is released only by ``Resume`` or its local
+       watchdog. The master aborts the open epoch. Shims track by tag and wait a
+       settle time.
+     - *planned*
+   * - DR9
+     - A posted write never completes in the flush, or a ``FlushAck`` is lost, and
+       the master never sends ``Resume``.
+     - high
+     - Flush watchdog with its own abort cause, and a stated order of all timers.
+     - *planned*
+   * - DR10
+     - With weighted budgets a tenant with many requesters and a small share waits
+       far longer than 64 tenures, and a 5% relative tolerance is out of reach for
+       shares under about 5%.
+     - medium
+     - Fairness and weighted shares are tested in separate runs, the weighted run
+       with a few tenants of at least 5% share each.
+     - *planned* (regulator not yet present)
+   * - DR11
+     - The latency budget left out broadcast serialization and the split lock's
+       second write.
+     - low
+     - Broadcasts enter every link in one cycle, acknowledgements are taken one
+       per socket per cycle, and single-line and split-line locks are budgeted
+       separately.
+     - *planned*
+   * - R1
+     - A device streams posted writes while a core's MMIO read to it is
+       outstanding. The held writes exhaust its posted credits, the read's
+       completion queues behind them, and the drain never ends.
+     - high
+     - A root port keeps forwarding posted writes while any non-executor read it
+       passed is outstanding, and keeps accepting posted writes into a 16-entry
+       hold buffer while stopped.
+     - *planned*
+   * - R2
+     - A cluster that has drained evicts a line covered by a split lock. The
+       executor's read snoops it, and either waits for a writeback that cannot
+       move, or the old writeback lands after ``Resume`` over the lock's result.
+     - high
+     - A snoop that hits a blocked writeback is answered with its data, and the
+       home discards a writeback from a node that no longer owns the line.
+     - *planned*
+   * - R3
+     - The read that confirms an MMIO lock's write reads the written address and
+       clears a read-to-clear register or pops a FIFO port.
+     - high
+     - The confirming access is a zero-length read with no byte enabled.
+     - *planned*
+   * - R4
+     - A stopped home slice cannot back-invalidate a directory victim that a
+       forwarded read needs, so the read never completes.
+     - high
+     - A slice stops only spontaneous traffic. Back-invalidations that an
+       accepted request needs always proceed.
+     - *planned*
+   * - R5
+     - An aborted lock's single write is still in flight at ``AbortAck``. The next
+       lock reads the line, the old write lands, and atomicity breaks silently.
+     - high
+     - ``AbortAck`` waits for every outstanding executor access, and an idle
+       executor is part of each socket's ``StopAck`` condition.
+     - *planned*
+   * - R6
+     - A slice's copy is reset during a far-atomic chain. The home keeps the line
+       held for a write-back that never comes, or drops the hold and loses an
+       answered update.
+     - high
+     - The home slice records each atomic's requester and tag. On the copy's
+       reset it answers unfinished atomics with a poison fault, poisons the lines
+       held for write-back and releases them.
+     - *planned* (far-atomics engine not yet present)
