@@ -1,8 +1,6 @@
 # Pereira-SLU build targets. Every target writes under $(BUILD).
 
 BUILD ?= build
-RTL_F := rtl/pls.f
-TOP := pls_top
 export TMPDIR := /tmp
 
 .PHONY: all ci lint elab test model mutants clean

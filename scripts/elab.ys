@@ -1,5 +1,5 @@
 # Elaborate the whole block and fail on latches, loops, undriven or multiply driven nets
-read_slang -f rtl/pls.f --top pls_top
+read_slang -F rtl/pls.f --top pls_top
 hierarchy -check -top pls_top
 proc
 flatten

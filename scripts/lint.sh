@@ -9,6 +9,6 @@ for p in "$@"; do
   vparams+=("-G$p")
   sparams+=("-G" "$p")
 done
-verilator --lint-only -Wall rtl/lint.vlt -f rtl/pls.f --top-module pls_top "${vparams[@]}"
-slang -q -f rtl/pls.f --top pls_top "${sparams[@]}"
+verilator --lint-only -Wall rtl/lint.vlt -F "${PLS_RTL:-rtl}/pls.f" --top-module pls_top "${vparams[@]}"
+slang -q -F "${PLS_RTL:-rtl}/pls.f" --top pls_top "${sparams[@]}"
 echo "lint $build: clean"

@@ -1,0 +1,23 @@
+pls_pkg.sv
+pls_chan_if.sv
+pls_stop_if.sv
+pls_msg_rx_if.sv
+pls_grant_if.sv
+pls_budget_if.sv
+pls_exec_if.sv
+pls_holder_if.sv
+pls_linkstat_if.sv
+pls_watch_if.sv
+pls_localwd_if.sv
+pls_cshim.sv
+pls_ioshim.sv
+pls_intake.sv
+pls_xmsg.sv
+pls_arb.sv
+pls_quiesce.sv
+pls_rmw.sv
+pls_ras.sv
+pls_ram_1r1w.sv
+pls_alu.sv
+pls_far_reject.sv
+pls_top.sv

@@ -1,0 +1,84 @@
+#!/usr/bin/env python3
+"""Draw mutant lines from one unit's RTL with shuf and append them to the table."""
+import argparse
+import re
+import subprocess
+import sys
+
+TABLE = "dv/mutants/mutants.tsv"
+
+# Fixed operator list, tried in this order on a drawn line
+OPERATORS = [
+    ("invert_condition", re.compile(r"\bif \((.*)\) begin"), lambda m: f"if (!({m.group(1)})) begin"),
+    ("and_to_or", re.compile(r" && "), lambda m: " || "),
+    ("or_to_and", re.compile(r" \|\| "), lambda m: " && "),
+    ("eq_to_ne", re.compile(r" == "), lambda m: " != "),
+    ("ne_to_eq", re.compile(r" != "), lambda m: " == "),
+    ("stuck_bit", re.compile(r"1'b1"), lambda m: "1'b0"),
+    ("stuck_bit", re.compile(r"1'b0"), lambda m: "1'b1"),
+    ("plus_to_minus", re.compile(r" \+ "), lambda m: " - "),
+    ("minus_to_plus", re.compile(r" - "), lambda m: " + "),
+    ("drop_not", re.compile(r"!(?=[a-z_(])"), lambda m: ""),
+    ("stuck_zero", re.compile(r"^(\s*(?:assign\s+)?[\w.\[\]]+\s*<?=\s*)(.+);$"), lambda m: f"{m.group(1)}'0;"),
+]
+
+CONTROL = re.compile(r"\b(if|case|state|valid|ready|stop|ack|idle|busy|full|empty|pending|phase)\w*")
+
+
+def candidate_lines(path):
+    lines = open(path).read().split("\n")
+    out = []
+    for number, text in enumerate(lines, 1):
+        code = text.split("//")[0].rstrip()
+        stripped = code.strip()
+        if not stripped or stripped.startswith(("input", "output", "logic", "localparam", "parameter", "typedef", "import", "module", "endmodule", "`")):
+            continue
+        for name, pattern, make in OPERATORS:
+            match = pattern.search(code)
+            if match:
+                new = code[: match.start()] + make(match) + code[match.end():]
+                if new != code:
+                    kind = "control" if CONTROL.search(code) else "data"
+                    out.append((number, kind, name, code, new))
+                break
+    return out
+
+
+def shuf(items, count, seed):
+    if count == 0 or not items:
+        return []
+    text = "\n".join(str(i) for i in range(len(items))) + "\n"
+    source = f"<(yes {seed})"
+    result = subprocess.run(["bash", "-c", f"shuf -n {count} --random-source={source}"], input=text, capture_output=True, text=True, check=True)
+    return [items[int(i)] for i in result.stdout.split()]
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("unit")
+    parser.add_argument("count", type=int)
+    parser.add_argument("test")
+    parser.add_argument("files", nargs="+")
+    parser.add_argument("--seed", default="pls-mutants")
+    args = parser.parse_args()
+
+    candidates = []
+    for path in args.files:
+        candidates += [(path,) + c for c in candidate_lines(path)]
+    control = [c for c in candidates if c[2] == "control"]
+    data = [c for c in candidates if c[2] == "data"]
+    n_control = (args.count + 1) // 2
+    drawn = shuf(control, n_control, args.seed + "-c") + shuf(data, args.count - n_control, args.seed + "-d")
+    if len(drawn) < args.count:
+        sys.exit(f"only {len(drawn)} lines drawn for {args.unit}")
+
+    existing = [l for l in open(TABLE).read().split("\n") if l and not l.startswith("#")]
+    next_id = len(existing)
+    with open(TABLE, "a") as table:
+        for path, number, kind, name, old, new in drawn:
+            table.write(f"M{next_id:02d}\t{args.unit}\t{path}\t{number}\t{kind}\t{name}\t{old.strip()}\t{new.strip()}\t{args.test}\n")
+            next_id += 1
+
+
+if __name__ == "__main__":
+    main()
