@@ -1,0 +1,495 @@
+// One socket's copy of the bus-lock and far-atomics unit.
+module pls_top
+  import pls_pkg::*;
+#(
+    parameter int unsigned NUM_SOCKETS = 4,
+    parameter bit FAR_ENABLE = 1'b1,
+    parameter bit REG_ENABLE = 1'b1
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // STRAPS
+    input socket_t socket_id_i,
+    input socket_t master_socket_i,
+
+    // CLUSTER SIDE OF THE CLUSTER PORTS
+    input  logic     [NumClusters-1:0] cl_req_valid_i,
+    output logic     [NumClusters-1:0] cl_req_ready_o,
+    input  fab_req_t [NumClusters-1:0] cl_req_i,
+    input  logic     [NumClusters-1:0] cl_wb_valid_i,
+    output logic     [NumClusters-1:0] cl_wb_ready_o,
+    input  fab_req_t [NumClusters-1:0] cl_wb_i,
+    input  logic     [NumClusters-1:0] cl_snprsp_valid_i,
+    output logic     [NumClusters-1:0] cl_snprsp_ready_o,
+    input  fab_rsp_t [NumClusters-1:0] cl_snprsp_i,
+    input  logic     [NumClusters-1:0] cl_dout_valid_i,
+    output logic     [NumClusters-1:0] cl_dout_ready_o,
+    input fab_data_t [NumClusters-1:0] cl_dout_i,
+    output logic     [NumClusters-1:0] cl_snp_valid_o,
+    input  logic     [NumClusters-1:0] cl_snp_ready_i,
+    output fab_snp_t [NumClusters-1:0] cl_snp_o,
+    output logic     [NumClusters-1:0] cl_rsp_valid_o,
+    input  logic     [NumClusters-1:0] cl_rsp_ready_i,
+    output fab_rsp_t [NumClusters-1:0] cl_rsp_o,
+    output logic     [NumClusters-1:0] cl_din_valid_o,
+    input  logic     [NumClusters-1:0] cl_din_ready_i,
+    output fab_data_t [NumClusters-1:0] cl_din_o,
+
+    // FABRIC SIDE OF THE CLUSTER PORTS
+    output logic     [NumClusters-1:0] fc_req_valid_o,
+    input  logic     [NumClusters-1:0] fc_req_ready_i,
+    output fab_req_t [NumClusters-1:0] fc_req_o,
+    output logic     [NumClusters-1:0] fc_wb_valid_o,
+    input  logic     [NumClusters-1:0] fc_wb_ready_i,
+    output fab_req_t [NumClusters-1:0] fc_wb_o,
+    output logic     [NumClusters-1:0] fc_snprsp_valid_o,
+    input  logic     [NumClusters-1:0] fc_snprsp_ready_i,
+    output fab_rsp_t [NumClusters-1:0] fc_snprsp_o,
+    output logic     [NumClusters-1:0] fc_dout_valid_o,
+    input  logic     [NumClusters-1:0] fc_dout_ready_i,
+    output fab_data_t [NumClusters-1:0] fc_dout_o,
+    input  logic     [NumClusters-1:0] fc_snp_valid_i,
+    output logic     [NumClusters-1:0] fc_snp_ready_o,
+    input  fab_snp_t [NumClusters-1:0] fc_snp_i,
+    input  logic     [NumClusters-1:0] fc_rsp_valid_i,
+    output logic     [NumClusters-1:0] fc_rsp_ready_o,
+    input  fab_rsp_t [NumClusters-1:0] fc_rsp_i,
+    input  logic     [NumClusters-1:0] fc_din_valid_i,
+    output logic     [NumClusters-1:0] fc_din_ready_o,
+    input fab_data_t [NumClusters-1:0] fc_din_i,
+
+    // DEVICE SIDE OF THE ROOT PORTS
+    input  logic      [NumRootPorts-1:0] rp_in_p_valid_i,
+    output logic      [NumRootPorts-1:0] rp_in_p_ready_o,
+    input  pcie_tlp_t [NumRootPorts-1:0] rp_in_p_i,
+    input  logic      [NumRootPorts-1:0] rp_in_np_valid_i,
+    output logic      [NumRootPorts-1:0] rp_in_np_ready_o,
+    input  pcie_tlp_t [NumRootPorts-1:0] rp_in_np_i,
+    input  logic      [NumRootPorts-1:0] rp_in_cpl_valid_i,
+    output logic      [NumRootPorts-1:0] rp_in_cpl_ready_o,
+    input  pcie_tlp_t [NumRootPorts-1:0] rp_in_cpl_i,
+    output logic      [NumRootPorts-1:0] rp_out_p_valid_o,
+    input  logic      [NumRootPorts-1:0] rp_out_p_ready_i,
+    output pcie_tlp_t [NumRootPorts-1:0] rp_out_p_o,
+    output logic      [NumRootPorts-1:0] rp_out_np_valid_o,
+    input  logic      [NumRootPorts-1:0] rp_out_np_ready_i,
+    output pcie_tlp_t [NumRootPorts-1:0] rp_out_np_o,
+    output logic      [NumRootPorts-1:0] rp_out_cpl_valid_o,
+    input  logic      [NumRootPorts-1:0] rp_out_cpl_ready_i,
+    output pcie_tlp_t [NumRootPorts-1:0] rp_out_cpl_o,
+
+    // FABRIC SIDE OF THE ROOT PORTS
+    output logic      [NumRootPorts-1:0] fr_req_valid_o,
+    input  logic      [NumRootPorts-1:0] fr_req_ready_i,
+    output fab_req_t  [NumRootPorts-1:0] fr_req_o,
+    input  logic      [NumRootPorts-1:0] fr_rsp_valid_i,
+    output logic      [NumRootPorts-1:0] fr_rsp_ready_o,
+    input  fab_rsp_t  [NumRootPorts-1:0] fr_rsp_i,
+    input  logic      [NumRootPorts-1:0] fr_din_valid_i,
+    output logic      [NumRootPorts-1:0] fr_din_ready_o,
+    input  fab_data_t [NumRootPorts-1:0] fr_din_i,
+    input  logic      [NumRootPorts-1:0] fr_tgt_valid_i,
+    output logic      [NumRootPorts-1:0] fr_tgt_ready_o,
+    input  fab_req_t  [NumRootPorts-1:0] fr_tgt_i,
+    output logic      [NumRootPorts-1:0] fr_tgt_rsp_valid_o,
+    input  logic      [NumRootPorts-1:0] fr_tgt_rsp_ready_i,
+    output fab_rsp_t  [NumRootPorts-1:0] fr_tgt_rsp_o,
+    output logic      [NumRootPorts-1:0] fr_tgt_data_valid_o,
+    input  logic      [NumRootPorts-1:0] fr_tgt_data_ready_i,
+    output fab_data_t [NumRootPorts-1:0] fr_tgt_data_o,
+
+    // HOME SLICES
+    input  logic       [NumHomeSlices-1:0] hs_far_req_valid_i,
+    output logic       [NumHomeSlices-1:0] hs_far_req_ready_o,
+    input  fab_req_t   [NumHomeSlices-1:0] hs_far_req_i,
+    output logic       [NumHomeSlices-1:0] hs_far_rsp_valid_o,
+    input  logic       [NumHomeSlices-1:0] hs_far_rsp_ready_i,
+    output fab_rsp_t   [NumHomeSlices-1:0] hs_far_rsp_o,
+    output logic       [NumHomeSlices-1:0] hs_far_rd_valid_o,
+    input  logic       [NumHomeSlices-1:0] hs_far_rd_ready_i,
+    output far_rd_t    [NumHomeSlices-1:0] hs_far_rd_o,
+    input  logic       [NumHomeSlices-1:0] hs_far_rdata_valid_i,
+    output logic       [NumHomeSlices-1:0] hs_far_rdata_ready_o,
+    input  far_rdata_t [NumHomeSlices-1:0] hs_far_rdata_i,
+    output logic       [NumHomeSlices-1:0] hs_far_wb_valid_o,
+    input  logic       [NumHomeSlices-1:0] hs_far_wb_ready_i,
+    output far_wb_t    [NumHomeSlices-1:0] hs_far_wb_o,
+    input  logic       [NumHomeSlices-1:0] hs_line_wanted_valid_i,
+    input  line_addr_t [NumHomeSlices-1:0] hs_line_wanted_i,
+    output logic       [NumHomeSlices-1:0] hs_stop_o,
+    input  logic       [NumHomeSlices-1:0] hs_stop_ack_i,
+
+    // LOCKED OPERATION REQUESTER PORT
+    output logic      rmw_req_valid_o,
+    input  logic      rmw_req_ready_i,
+    output fab_req_t  rmw_req_o,
+    input  logic      rmw_rsp_valid_i,
+    output logic      rmw_rsp_ready_o,
+    input  fab_rsp_t  rmw_rsp_i,
+    input  logic      rmw_din_valid_i,
+    output logic      rmw_din_ready_o,
+    input  fab_data_t rmw_din_i,
+
+    // INTER-SOCKET LINKS, INDEXED BY PEER SOCKET
+    output logic       [NUM_SOCKETS-1:0] link_tx_valid_o,
+    output link_flit_t [NUM_SOCKETS-1:0] link_tx_flit_o,
+    input  logic       [NUM_SOCKETS-1:0] link_rx_valid_i,
+    input  link_flit_t [NUM_SOCKETS-1:0] link_rx_flit_i,
+
+    // APB4
+    input  logic                 psel_i,
+    input  logic                 penable_i,
+    input  logic                 pwrite_i,
+    input  logic [ApbAddrW-1:0]  paddr_i,
+    input  logic [31:0]          pwdata_i,
+    input  logic [3:0]           pstrb_i,
+    input  logic [2:0]           pprot_i,
+    output logic [31:0]          prdata_o,
+    output logic                 pready_o,
+    output logic                 pslverr_o,
+
+    output logic irq_o
+);
+
+  // SHARED CONNECTIONS
+  pls_chan_if #(.T(msg_tx_t)) msg_tx[NumMsgProducers] ();
+  pls_msg_rx_if msg_rx ();
+  pls_linkstat_if linkstat ();
+  pls_grant_if grant ();
+  pls_budget_if budget ();
+  pls_exec_if exec ();
+  pls_holder_if holder ();
+  pls_watch_if watch ();
+  pls_localwd_if localwd ();
+  pls_stop_if agent_stop[NumStopAgents] ();
+  pls_chan_if #(.T(fab_req_t)) lock_req[NumClusters] ();
+  pls_chan_if #(.T(fab_rsp_t)) lock_rsp[NumClusters] ();
+
+  timer_cfg_t timers;
+  tenant_policy_t [NumTenants-1:0] policy;
+
+  // CONFIGURATION DEFAULTS
+  // The register file is not yet part of the block, so every APB access
+  // completes at once with an error and the defaults below apply.
+  assign timers = TimerCfgDefault;
+  assign policy = '{default: '{default: PolicyAllow}};
+  assign prdata_o = '0;
+  assign pready_o = 1'b1;
+  assign pslverr_o = psel_i & penable_i;
+  assign irq_o = 1'b0;
+
+  // CLUSTER SHIMS
+  for (genvar c = 0; c < NumClusters; c++) begin : g_cluster
+    pls_chan_if #(.T(fab_req_t)) cl_req ();
+    pls_chan_if #(.T(fab_req_t)) cl_wb ();
+    pls_chan_if #(.T(fab_rsp_t)) cl_snprsp ();
+    pls_chan_if #(.T(fab_data_t)) cl_dout ();
+    pls_chan_if #(.T(fab_snp_t)) cl_snp ();
+    pls_chan_if #(.T(fab_rsp_t)) cl_rsp ();
+    pls_chan_if #(.T(fab_data_t)) cl_din ();
+    pls_chan_if #(.T(fab_req_t)) fb_req ();
+    pls_chan_if #(.T(fab_req_t)) fb_wb ();
+    pls_chan_if #(.T(fab_rsp_t)) fb_snprsp ();
+    pls_chan_if #(.T(fab_data_t)) fb_dout ();
+    pls_chan_if #(.T(fab_snp_t)) fb_snp ();
+    pls_chan_if #(.T(fab_rsp_t)) fb_rsp ();
+    pls_chan_if #(.T(fab_data_t)) fb_din ();
+
+    assign cl_req.valid = cl_req_valid_i[c];
+    assign cl_req.flit = cl_req_i[c];
+    assign cl_req_ready_o[c] = cl_req.ready;
+    assign cl_wb.valid = cl_wb_valid_i[c];
+    assign cl_wb.flit = cl_wb_i[c];
+    assign cl_wb_ready_o[c] = cl_wb.ready;
+    assign cl_snprsp.valid = cl_snprsp_valid_i[c];
+    assign cl_snprsp.flit = cl_snprsp_i[c];
+    assign cl_snprsp_ready_o[c] = cl_snprsp.ready;
+    assign cl_dout.valid = cl_dout_valid_i[c];
+    assign cl_dout.flit = cl_dout_i[c];
+    assign cl_dout_ready_o[c] = cl_dout.ready;
+    assign cl_snp_valid_o[c] = cl_snp.valid;
+    assign cl_snp_o[c] = cl_snp.flit;
+    assign cl_snp.ready = cl_snp_ready_i[c];
+    assign cl_rsp_valid_o[c] = cl_rsp.valid;
+    assign cl_rsp_o[c] = cl_rsp.flit;
+    assign cl_rsp.ready = cl_rsp_ready_i[c];
+    assign cl_din_valid_o[c] = cl_din.valid;
+    assign cl_din_o[c] = cl_din.flit;
+    assign cl_din.ready = cl_din_ready_i[c];
+
+    assign fc_req_valid_o[c] = fb_req.valid;
+    assign fc_req_o[c] = fb_req.flit;
+    assign fb_req.ready = fc_req_ready_i[c];
+    assign fc_wb_valid_o[c] = fb_wb.valid;
+    assign fc_wb_o[c] = fb_wb.flit;
+    assign fb_wb.ready = fc_wb_ready_i[c];
+    assign fc_snprsp_valid_o[c] = fb_snprsp.valid;
+    assign fc_snprsp_o[c] = fb_snprsp.flit;
+    assign fb_snprsp.ready = fc_snprsp_ready_i[c];
+    assign fc_dout_valid_o[c] = fb_dout.valid;
+    assign fc_dout_o[c] = fb_dout.flit;
+    assign fb_dout.ready = fc_dout_ready_i[c];
+    assign fb_snp.valid = fc_snp_valid_i[c];
+    assign fb_snp.flit = fc_snp_i[c];
+    assign fc_snp_ready_o[c] = fb_snp.ready;
+    assign fb_rsp.valid = fc_rsp_valid_i[c];
+    assign fb_rsp.flit = fc_rsp_i[c];
+    assign fc_rsp_ready_o[c] = fb_rsp.ready;
+    assign fb_din.valid = fc_din_valid_i[c];
+    assign fb_din.flit = fc_din_i[c];
+    assign fc_din_ready_o[c] = fb_din.ready;
+
+    pls_cshim u_cshim (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .node       (node_of(socket_id_i, AgentClusterBase + c)),
+        .settle_time(timers.settle_time),
+        .cl_req     (cl_req),
+        .cl_wb      (cl_wb),
+        .cl_snprsp  (cl_snprsp),
+        .cl_dout    (cl_dout),
+        .cl_snp     (cl_snp),
+        .cl_rsp     (cl_rsp),
+        .cl_din     (cl_din),
+        .fb_req     (fb_req),
+        .fb_wb      (fb_wb),
+        .fb_snprsp  (fb_snprsp),
+        .fb_dout    (fb_dout),
+        .fb_snp     (fb_snp),
+        .fb_rsp     (fb_rsp),
+        .fb_din     (fb_din),
+        .lock_req   (lock_req[c]),
+        .lock_rsp   (lock_rsp[c]),
+        .stop       (agent_stop[AgentClusterBase+c])
+    );
+  end
+
+  // ROOT-PORT SHIMS
+  for (genvar r = 0; r < NumRootPorts; r++) begin : g_rootport
+    pls_chan_if #(.T(pcie_tlp_t)) rp_in_p ();
+    pls_chan_if #(.T(pcie_tlp_t)) rp_in_np ();
+    pls_chan_if #(.T(pcie_tlp_t)) rp_in_cpl ();
+    pls_chan_if #(.T(pcie_tlp_t)) rp_out_p ();
+    pls_chan_if #(.T(pcie_tlp_t)) rp_out_np ();
+    pls_chan_if #(.T(pcie_tlp_t)) rp_out_cpl ();
+    pls_chan_if #(.T(fab_req_t)) fb_req ();
+    pls_chan_if #(.T(fab_rsp_t)) fb_rsp ();
+    pls_chan_if #(.T(fab_data_t)) fb_din ();
+    pls_chan_if #(.T(fab_req_t)) fb_tgt ();
+    pls_chan_if #(.T(fab_rsp_t)) fb_tgt_rsp ();
+    pls_chan_if #(.T(fab_data_t)) fb_tgt_data ();
+
+    assign rp_in_p.valid = rp_in_p_valid_i[r];
+    assign rp_in_p.flit = rp_in_p_i[r];
+    assign rp_in_p_ready_o[r] = rp_in_p.ready;
+    assign rp_in_np.valid = rp_in_np_valid_i[r];
+    assign rp_in_np.flit = rp_in_np_i[r];
+    assign rp_in_np_ready_o[r] = rp_in_np.ready;
+    assign rp_in_cpl.valid = rp_in_cpl_valid_i[r];
+    assign rp_in_cpl.flit = rp_in_cpl_i[r];
+    assign rp_in_cpl_ready_o[r] = rp_in_cpl.ready;
+    assign rp_out_p_valid_o[r] = rp_out_p.valid;
+    assign rp_out_p_o[r] = rp_out_p.flit;
+    assign rp_out_p.ready = rp_out_p_ready_i[r];
+    assign rp_out_np_valid_o[r] = rp_out_np.valid;
+    assign rp_out_np_o[r] = rp_out_np.flit;
+    assign rp_out_np.ready = rp_out_np_ready_i[r];
+    assign rp_out_cpl_valid_o[r] = rp_out_cpl.valid;
+    assign rp_out_cpl_o[r] = rp_out_cpl.flit;
+    assign rp_out_cpl.ready = rp_out_cpl_ready_i[r];
+
+    assign fr_req_valid_o[r] = fb_req.valid;
+    assign fr_req_o[r] = fb_req.flit;
+    assign fb_req.ready = fr_req_ready_i[r];
+    assign fb_rsp.valid = fr_rsp_valid_i[r];
+    assign fb_rsp.flit = fr_rsp_i[r];
+    assign fr_rsp_ready_o[r] = fb_rsp.ready;
+    assign fb_din.valid = fr_din_valid_i[r];
+    assign fb_din.flit = fr_din_i[r];
+    assign fr_din_ready_o[r] = fb_din.ready;
+    assign fb_tgt.valid = fr_tgt_valid_i[r];
+    assign fb_tgt.flit = fr_tgt_i[r];
+    assign fr_tgt_ready_o[r] = fb_tgt.ready;
+    assign fr_tgt_rsp_valid_o[r] = fb_tgt_rsp.valid;
+    assign fr_tgt_rsp_o[r] = fb_tgt_rsp.flit;
+    assign fb_tgt_rsp.ready = fr_tgt_rsp_ready_i[r];
+    assign fr_tgt_data_valid_o[r] = fb_tgt_data.valid;
+    assign fr_tgt_data_o[r] = fb_tgt_data.flit;
+    assign fb_tgt_data.ready = fr_tgt_data_ready_i[r];
+
+    pls_ioshim u_ioshim (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .node       (node_of(socket_id_i, AgentRootPortBase + r)),
+        .settle_time(timers.settle_time),
+        .rp_in_p    (rp_in_p),
+        .rp_in_np   (rp_in_np),
+        .rp_in_cpl  (rp_in_cpl),
+        .rp_out_p   (rp_out_p),
+        .rp_out_np  (rp_out_np),
+        .rp_out_cpl (rp_out_cpl),
+        .fb_req     (fb_req),
+        .fb_rsp     (fb_rsp),
+        .fb_din     (fb_din),
+        .fb_tgt     (fb_tgt),
+        .fb_tgt_rsp (fb_tgt_rsp),
+        .fb_tgt_data(fb_tgt_data),
+        .stop       (agent_stop[AgentRootPortBase+r])
+    );
+  end
+
+  // HOME SLICES
+  for (genvar h = 0; h < NumHomeSlices; h++) begin : g_home
+    pls_chan_if #(.T(fab_req_t)) far_req ();
+    pls_chan_if #(.T(fab_rsp_t)) far_rsp ();
+
+    assign far_req.valid = hs_far_req_valid_i[h];
+    assign far_req.flit = hs_far_req_i[h];
+    assign hs_far_req_ready_o[h] = far_req.ready;
+    assign hs_far_rsp_valid_o[h] = far_rsp.valid;
+    assign hs_far_rsp_o[h] = far_rsp.flit;
+    assign far_rsp.ready = hs_far_rsp_ready_i[h];
+
+    // Home slices stop their own traffic through their own handshake
+    assign hs_stop_o[h] = agent_stop[AgentHomeBase+h].stop;
+    assign agent_stop[AgentHomeBase+h].ack = hs_stop_ack_i[h];
+    assign agent_stop[AgentHomeBase+h].flush_done = 1'b1;
+
+    // The far-atomics engine is not yet part of the block, so every far
+    // atomic is answered as if the engine were left out of the build.
+    pls_far_reject u_far_reject (
+        .clk    (clk),
+        .rst_n  (rst_n),
+        .node   (node_of(socket_id_i, AgentFarBase + h)),
+        .far_req(far_req),
+        .far_rsp(far_rsp)
+    );
+
+    assign hs_far_rd_valid_o[h] = 1'b0;
+    assign hs_far_rd_o[h] = '0;
+    assign hs_far_rdata_ready_o[h] = 1'b1;
+    assign hs_far_wb_valid_o[h] = 1'b0;
+    assign hs_far_wb_o[h] = '0;
+  end
+
+  // TENANT BUDGETS
+  // The regulator is not yet part of the block, so every tenant is eligible
+  // as in a build without it.
+  assign budget.eligible = '1;
+  assign budget.deny = '0;
+
+  // LOCK INTAKE
+  pls_intake u_intake (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .socket_id    (socket_id_i),
+      .master_socket(master_socket_i),
+      .policy       (policy),
+      .lock_req     (lock_req),
+      .lock_rsp     (lock_rsp),
+      .msg_tx       (msg_tx[ProducerIntake]),
+      .msg_rx       (msg_rx),
+      .linkstat     (linkstat),
+      .exec         (exec)
+  );
+
+  // MESSENGER
+  pls_xmsg #(
+      .NUM_SOCKETS(NUM_SOCKETS)
+  ) u_xmsg (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .socket_id    (socket_id_i),
+      .timers       (timers),
+      .msg_tx       (msg_tx),
+      .msg_rx       (msg_rx),
+      .linkstat     (linkstat),
+      .link_tx_valid(link_tx_valid_o),
+      .link_tx_flit (link_tx_flit_o),
+      .link_rx_valid(link_rx_valid_i),
+      .link_rx_flit (link_rx_flit_i)
+  );
+
+  // ARBITER
+  pls_arb #(
+      .NUM_SOCKETS(NUM_SOCKETS)
+  ) u_arb (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .socket_id    (socket_id_i),
+      .master_socket(master_socket_i),
+      .msg_rx       (msg_rx),
+      .msg_tx       (msg_tx[ProducerArb]),
+      .grant        (grant),
+      .budget       (budget)
+  );
+
+  // SEQUENCER AND LOCAL STOP CONTROLLER
+  pls_quiesce #(
+      .NUM_SOCKETS(NUM_SOCKETS)
+  ) u_quiesce (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .socket_id    (socket_id_i),
+      .master_socket(master_socket_i),
+      .timers       (timers),
+      .msg_rx       (msg_rx),
+      .seq_msg_tx   (msg_tx[ProducerSeq]),
+      .local_msg_tx (msg_tx[ProducerLocal]),
+      .grant        (grant),
+      .budget       (budget),
+      .watch        (watch),
+      .linkstat     (linkstat),
+      .agent_stop   (agent_stop),
+      .holder       (holder),
+      .localwd      (localwd)
+  );
+
+  // LOCKED OPERATION EXECUTOR
+  pls_chan_if #(.T(fab_req_t)) rmw_req ();
+  pls_chan_if #(.T(fab_rsp_t)) rmw_rsp ();
+  pls_chan_if #(.T(fab_data_t)) rmw_din ();
+
+  assign rmw_req_valid_o = rmw_req.valid;
+  assign rmw_req_o = rmw_req.flit;
+  assign rmw_req.ready = rmw_req_ready_i;
+  assign rmw_rsp.valid = rmw_rsp_valid_i;
+  assign rmw_rsp.flit = rmw_rsp_i;
+  assign rmw_rsp_ready_o = rmw_rsp.ready;
+  assign rmw_din.valid = rmw_din_valid_i;
+  assign rmw_din.flit = rmw_din_i;
+  assign rmw_din_ready_o = rmw_din.ready;
+
+  pls_rmw u_rmw (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .socket_id    (socket_id_i),
+      .master_socket(master_socket_i),
+      .exec         (exec),
+      .msg_rx       (msg_rx),
+      .msg_tx       (msg_tx[ProducerRmw]),
+      .holder       (holder),
+      .fb_req       (rmw_req),
+      .fb_rsp       (rmw_rsp),
+      .fb_din       (rmw_din)
+  );
+
+  // RECOVERY
+  pls_ras u_ras (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .socket_id    (socket_id_i),
+      .master_socket(master_socket_i),
+      .timers       (timers),
+      .watch        (watch),
+      .localwd      (localwd),
+      .linkstat     (linkstat),
+      .holder       (holder),
+      .msg_rx       (msg_rx),
+      .err_valid    (),
+      .err_first    (),
+      .err_count    ()
+  );
+
+endmodule
