@@ -15,6 +15,7 @@ pls_intake.sv
 pls_xmsg.sv
 pls_arb.sv
 pls_quiesce.sv
+pls_rmw_lanes.sv
 pls_rmw.sv
 pls_ras.sv
 pls_ram_1r1w.sv

@@ -1,0 +1,228 @@
+// Bound assertions for the locked read-modify-write executor.
+module pls_rmw_chk
+  import pls_pkg::*;
+#(
+    parameter int unsigned NUM_SLOTS = 8
+) (
+    input logic    clk,
+    input logic    rst_n,
+    input socket_t socket_id,
+
+    input logic        start_valid,
+    input logic        start_ready,
+    input lock_class_e start_class,
+    input logic        done_valid,
+    input logic        done_ready,
+    input lock_done_t  done,
+
+    input logic    tx_valid,
+    input logic    tx_ready,
+    input msg_tx_t tx_flit,
+
+    input logic idle,
+    input logic abort_done,
+    input logic torn_valid,
+
+    input logic     req_valid,
+    input logic     req_ready,
+    input fab_req_t req_flit,
+    input logic     rsp_ready,
+    input logic     din_valid,
+    input logic     din_ready,
+    input logic     din_debt,
+
+    // Internal state
+    input logic [NUM_SLOTS-1:0] outstanding
+);
+
+  localparam int unsigned SlotW = $clog2(NUM_SLOTS);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  logic start_fire;
+  logic done_fire;
+  logic req_fire;
+  logic unlock_fire;
+  logic data_write;
+  logic quiet;
+  logic busy_q;
+  logic unlock_sent_q;
+  logic wrote_q;
+  line_addr_t last_write_q;
+
+  assign start_fire = start_valid && start_ready;
+  assign done_fire = done_valid && done_ready;
+  assign req_fire = req_valid && req_ready;
+  assign unlock_fire = tx_valid && tx_ready;
+  assign data_write = (req_flit.op == OpWriteUnique || req_flit.op == OpWriteNoSnoop) &&
+      !req_flit.poison;
+  assign quiet = outstanding == '0 && !req_valid;
+
+  // OPERATION BOOKKEEPING
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      busy_q <= 1'b0;
+      unlock_sent_q <= 1'b0;
+      wrote_q <= 1'b0;
+    end else begin
+      if (start_fire) begin
+        busy_q <= 1'b1;
+        unlock_sent_q <= 1'b0;
+        wrote_q <= 1'b0;
+      end else if (done_fire) begin
+        busy_q <= 1'b0;
+      end
+      if (unlock_fire) begin
+        unlock_sent_q <= 1'b1;
+      end
+      if (req_fire && data_write) begin
+        wrote_q <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (req_fire && data_write) begin
+      last_write_q <= req_flit.addr[PaW-1:LineOffsetW];
+    end
+  end
+
+  // HANDSHAKES
+  a_req_hold :
+  assert property (req_valid && !req_ready |=> req_valid && $stable(req_flit))
+  else $error("fabric request dropped or changed before ready");
+
+  a_tx_hold :
+  assert property (tx_valid && !tx_ready |=> tx_valid && $stable(tx_flit))
+  else $error("Unlock dropped or changed before ready");
+
+  a_done_hold :
+  assert property (done_valid && !done_ready |=> done_valid && $stable(done))
+  else $error("outcome dropped or changed before ready");
+
+  // RESET
+  a_reset_closed :
+  assert property (@(posedge clk) disable iff (1'b0)
+                   !rst_n |-> !start_ready && !rsp_ready && !din_ready)
+  else $error("a port accepts a transfer in reset");
+
+  // ONE OUTCOME PER OPERATION
+  a_start_when_free :
+  assert property (start_fire |-> !busy_q)
+  else $error("operation started while another is open");
+
+  a_done_when_busy :
+  assert property (done_valid |-> busy_q)
+  else $error("outcome without an operation");
+
+  a_one_unlock :
+  assert property (tx_valid |-> busy_q && !unlock_sent_q)
+  else $error("second Unlock in one operation");
+
+  a_unlock_type :
+  assert property (tx_valid |-> tx_flit.msg.mtype == MsgUnlock)
+  else $error("executor sent a message other than Unlock");
+
+  // FABRIC ACCESSES
+  a_own_source :
+  assert property (req_valid |-> req_flit.src == node_of(socket_id, AgentRmw))
+  else $error("request without the executor's source node");
+
+  a_request_in_operation :
+  assert property (req_valid |-> busy_q && !idle)
+  else $error("request outside an operation");
+
+  // A line write goes out only once the previous write and its confirming
+  // read have completed, and the pair is written in address order. Slots 2
+  // to 5 are the writes and confirming reads of both lines.
+  a_write_alone :
+  assert property (req_fire && data_write |-> outstanding[5:2] == '0)
+  else $error("line write overlaps another write");
+
+  a_write_order :
+  assert property (req_fire && data_write && wrote_q |->
+                   req_flit.addr[PaW-1:LineOffsetW] > last_write_q)
+  else $error("split lock written out of address order");
+
+  a_tag_free :
+  assert property (req_fire |-> !outstanding[req_flit.tag[SlotW-1:0]])
+  else $error("request reuses an outstanding tag");
+
+  a_no_write_after_unlock :
+  assert property (req_valid |-> !unlock_sent_q)
+  else $error("access after Unlock");
+
+  a_poison_cacheable :
+  assert property (req_valid && req_flit.poison |->
+                   req_flit.op == OpWriteUnique && req_flit.attr == AttrWriteBack &&
+                   req_flit.byte_en == '1)
+  else $error("poison written to a line that is not cacheable");
+
+  // QUIET POINTS
+  a_unlock_quiet :
+  assert property (tx_valid |-> quiet)
+  else $error("Unlock with an access outstanding");
+
+  a_done_quiet :
+  assert property (done_valid |-> quiet)
+  else $error("outcome with an access outstanding");
+
+  a_abort_quiet :
+  assert property (abort_done |-> $past(quiet))
+  else $error("Abort answered with an access outstanding");
+
+  a_idle_quiet :
+  assert property (idle |-> quiet && !busy_q)
+  else $error("idle with an operation or access open");
+
+  // COVERAGE
+  c_split_write :
+  cover property (req_fire && data_write && wrote_q);
+
+  c_confirm_read :
+  cover property (req_fire && req_flit.op == OpReadNoSnoop && req_flit.byte_en == '0);
+
+  c_torn :
+  cover property (torn_valid);
+
+  c_debt :
+  cover property (din_valid && din_ready && din_debt);
+
+  c_abort_done :
+  cover property (abort_done);
+
+  c_start_op :
+  cover property (start_fire && start_class == ClassSplitPage);
+
+  c_fault_done :
+  cover property (done_fire && done.status != RspOk);
+
+endmodule
+
+bind pls_rmw pls_rmw_chk u_chk (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .socket_id  (socket_id),
+    .start_valid(exec.start_valid),
+    .start_ready(exec.start_ready),
+    .start_class(exec.start_op.lclass),
+    .done_valid (exec.done_valid),
+    .done_ready (exec.done_ready),
+    .done       (exec.done),
+    .tx_valid   (msg_tx.valid),
+    .tx_ready   (msg_tx.ready),
+    .tx_flit    (msg_tx.flit),
+    .idle       (holder.idle),
+    .abort_done (holder.abort_done),
+    .torn_valid (holder.torn_valid),
+    .req_valid  (fb_req.valid),
+    .req_ready  (fb_req.ready),
+    .req_flit   (fb_req.flit),
+    .rsp_ready  (fb_rsp.ready),
+    .din_valid  (fb_din.valid),
+    .din_ready  (fb_din.ready),
+    .din_debt   (din_flit.debt),
+    .outstanding(outstanding_q)
+);

@@ -1,0 +1,737 @@
+// Locked read-modify-write executor on one or two lines.
+module pls_rmw
+  import pls_pkg::*;
+(
+    input logic    clk,
+    input logic    rst_n,
+    input socket_t socket_id,
+    input socket_t master_socket,
+
+    pls_exec_if.rmw        exec,
+    pls_msg_rx_if.consumer msg_rx,  // Abort, Resume, Init
+    pls_chan_if.tx         msg_tx,  // msg_tx_t, Unlock
+    pls_holder_if.rmw      holder,
+
+    // FABRIC REQUESTER PORT
+    pls_chan_if.tx fb_req,  // fab_req_t
+    pls_chan_if.rx fb_rsp,  // fab_rsp_t
+    pls_chan_if.rx fb_din   // fab_data_t
+);
+
+  // ACCESS TAGS
+  // A tag is the operation's generation followed by the access kind and the
+  // line of the pair, so every access of one operation has its own tag.
+  typedef enum logic [1:0] {
+    AccRead    = 2'd0,
+    AccWrite   = 2'd1,
+    AccConfirm = 2'd2,  // zero-length read behind an MMIO write
+    AccPoison  = 2'd3
+  } access_e;
+
+  localparam int unsigned SlotW = 3;
+  localparam int unsigned NumSlots = 1 << SlotW;
+  localparam int unsigned GenW = TagW - SlotW;
+  localparam int unsigned StrayCountW = 16;
+
+  typedef logic [SlotW-1:0] slot_t;
+  typedef logic [GenW-1:0] gen_t;
+
+  typedef enum logic [2:0] {
+    StIdle   = 3'd0,
+    StRead   = 3'd1,  // reads issued, waiting for data
+    StAlu    = 3'd2,
+    StIssue  = 3'd3,  // decide whether and where to write
+    StWrite  = 3'd4,  // one line write, and its confirming read, in flight
+    StPoison = 3'd5,  // split write torn by an abort
+    StUnlock = 3'd6,
+    StResult = 3'd7   // outcome to the intake, held for Resume on a debt
+  } state_e;
+
+  function automatic slot_t slot_of(access_e kind, logic line);
+    return {kind, line};
+  endfunction
+
+  function automatic logic [OperandBytes-1:0] size_bytes(amo_size_e size);
+    unique case (size)
+      Size1:   return 16'h0001;
+      Size2:   return 16'h0003;
+      Size4:   return 16'h000f;
+      Size8:   return 16'h00ff;
+      default: return 16'hffff;
+    endcase
+  endfunction
+
+  function automatic operand_t size_mask(amo_size_e size);
+    logic [OperandBytes-1:0] bytes;
+    operand_t mask;
+    bytes = size_bytes(size);
+    for (int unsigned i = 0; i < OperandBytes; i++) begin
+      mask[8*i+:8] = {8{bytes[i]}};
+    end
+    return mask;
+  endfunction
+
+  // Every request carries the address of the operand's first byte in its line
+  function automatic fab_req_t make_req(access_e kind, mem_attr_e attr, paddr_t addr,
+                                        line_be_t operand_be, line_t data, tag_t tag, node_t src,
+                                        tenant_t tenant);
+    fab_req_t req;
+    logic cacheable;
+    cacheable = attr == AttrWriteBack;
+    req = '0;
+    req.attr = attr;
+    req.attr_hi = attr;
+    req.addr = addr;
+    req.src = src;
+    req.tag = tag;
+    req.tenant = tenant;
+    unique case (kind)
+      AccRead: begin
+        req.op = cacheable ? OpReadUnique : OpReadNoSnoop;
+        req.byte_en = cacheable ? '1 : operand_be;
+      end
+      AccWrite: begin
+        req.op = cacheable ? OpWriteUnique : OpWriteNoSnoop;
+        req.byte_en = operand_be;
+        req.data = data;
+      end
+      AccConfirm: begin
+        req.op = OpReadNoSnoop;
+        req.byte_en = '0;
+      end
+      default: begin
+        req.op = OpWriteUnique;
+        req.byte_en = '1;
+        req.poison = 1'b1;
+      end
+    endcase
+    return req;
+  endfunction
+
+  // STATE
+  state_e state_q;
+  state_e state_d;
+  gen_t gen_q;
+  logic op_seen_q;  // an operation was started since reset
+  logic [NumSlots-1:0] outstanding_q;
+  logic [NumSlots-1:0] outstanding_d;
+  logic req_valid_q;
+  fab_req_t req_q;
+  logic read1_todo_q;
+  logic [1:0] read_wait_q;
+  logic [1:0] read_wait_d;
+  logic second_q;  // the write in flight is the second of a pair
+  logic [1:0] poison_todo_q;
+  logic poison_q;
+  logic debt_q;
+  logic write_q;
+  logic unlock_sent_q;
+  rsp_status_e status_q;
+  logic [StrayCountW-1:0] stray_count_q;
+
+  // Operation, loaded at start
+  cluster_t cluster_q;
+  epoch_t epoch_q;
+  lock_class_e lclass_q;
+  tenant_t tenant_q;
+  amo_op_e amo_q;
+  amo_size_e size_q;
+  operand_t operand_q;
+  operand_t compare_q;
+  paddr_t addr_q;
+  line_addr_t line1_q;
+  mem_attr_e [1:0] attr_q;
+  line_be_t [1:0] be_q;
+  logic two_lines_q;
+  logic first1_q;  // line 1 has the lower address and is written first
+
+  // Data path
+  operand_t old_q;
+  operand_t new_q;
+  operand_t result_q;
+
+  // Abort and release
+  logic abort_pending_q;
+  logic ack_owed_q;
+  logic init_seen_q;
+  logic resume_seen_q;
+  logic early_abort_q;  // Abort answered before its operation arrived
+  epoch_t early_epoch_q;
+  logic imm_owed_q;  // Abort answered at once, waiting for the pulse slot
+  epoch_t imm_epoch_q;
+  logic imm_committed_q;
+  logic abort_done_q;
+  epoch_t abort_epoch_q;
+  logic abort_committed_q;
+  logic torn_valid_q;
+
+  node_t own_node;
+  assign own_node = node_of(socket_id, AgentRmw);
+
+  // MASTER MESSAGES
+  // Only the type and epoch of a master message matter here
+  /* verilator lint_off UNUSEDSIGNAL */
+  lock_msg_t master_msg;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic abort_in;
+  logic resume_in;
+  logic init_in;
+  logic active;
+  logic abort_hits_op;
+  logic abort_now;
+
+  assign master_msg = msg_rx.msg[master_socket];
+  assign abort_in = msg_rx.valid[master_socket] && master_msg.mtype == MsgAbort;
+  assign resume_in = msg_rx.valid[master_socket] && master_msg.mtype == MsgResume;
+  assign init_in = msg_rx.valid[master_socket] && master_msg.mtype == MsgInit;
+  assign active = state_q != StIdle;
+  assign abort_hits_op = abort_in && active && master_msg.epoch == epoch_q;
+  assign abort_now = abort_in && !abort_hits_op;
+
+  // START
+  // The core's source, tag and opcode stay with the intake
+  /* verilator lint_off UNUSEDSIGNAL */
+  fab_req_t start_req;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic start_fire;
+  logic start_aborted;
+  logic [OperandBytes-1:0] start_bytes;
+  logic [LineBytes+OperandBytes-1:0] start_be;
+  logic start_two_lines;
+  mem_attr_e start_attr1;
+  line_addr_t start_line1;
+
+  assign start_req = exec.start_op.req;
+  assign exec.start_ready = rst_n && state_q == StIdle;
+  assign start_fire = exec.start_valid && exec.start_ready;
+
+  // An Abort of the operation's epoch that was answered before the
+  // operation arrived turns the start into an abort fault.
+  assign start_aborted = (early_abort_q && early_epoch_q == exec.start_op.epoch) ||
+      (abort_in && master_msg.epoch == exec.start_op.epoch);
+
+  assign start_bytes = size_bytes(start_req.size);
+  assign start_be = {{LineBytes{1'b0}}, start_bytes} << start_req.addr[LineOffsetW-1:0];
+  assign start_two_lines = |start_be[LineBytes+:OperandBytes];
+  assign start_attr1 = exec.start_op.lclass == ClassSplitPage ? start_req.attr_hi : start_req.attr;
+  assign start_line1 = exec.start_op.lclass == ClassSplitPage ?
+      {start_req.page_hi, {(PageOffsetW - LineOffsetW) {1'b0}}} :
+      start_req.addr[PaW-1:LineOffsetW] + line_addr_t'(1);
+
+  always_ff @(posedge clk) begin
+    if (start_fire) begin
+      cluster_q <= exec.start_op.cluster;
+      epoch_q <= exec.start_op.epoch;
+      lclass_q <= exec.start_op.lclass;
+      tenant_q <= start_req.tenant;
+      amo_q <= start_req.amo;
+      size_q <= start_req.size;
+      operand_q <= start_req.operand;
+      compare_q <= start_req.compare;
+      addr_q <= start_req.addr;
+      line1_q <= start_line1;
+      attr_q <= {start_attr1, start_req.attr};
+      be_q <= {line_be_t'(start_be[LineBytes+:OperandBytes]), start_be[LineBytes-1:0]};
+      two_lines_q <= start_two_lines;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    first1_q <= line1_q < addr_q[PaW-1:LineOffsetW];
+  end
+
+  // PER-LINE VIEWS
+  paddr_t [1:0] line_addr;
+  logic   [1:0] cacheable;
+  logic   [1:0] mmio;
+
+  assign line_addr = {{line1_q, {LineOffsetW{1'b0}}}, addr_q};
+  for (genvar l = 0; l < 2; l++) begin : g_line
+    assign cacheable[l] = attr_q[l] == AttrWriteBack;
+    assign mmio[l] = attr_q[l] == AttrMmio;
+  end
+
+  // COMPLETIONS
+  // Anything whose tag is not outstanding in the current generation is a
+  // completion of an access from before a reset, and is only counted.
+  slot_t rsp_slot;
+  slot_t din_slot;
+  logic rsp_hit;
+  logic din_hit;
+  logic rsp_stray;
+  logic din_stray;
+  logic [NumSlots-1:0] done_vec;
+  logic [AccPoison-1:0][1:0] done_kind;  // done_vec by access kind and line
+  logic din_read;
+
+  // Completions are matched by tag alone, and routing fields are not checked
+  /* verilator lint_off UNUSEDSIGNAL */
+  fab_rsp_t rsp_flit;
+  fab_data_t din_flit;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign rsp_flit = fb_rsp.flit;
+  assign din_flit = fb_din.flit;
+  assign fb_rsp.ready = rst_n;
+  assign fb_din.ready = rst_n;
+
+  assign rsp_slot = rsp_flit.tag[SlotW-1:0];
+  assign din_slot = din_flit.tag[SlotW-1:0];
+  assign rsp_hit = fb_rsp.valid && fb_rsp.ready && rsp_flit.tag[TagW-1:SlotW] == gen_q &&
+      outstanding_q[rsp_slot];
+  assign din_hit = fb_din.valid && fb_din.ready && din_flit.tag[TagW-1:SlotW] == gen_q &&
+      outstanding_q[din_slot];
+  assign rsp_stray = fb_rsp.valid && fb_rsp.ready && !rsp_hit;
+  assign din_stray = fb_din.valid && fb_din.ready && !din_hit;
+  assign din_read = din_hit && din_slot[SlotW-1:1] == AccRead;
+
+  always_comb begin
+    done_vec = '0;
+    if (rsp_hit) begin
+      done_vec[rsp_slot] = 1'b1;
+    end
+    if (din_hit) begin
+      done_vec[din_slot] = 1'b1;
+    end
+  end
+
+  // Poison write completions only clear the outstanding set
+  assign done_kind = done_vec[2*AccPoison-1:0];
+
+  // OLD VALUE
+  operand_t read_part;
+  operand_t read_lanes;
+  line_t write_line0;
+  line_t write_line1;
+
+  pls_rmw_lanes u_lanes (
+      .offset     (addr_q[LineOffsetW-1:0]),
+      .from_line1 (din_slot[0]),
+      .read_line  (din_flit.data),
+      .read_part  (read_part),
+      .read_lanes (read_lanes),
+      .new_value  (new_q),
+      .write_line0(write_line0),
+      .write_line1(write_line1)
+  );
+
+  always_ff @(posedge clk) begin
+    if (start_fire) begin
+      old_q <= '0;
+    end else if (din_read) begin
+      old_q <= (old_q & ~read_lanes) | (read_part & read_lanes);
+    end
+  end
+
+  // ALU STAGE
+  operand_t alu_new;
+  logic alu_write;
+
+  pls_alu u_alu (
+      .op       (amo_q),
+      .size     (size_q),
+      .old_value(old_q),
+      .operand  (operand_q),
+      .compare  (compare_q),
+      .new_value(alu_new),
+      .write    (alu_write)
+  );
+
+  always_ff @(posedge clk) begin
+    if (state_q == StAlu) begin
+      new_q <= alu_new;
+      result_q <= old_q & size_mask(size_q);
+    end
+  end
+
+  // SEQUENCE
+  logic req_free;
+  logic load;
+  access_e load_kind;
+  logic load_line;
+  logic cur_line;
+  logic line_done;
+  logic read1_todo_d;
+  logic second_d;
+  logic [1:0] poison_todo_d;
+  logic unlock_fire;
+  logic release_ok;
+  logic done_fire;
+  logic go_result;
+  rsp_status_e result_status;
+  logic torn_now;
+  logic settled;
+
+  assign req_free = !req_valid_q || fb_req.ready;
+  assign cur_line = two_lines_q && (first1_q ^ second_q);
+  assign line_done = (done_kind[AccWrite][cur_line] && !mmio[cur_line]) ||
+      done_kind[AccConfirm][cur_line];
+  assign read_wait_d = read_wait_q & ~done_kind[AccRead];
+  assign unlock_fire = msg_tx.valid && msg_tx.ready;
+  assign release_ok = !debt_q || resume_seen_q;
+  assign done_fire = exec.done_valid && exec.done_ready;
+
+  always_comb begin
+    state_d = state_q;
+    load = 1'b0;
+    load_kind = AccRead;
+    load_line = 1'b0;
+    read1_todo_d = read1_todo_q;
+    second_d = second_q;
+    poison_todo_d = poison_todo_q;
+    go_result = 1'b0;
+    result_status = status_q;
+    torn_now = 1'b0;
+
+    unique case (state_q)
+      StIdle: begin
+        if (start_fire) begin
+          state_d = start_aborted ? StResult : StRead;
+          read1_todo_d = start_two_lines && !start_aborted;
+          second_d = 1'b0;
+          result_status = start_aborted ? RspFaultAbort : RspOk;
+        end
+      end
+
+      // Reads are issued back to back. An Abort stops the second one and
+      // lets the issued ones complete.
+      StRead: begin
+        if (read1_todo_q && req_free && !abort_pending_q) begin
+          load = 1'b1;
+          load_kind = AccRead;
+          load_line = 1'b1;
+          read1_todo_d = 1'b0;
+        end
+        if (abort_pending_q) begin
+          if (outstanding_q == '0 && !req_valid_q) begin
+            go_result = 1'b1;
+            result_status = RspFaultAbort;
+          end
+        end else if (read_wait_d == '0 && !read1_todo_q) begin
+          state_d = StAlu;
+        end
+      end
+
+      StAlu: state_d = StIssue;
+
+      StIssue: begin
+        if (abort_pending_q) begin
+          go_result = 1'b1;
+          result_status = RspFaultAbort;
+        end else if (poison_q) begin
+          state_d = StUnlock;
+          result_status = RspFaultPoison;
+        end else if (!write_q) begin
+          state_d = StUnlock;
+        end else begin
+          load = 1'b1;
+          load_kind = AccWrite;
+          load_line = cur_line;
+          state_d = StWrite;
+        end
+      end
+
+      // The second line is written only after the first has completed, so an
+      // Abort between them leaves exactly one line written.
+      StWrite: begin
+        if (done_kind[AccWrite][cur_line] && mmio[cur_line]) begin
+          load = 1'b1;
+          load_kind = AccConfirm;
+          load_line = cur_line;
+        end
+        if (line_done) begin
+          if (two_lines_q && !second_q) begin
+            if (abort_pending_q) begin
+              state_d = StPoison;
+              poison_todo_d = {cacheable[1], cacheable[0]};
+            end else begin
+              load = 1'b1;
+              load_kind = AccWrite;
+              load_line = !cur_line;
+              second_d = 1'b1;
+            end
+          end else begin
+            state_d = StUnlock;
+          end
+        end
+      end
+
+      StPoison: begin
+        if (poison_todo_q != '0 && req_free) begin
+          load = 1'b1;
+          load_kind = AccPoison;
+          load_line = !poison_todo_q[0];
+          poison_todo_d[load_line] = 1'b0;
+        end
+        if (poison_todo_q == '0 && outstanding_q == '0 && !req_valid_q) begin
+          go_result = 1'b1;
+          result_status = RspFaultPoison;
+          torn_now = 1'b1;
+        end
+      end
+
+      StUnlock: begin
+        if (unlock_fire) begin
+          state_d = StResult;
+        end
+      end
+
+      StResult: begin
+        if (done_fire) begin
+          state_d = StIdle;
+        end
+      end
+
+      default: state_d = StIdle;
+    endcase
+
+    if (go_result) begin
+      state_d = StResult;
+    end
+  end
+
+  // REQUEST REGISTER
+  fab_req_t load_req;
+  fab_req_t first_req;
+  tag_t start_tag;
+  tag_t load_tag;
+
+  assign start_tag = {gen_q + gen_t'(1), slot_of(AccRead, 1'b0)};
+  assign load_tag = {gen_q, slot_of(load_kind, load_line)};
+  assign first_req = make_req(
+      AccRead,
+      start_req.attr,
+      start_req.addr,
+      start_be[LineBytes-1:0],
+      '0,
+      start_tag,
+      own_node,
+      start_req.tenant
+  );
+  assign load_req = make_req(
+      load_kind,
+      attr_q[load_line],
+      line_addr[load_line],
+      be_q[load_line],
+      load_line ? write_line1 : write_line0,
+      load_tag,
+      own_node,
+      tenant_q
+  );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      req_valid_q <= 1'b0;
+    end else if (start_fire && !start_aborted) begin
+      req_valid_q <= 1'b1;
+    end else if (load) begin
+      req_valid_q <= 1'b1;
+    end else if (fb_req.ready) begin
+      req_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (start_fire) begin
+      req_q <= first_req;
+    end else if (load) begin
+      req_q <= load_req;
+    end
+  end
+
+  assign fb_req.valid = req_valid_q;
+  assign fb_req.flit  = req_q;
+
+  // OUTSTANDING ACCESSES
+  always_comb begin
+    outstanding_d = outstanding_q & ~done_vec;
+    if (req_valid_q && fb_req.ready) begin
+      outstanding_d[req_q.tag[SlotW-1:0]] = 1'b1;
+    end
+  end
+
+  // CONTROL REGISTERS
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      state_q <= StIdle;
+      gen_q <= '0;
+      op_seen_q <= 1'b0;
+      outstanding_q <= '0;
+      read1_todo_q <= 1'b0;
+      read_wait_q <= '0;
+      second_q <= 1'b0;
+      poison_todo_q <= '0;
+      poison_q <= 1'b0;
+      debt_q <= 1'b0;
+      write_q <= 1'b0;
+      unlock_sent_q <= 1'b0;
+      status_q <= RspOk;
+      stray_count_q <= '0;
+    end else begin
+      state_q <= state_d;
+      outstanding_q <= outstanding_d;
+      read1_todo_q <= read1_todo_d;
+      second_q <= second_d;
+      poison_todo_q <= poison_todo_d;
+      status_q <= result_status;
+      stray_count_q <= stray_count_q + StrayCountW'(rsp_stray) + StrayCountW'(din_stray);
+
+      if (start_fire) begin
+        gen_q <= gen_q + gen_t'(1);
+        op_seen_q <= 1'b1;
+        read_wait_q <= start_aborted ? 2'b00 : {start_two_lines, 1'b1};
+        poison_q <= 1'b0;
+        debt_q <= 1'b0;
+        unlock_sent_q <= 1'b0;
+      end else begin
+        read_wait_q <= read_wait_d;
+
+        // A read answered without data is handled as a poisoned read
+        if ((din_read && din_flit.poison) || (rsp_hit && rsp_slot[SlotW-1:1] == AccRead)) begin
+          poison_q <= 1'b1;
+        end
+        if (din_hit && din_flit.debt) begin
+          debt_q <= 1'b1;
+        end
+        if (unlock_fire) begin
+          unlock_sent_q <= 1'b1;
+        end
+      end
+
+      if (state_q == StAlu) begin
+        write_q <= alu_write;
+      end
+    end
+  end
+
+  // UNLOCK
+  msg_tx_t unlock_msg;
+
+  always_comb begin
+    unlock_msg = '0;
+    unlock_msg.dst = socket_mask_t'(1) << master_socket;
+    unlock_msg.msg.mtype = MsgUnlock;
+    unlock_msg.msg.src = socket_id;
+    unlock_msg.msg.epoch = epoch_q;
+    unlock_msg.msg.requester = requester_of(socket_id, cluster_q);
+    unlock_msg.msg.tenant = tenant_q;
+    unlock_msg.msg.lclass = lclass_q;
+    unlock_msg.msg.debt = debt_q;
+  end
+
+  assign msg_tx.valid = state_q == StUnlock;
+  assign msg_tx.flit  = unlock_msg;
+
+  // OUTCOME
+  // With a debt the core must not see its result before the flush that
+  // precedes Resume, so the outcome waits for Resume of the epoch.
+  lock_done_t outcome;
+
+  always_comb begin
+    outcome.cluster = cluster_q;
+    outcome.status  = status_q;
+    outcome.result  = status_q == RspOk ? result_q : '0;
+  end
+
+  assign exec.done_valid = state_q == StResult && release_ok;
+  assign exec.done = outcome;
+
+  // ABORT, INIT AND RESUME
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      abort_pending_q <= 1'b0;
+      ack_owed_q <= 1'b0;
+      init_seen_q <= 1'b0;
+      resume_seen_q <= 1'b0;
+      early_abort_q <= 1'b0;
+    end else if (start_fire) begin
+      abort_pending_q <= 1'b0;
+      ack_owed_q <= 1'b0;
+      init_seen_q <= 1'b0;
+      resume_seen_q <= 1'b0;
+      early_abort_q <= 1'b0;
+    end else begin
+      if (abort_hits_op || (init_in && active)) begin
+        abort_pending_q <= 1'b1;
+      end
+      if (abort_hits_op) begin
+        ack_owed_q <= 1'b1;
+      end else if (settled) begin
+        ack_owed_q <= 1'b0;
+      end
+      if (init_in && active) begin
+        init_seen_q <= 1'b1;
+      end
+      if (resume_in && active && (master_msg.epoch == epoch_q || init_seen_q)) begin
+        resume_seen_q <= 1'b1;
+      end
+
+      // Resume closes the aborted epoch, so no start of it can follow and
+      // the record must not match an epoch number reused later.
+      if (abort_in && !active) begin
+        early_abort_q <= 1'b1;
+      end else if (resume_in) begin
+        early_abort_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (abort_in && !active) begin
+      early_epoch_q <= master_msg.epoch;
+    end
+  end
+
+  // ABORT ANSWER
+  // The executor's own Abort is answered once nothing is outstanding. Any
+  // other Abort is answered at once, and only waits a cycle if both fall due
+  // together.
+  logic owed_fire;
+  logic imm_fire;
+
+  assign settled   = state_q == StResult || state_q == StIdle;
+  assign owed_fire = ack_owed_q && settled;
+  assign imm_fire  = imm_owed_q && !owed_fire;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      imm_owed_q <= 1'b0;
+      abort_done_q <= 1'b0;
+      abort_epoch_q <= '0;
+      abort_committed_q <= 1'b0;
+      torn_valid_q <= 1'b0;
+    end else begin
+      if (abort_now) begin
+        imm_owed_q <= 1'b1;
+      end else if (imm_fire) begin
+        imm_owed_q <= 1'b0;
+      end
+      abort_done_q <= owed_fire || imm_fire;
+      torn_valid_q <= torn_now;
+      if (owed_fire) begin
+        abort_epoch_q <= epoch_q;
+        abort_committed_q <= unlock_sent_q;
+      end else if (imm_fire) begin
+        abort_epoch_q <= imm_epoch_q;
+        abort_committed_q <= imm_committed_q;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (abort_now) begin
+      imm_epoch_q <= master_msg.epoch;
+      imm_committed_q <= op_seen_q && master_msg.epoch == epoch_q && unlock_sent_q;
+    end
+  end
+
+  // HOLDER STATE
+  assign holder.idle = state_q == StIdle;
+  assign holder.abort_done = abort_done_q;
+  assign holder.abort_epoch = abort_epoch_q;
+  assign holder.abort_committed = abort_committed_q;
+  assign holder.torn_valid = torn_valid_q;
+  assign holder.torn_addr0 = line_addr[0];
+  assign holder.torn_addr1 = line_addr[1];
+
+endmodule
