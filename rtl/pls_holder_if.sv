@@ -9,6 +9,7 @@ interface pls_holder_if;
   logic   torn_valid;       // pulse, a split write was cut between its lines and poisoned
   paddr_t torn_addr0;
   paddr_t torn_addr1;
+  logic   watchdog_release; // agents released by the local watchdog, no Resume will come
 
   modport rmw(
       output idle,
@@ -17,8 +18,15 @@ interface pls_holder_if;
       output abort_epoch,
       output torn_valid,
       output torn_addr0,
-      output torn_addr1
+      output torn_addr1,
+      input watchdog_release
   );
-  modport local_ctrl(input idle, input abort_done, input abort_committed, input abort_epoch);
+  modport local_ctrl(
+      input idle,
+      input abort_done,
+      input abort_committed,
+      input abort_epoch,
+      output watchdog_release
+  );
   modport mon(input torn_valid, input torn_addr0, input torn_addr1);
 endinterface

@@ -665,6 +665,9 @@ module pls_rmw
       if (resume_in && active && (master_msg.epoch == epoch_q || init_seen_q)) begin
         resume_seen_q <= 1'b1;
       end
+      if (holder.watchdog_release && active) begin
+        resume_seen_q <= 1'b1;
+      end
 
       // Resume closes the aborted epoch, so no start of it can follow and
       // the record must not match an epoch number reused later.
