@@ -9,7 +9,9 @@ pls_holder_if.sv
 pls_linkstat_if.sv
 pls_watch_if.sv
 pls_localwd_if.sv
+pls_fifo.sv
 pls_cshim.sv
+pls_ioshim_tgt.sv
 pls_ioshim.sv
 pls_intake.sv
 pls_xmsg.sv

@@ -35,7 +35,7 @@ package pls_pkg;
   localparam int unsigned OperandW = OperandBytes * 8;
   localparam int unsigned TagW = 6;
   localparam int unsigned NumTags = 1 << TagW;
-  localparam int unsigned StampW = 8;
+  localparam int unsigned StampW = 16;
 
   // LOCK PROTOCOL
   localparam int unsigned EpochW = 8;

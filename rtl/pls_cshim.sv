@@ -1,0 +1,212 @@
+// Cluster port shim that diverts locked requests and drains the cluster on stop.
+module pls_cshim
+  import pls_pkg::*;
+(
+    input logic   clk,
+    input logic   rst_n,
+    input node_t  node,        // this cluster's agent
+    input timer_t settle_time, // ack withheld this long after reset
+
+    // CLUSTER SIDE
+    pls_chan_if.rx cl_req,     // fab_req_t, new requests, locked requests included
+    pls_chan_if.rx cl_wb,      // fab_req_t, writebacks and clean evictions
+    pls_chan_if.rx cl_snprsp,  // fab_rsp_t, snoop responses without data
+    pls_chan_if.rx cl_dout,    // fab_data_t, snoop responses with data
+    pls_chan_if.tx cl_snp,     // fab_snp_t
+    pls_chan_if.tx cl_rsp,     // fab_rsp_t, completions (fabric and intake merged)
+    pls_chan_if.tx cl_din,     // fab_data_t, read data
+
+    // FABRIC SIDE
+    pls_chan_if.tx fb_req,
+    pls_chan_if.tx fb_wb,
+    pls_chan_if.tx fb_snprsp,
+    pls_chan_if.tx fb_dout,
+    pls_chan_if.rx fb_snp,
+    pls_chan_if.rx fb_rsp,
+    pls_chan_if.rx fb_din,
+
+    // INTAKE
+    pls_chan_if.tx lock_req,  // fab_req_t, OpLocked requests
+    pls_chan_if.rx lock_rsp,  // fab_rsp_t, their single response
+
+    pls_stop_if.agent stop
+);
+
+  // RESET AND SETTLE
+  logic   released_q;  // stop seen low since reset
+  timer_t settle_q;
+  logic   settled;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      released_q <= 1'b0;
+      settle_q   <= settle_time;
+    end else begin
+      if (!stop.stop) begin
+        released_q <= 1'b1;
+      end
+      if (!settled) begin
+        settle_q <= settle_q - 1'b1;
+      end
+    end
+  end
+
+  assign settled         = settle_q == '0;
+
+  // ALWAYS-OPEN CHANNELS
+  assign fb_snprsp.valid = rst_n && cl_snprsp.valid;
+  assign fb_snprsp.flit  = cl_snprsp.flit;
+  assign cl_snprsp.ready = rst_n && fb_snprsp.ready;
+
+  assign fb_dout.valid   = rst_n && cl_dout.valid;
+  assign fb_dout.flit    = cl_dout.flit;
+  assign cl_dout.ready   = rst_n && fb_dout.ready;
+
+  assign cl_snp.valid    = rst_n && fb_snp.valid;
+  assign cl_snp.flit     = fb_snp.flit;
+  assign fb_snp.ready    = rst_n && cl_snp.ready;
+
+  assign cl_din.valid    = rst_n && fb_din.valid;
+  assign cl_din.flit     = fb_din.flit;
+  assign fb_din.ready    = rst_n && cl_din.ready;
+
+  // NEW REQUESTS
+  // A request is taken into a one-entry stage and offered from there, so that
+  // stop can close cl_req at once while an offer already made to the fabric or
+  // the intake is held until taken.
+  logic     ack_q;
+  logic     req_open;
+  logic     stage_valid_q;
+  fab_req_t stage_q;
+  logic     stage_locked;
+  logic     stage_taken;
+  logic     req_take;
+
+  assign req_open       = rst_n && released_q && !stop.stop;
+  assign stage_locked   = stage_q.op == OpLocked;
+
+  assign fb_req.valid   = rst_n && stage_valid_q && !stage_locked;
+  assign fb_req.flit    = stage_q;
+  assign lock_req.valid = rst_n && stage_valid_q && stage_locked;
+  assign lock_req.flit  = stage_q;
+
+  assign stage_taken    = (fb_req.valid && fb_req.ready) || (lock_req.valid && lock_req.ready);
+  assign cl_req.ready   = req_open && (!stage_valid_q || stage_taken);
+  assign req_take       = cl_req.valid && cl_req.ready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stage_valid_q <= 1'b0;
+    end else if (req_take || stage_taken) begin
+      stage_valid_q <= req_take;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (req_take) begin
+      stage_q <= cl_req.flit;
+    end
+  end
+
+  // WRITEBACKS
+  // Closed while stopped and acknowledged. The acknowledgement waits for a
+  // cycle with no writeback offered, so an offer is never withdrawn.
+  logic wb_open;
+
+  assign wb_open     = rst_n && released_q && !(stop.stop && ack_q);
+  assign fb_wb.valid = wb_open && cl_wb.valid;
+  assign fb_wb.flit  = cl_wb.flit;
+  assign cl_wb.ready = wb_open && fb_wb.ready;
+
+  // RESPONSE MERGE
+  // Round robin between fabric completions and intake responses. A grant is
+  // kept while the cluster stalls it, so the offered flit does not change.
+  logic rsp_intake_turn_q;
+  logic rsp_hold_q;
+  logic rsp_hold_intake_q;
+  logic rsp_pick_intake;
+  logic rsp_fire;
+
+  always_comb begin
+    if (rsp_hold_q) begin
+      rsp_pick_intake = rsp_hold_intake_q;
+    end else begin
+      rsp_pick_intake = lock_rsp.valid && (!fb_rsp.valid || rsp_intake_turn_q);
+    end
+  end
+
+  assign cl_rsp.valid   = rst_n && (fb_rsp.valid || lock_rsp.valid);
+  assign cl_rsp.flit    = rsp_pick_intake ? lock_rsp.flit : fb_rsp.flit;
+  assign fb_rsp.ready   = rst_n && !rsp_pick_intake && cl_rsp.ready;
+  assign lock_rsp.ready = rst_n && rsp_pick_intake && cl_rsp.ready;
+  assign rsp_fire       = cl_rsp.valid && cl_rsp.ready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rsp_intake_turn_q <= 1'b0;
+      rsp_hold_q        <= 1'b0;
+      rsp_hold_intake_q <= 1'b0;
+    end else begin
+      rsp_hold_q        <= cl_rsp.valid && !cl_rsp.ready;
+      rsp_hold_intake_q <= rsp_pick_intake;
+      if (rsp_fire) begin
+        rsp_intake_turn_q <= !rsp_pick_intake;
+      end
+    end
+  end
+
+  // OUTSTANDING TAGS
+  logic [NumTags-1:0] outstanding_q;
+  logic [NumTags-1:0] tag_set;
+  logic [NumTags-1:0] tag_clear;
+
+  always_comb begin
+    tag_set   = '0;
+    tag_clear = '0;
+    if (fb_req.valid && fb_req.ready) begin
+      tag_set[fb_req.flit.tag] = 1'b1;
+    end
+    if (fb_wb.valid && fb_wb.ready) begin
+      tag_set[fb_wb.flit.tag] = 1'b1;
+    end
+    if (fb_rsp.valid && fb_rsp.ready) begin
+      tag_clear[fb_rsp.flit.tag] = 1'b1;
+    end
+    if (fb_din.valid && fb_din.ready && fb_din.flit.kind == DataRead) begin
+      tag_clear[fb_din.flit.tag] = 1'b1;
+    end
+  end
+
+  // A tag issued in the cycle of a completion with the same tag belongs to a
+  // newer request, so the set wins.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      outstanding_q <= '0;
+    end else begin
+      outstanding_q <= (outstanding_q & ~tag_clear) | tag_set;
+    end
+  end
+
+  // STOP ACKNOWLEDGE
+  logic drained;
+
+  assign drained = settled && (outstanding_q == '0) && !stage_valid_q && !fb_wb.valid;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ack_q <= 1'b0;
+    end else begin
+      ack_q <= stop.stop && (ack_q || drained);
+    end
+  end
+
+  // Held low through reset, before the first edge clears the flop
+  assign stop.ack        = rst_n && ack_q;
+  assign stop.flush_done = 1'b1;
+
+  // The shim forwards flits unchanged, so its own node and the flush request
+  // are not needed.
+  logic unused;
+  assign unused = ^{node, stop.flush};
+
+endmodule
