@@ -241,8 +241,10 @@ read data always flow.
 
 Stop has three stages seen at a cluster port.
 
-* From the cycle after the socket's stop begins, ``cl_req_ready`` is low. Locked
-  requests are held too.
+* From the cycle in which the port sees stop, ``cl_req_ready`` is low. Locked
+  requests are held too. A request accepted just before passes through a
+  one-entry stage and may enter the fabric in the next cycle, and the drain waits
+  for it.
 * Writebacks keep flowing on ``cl_wb`` until the port has drained: every request
   and writeback that it forwarded has completed. From then until ``Resume``,
   ``cl_wb_ready`` is low as well.
@@ -259,8 +261,17 @@ Root ports
 ----------
 
 A root port presents three inbound classes, each independently. Every inbound
-transfer carries an 8-bit ``stamp`` that the root port assigns in link order,
-compared as a serial number. Fewer than 128 stamps may be unconsumed at any time.
+transfer carries a 16-bit ``stamp`` that the root port assigns in link order,
+compared as a serial number. A stamp is consumed when the shim accepts its
+transfer, and fewer than 32,768 stamps may be unconsumed at any time. The width
+is chosen so that the window outlasts every watchdog. With 8 bits, non-posted
+requests held at the root port during a stop can use up the window, and the
+completion that the drain waits for then has no stamp to travel with.
+
+The root port keeps ``rp_in_p`` valid in every cycle in which it holds a posted
+write with a smaller stamp than a transfer it presents on another class. It sends
+outbound transfers in the order the shim offers them, and the shim offers an MMIO
+read only after every earlier MMIO write has been taken.
 
 Inbound traffic is ordered by these rules:
 
@@ -281,6 +292,21 @@ is completed to its requester with ``RspOk`` once sent. An MMIO read goes out on
 ``rp_out_np`` with a shim-allocated tag, and the device's completion returns to
 the requester on ``fr_tgt_data``. Outbound traffic is never blocked by stop.
 
+Further mappings at a root port:
+
+* A device completion with ``error`` set is delivered with ``poison``.
+* A DMA read answered by a response instead of data goes out on ``rp_out_cpl``
+  with ``error`` set.
+* An opcode on ``fr_tgt`` other than a read or a write is answered ``RspError``.
+  ``OpWriteUnique`` and ``OpReadShared`` on ``fr_tgt`` (peer DMA) are handled as
+  MMIO writes and reads.
+* Outbound transfers carry ``stamp`` 0, ``rp_out_p`` carries ``tag`` 0 and
+  ``rp_out_cpl`` carries ``addr`` 0.
+* Each port has 32 tags for DMA writes, 32 for DMA reads and 32 for MMIO reads.
+  After a reset no tag is handed out until the settle time has passed, so MMIO
+  reads and the writes behind them wait up to ``settle_time``. Posted writes are
+  taken into the hold buffer at once.
+
 Stop at a root port runs as follows.
 
 * Drain. Inbound posted writes and non-posted requests that have not been
@@ -292,15 +318,20 @@ Stop at a root port runs as follows.
   write into the fabric and is delivered after the write has completed. The port
   has drained when every inbound transaction it forwarded and every outbound
   non-posted request not from an executor have completed.
-* Hold. After the port has drained, the only completions are those of the
-  executor's MMIO reads. Such a completion passes held posted writes. It is
-  delivered at once, with ``debt`` set in its ``fab_data_t`` if any posted write
-  with a smaller stamp is held, and the port records an order debt. The port keeps
-  accepting posted writes into a 16-entry hold buffer while stopped. A device may
-  have at most 16 posted writes ahead of the completion of a locked MMIO read.
-  Beyond that the completion cannot arrive and the lock ends in a hold timeout.
+* Hold. A completion for an executor (agent 24 of any socket) passes held posted
+  writes. It is delivered at once, with ``debt`` set in its ``fab_data_t`` if any
+  posted write with a smaller stamp is held, and the port records an order debt.
+  A completion for any other requester can still arrive after this port has
+  drained, because other sockets may not have reached their stop yet. It is
+  treated as during the drain: it pushes the older writes and is delivered once
+  they have completed. The port keeps accepting posted writes into a 16-entry hold
+  buffer while stopped. A device may have at most 16 posted writes ahead of the
+  completion of a locked MMIO read. Beyond that the completion cannot arrive and
+  the lock ends in a hold timeout.
 * Flush. When the lock master runs a flush (see below), a port with debt forwards
-  its held posted writes in stamp order and reports done once they have completed.
+  the held posted writes older than the last completion it delivered with debt, in
+  stamp order, and reports done once they have completed. Later writes stay held
+  until ``Resume``, so a device that keeps writing cannot stretch the flush.
 * At ``Resume`` held traffic is released in order and debt clears.
 
 Locked operations
