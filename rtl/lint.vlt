@@ -1,1 +1,25 @@
 `verilator_config
+
+// Package constants serve the units, the testbench and the register map, and
+// no single build uses every one.
+lint_off -rule UNUSEDPARAM -file "*/pls_pkg.sv"
+
+// is_rmw_node looks at the agent number only, because an executor of any socket
+// is an executor. node_of takes agent numbers as integers from constants.
+lint_off -rule UNUSEDSIGNAL -file "*/pls_pkg.sv" -match "*'node'*"
+lint_off -rule UNUSEDSIGNAL -file "*/pls_pkg.sv" -match "*'agent'*"
+
+// The far-atomics engine and the regulator are not yet part of the block, so
+// both settings of FAR_ENABLE and REG_ENABLE build the left-out behaviour, and
+// the engine's home read and write-back inputs have no reader.
+lint_off -rule UNUSEDPARAM -file "*/pls_top.sv" -match "*_ENABLE*"
+lint_off -rule UNUSEDSIGNAL -file "*/pls_top.sv" -match "*hs_far_r*"
+lint_off -rule UNUSEDSIGNAL -file "*/pls_top.sv" -match "*hs_far_wb_ready_i*"
+lint_off -rule UNUSEDSIGNAL -file "*/pls_top.sv" -match "*hs_line_wanted*"
+
+// The error log has no reader until the register file is part of the block.
+lint_off -rule PINCONNECTEMPTY -file "*/pls_top.sv" -match "*err_*"
+
+// Until the register file is part of the block every APB access is refused
+// without looking at its address, data or direction.
+lint_off -rule UNUSEDSIGNAL -file "*/pls_top.sv" -match "*'p*_i'*"

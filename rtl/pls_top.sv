@@ -167,7 +167,11 @@ module pls_top
   pls_chan_if #(.T(fab_rsp_t)) lock_rsp[NumClusters] ();
 
   timer_cfg_t timers;
+  logic err_valid;
   tenant_policy_t [NumTenants-1:0] policy;
+
+  // The first logged error raises the interrupt until the copy is reset.
+  assign irq_o = err_valid;
 
   // CONFIGURATION DEFAULTS
   // The register file is not yet part of the block, so every APB access
@@ -177,7 +181,6 @@ module pls_top
   assign prdata_o = '0;
   assign pready_o = 1'b1;
   assign pslverr_o = psel_i & penable_i;
-  assign irq_o = 1'b0;
 
   // CLUSTER SHIMS
   for (genvar c = 0; c < NumClusters; c++) begin : g_cluster
@@ -487,7 +490,7 @@ module pls_top
       .linkstat     (linkstat),
       .holder       (holder),
       .msg_rx       (msg_rx),
-      .err_valid    (),
+      .err_valid    (err_valid),
       .err_first    (),
       .err_count    ()
   );
