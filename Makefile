@@ -3,7 +3,7 @@
 BUILD ?= build
 export TMPDIR := /tmp
 
-.PHONY: all ci lint elab test model mutants clean
+.PHONY: all ci lint elab test model mutants synth clean
 
 all: lint elab test
 
@@ -28,6 +28,12 @@ model:
 
 mutants:
 	@bash scripts/mutants.sh $(BUILD)/mutants
+
+# Synthesis and floorplan timing of the whole block in ASAP7, outside CI
+synth:
+	@mkdir -p $(BUILD)/syn
+	$(MAKE) -C $(BUILD)/syn -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+	  PLS_ROOT=$(CURDIR) WORK_HOME=$(CURDIR)/$(BUILD)/syn NUM_CORES=$$(nproc) synth
 
 clean:
 	rm -rf $(BUILD)
