@@ -156,6 +156,7 @@ module pls_rmw
   logic init_seen_q;
   logic resume_seen_q;
   logic early_abort_q;  // Abort answered before its operation arrived
+  logic orphan_q;  // master restarted since the last Resume
   epoch_t early_epoch_q;
   logic imm_owed_q;  // Abort answered at once, waiting for the pulse slot
   epoch_t imm_epoch_q;
@@ -207,8 +208,10 @@ module pls_rmw
 
   // An Abort of the operation's epoch that was answered before the
   // operation arrived turns the start into an abort fault.
+  // A start offered after the master's Init belongs to a Grant of the master
+  // that was lost, so it is refused the same way until the next Resume.
   assign start_aborted = (early_abort_q && early_epoch_q == exec.start_op.epoch) ||
-      (abort_in && master_msg.epoch == exec.start_op.epoch);
+      (abort_in && master_msg.epoch == exec.start_op.epoch) || orphan_q || init_in;
 
   assign start_bytes = size_bytes(start_req.size);
   assign start_be = {{LineBytes{1'b0}}, start_bytes} << start_req.addr[LineOffsetW-1:0];
@@ -676,6 +679,16 @@ module pls_rmw
       end else if (resume_in) begin
         early_abort_q <= 1'b0;
       end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      orphan_q <= 1'b0;
+    end else if (init_in) begin
+      orphan_q <= 1'b1;
+    end else if (resume_in) begin
+      orphan_q <= 1'b0;
     end
   end
 
