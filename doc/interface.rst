@@ -350,8 +350,9 @@ Uncached       ``attr`` is ``AttrUncached`` or ``AttrMmio``.
 (none)         Cacheable and inside one line: not a bus lock, answered ``RspError``.
 ============== ======================================================================
 
-A request with an ``amo`` code above ``AmoCas`` or a size above ``Size16`` is
-answered ``RspError``. The tenant's policy for the class (``PolicyAllow``,
+A request with an ``amo`` code above ``AmoCas``, a size above ``Size16`` or an
+attribute encoding other than the three defined is answered ``RspError``. A
+policy entry with the undefined encoding traps. The tenant's policy for the class (``PolicyAllow``,
 ``PolicyCount``, ``PolicyTrap``) is applied next. Trap answers ``RspFaultTrap``
 at once and nothing leaves the socket. Count increments the tenant's counter and
 proceeds. Until the register file is present every policy is Allow.
@@ -518,8 +519,11 @@ stopped and its messenger sends ``Init`` to every peer.
   abort's ``Resume`` releases the restarted socket too. If no epoch is open the
   master sends it ``Resume`` at once.
 * The master restarts. Every other socket stops its executor as in an abort,
-  answers every locked request waiting for a grant with ``RspFaultAbort``, stops
-  its agents and answers ``InitAck``. The master sends ``Resume`` to every socket
+  answers with ``RspFaultAbort`` every locked request whose ``LockReq`` was sent
+  before the master's ``Init`` arrived and that has not reached its executor,
+  stops its agents and answers ``InitAck``. A request whose ``LockReq`` leaves
+  after that is queued at the restarted master. While the link to the master is
+  down, waiting requests are answered the same way and no ``LockReq`` is sent. The master sends ``Resume`` to every socket
   once each peer has answered, or after the init timeout.
 * The holder restarts during its operation. The operation is lost (no response
   reaches the core, which was reset with it) and the master logs a possibly torn

@@ -14,8 +14,12 @@ pls_cshim.sv
 pls_ioshim_tgt.sv
 pls_ioshim.sv
 pls_intake.sv
+pls_xmsg_tx.sv
+pls_xmsg_rx.sv
 pls_xmsg.sv
 pls_arb.sv
+pls_quiesce_seq.sv
+pls_quiesce_local.sv
 pls_quiesce.sv
 pls_rmw_lanes.sv
 pls_rmw.sv
