@@ -1,0 +1,131 @@
+Pereira-SLU design notes
+========================
+
+These notes describe how each unit is built. What the block shows at its ports
+is in the port-level specification, and these notes do not repeat it.
+
+Every socket carries the same units. The arbiter and the sequencer are present
+in every copy and work only when the socket strap equals the master strap. Units
+talk through SystemVerilog interfaces (``pls_*_if``), and the top has flat ports
+with packed arrays for the replicated agents.
+
+Unit boundaries
+---------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 26 52
+
+   * - interface
+     - between
+     - contents
+   * - ``pls_chan_if``
+     - every flit channel
+     - valid, ready and one flit of the type given as parameter
+   * - ``pls_stop_if``
+     - local stop controller and each of the 24 agents
+     - stop, ack, flush, flush_done
+   * - ``pls_msg_rx_if``
+     - messenger and every consumer of lock messages
+     - one valid and message per source socket, no ready
+   * - ``pls_grant_if``
+     - arbiter and sequencer
+     - the pick (requester, tenant, class), take, and drops of a socket
+   * - ``pls_budget_if``
+     - regulator, arbiter and sequencer
+     - eligible and deny per tenant, grant and tenure charges
+   * - ``pls_exec_if``
+     - intake and executor
+     - the granted operation and its outcome
+   * - ``pls_holder_if``
+     - executor, local stop controller and recovery
+     - executor idle, abort answer with committed, torn split write,
+       watchdog release
+   * - ``pls_linkstat_if``
+     - messenger, sequencer, intake and recovery
+     - replay reports and link state
+   * - ``pls_watch_if``
+     - sequencer and recovery
+     - phase, epoch and holder, and the abort request
+   * - ``pls_localwd_if``
+     - local stop controller and recovery
+     - agents stopped, their acknowledgements, and the watchdog release
+
+Lock messages have five producers in a socket (intake, arbiter, sequencer, local
+stop controller and executor), each with its own ``msg_tx_t`` channel into the
+messenger. Every consumer sees every delivered message and keeps the ones it
+needs, so the messenger never routes by type.
+
+Arrays over 4,096 bits go through ``pls_ram_1r1w``, a register-file wrapper with
+one write port and a registered read port. Its behavioural body stands in for the
+platform macro in simulation. There are no clock gates or synchronizers, because
+the block has one clock. Any that are added go behind a wrapper of the same kind.
+
+Cluster shim
+------------
+
+``pls_cshim`` passes snoops, snoop responses, snoop data, completions and read
+data straight through. New requests go through a one-entry stage, so a request
+that is accepted just as stop rises is still forwarded in order and the drain
+waits for it, without ever withdrawing a valid from the fabric. Locked requests
+leave the same stage towards the intake. A 64-bit vector tracks forwarded
+requests and writebacks by tag, and the acknowledgement waits for it to empty and
+for the settle timer. Fabric completions and intake responses are merged round
+robin.
+
+Root-port shim
+--------------
+
+``pls_ioshim`` keeps its inbound traffic in stamp order with three queues, one
+per class. Stamps are widened internally against the newest stamp taken, so a
+posted write still in the fabric can lie far behind a completion that waits for
+it. A completion or a non-posted request at the head of its queue is released
+only when no older posted write is queued or outstanding in the fabric.
+
+The 16-entry hold buffer is a ``pls_fifo``. During the drain, posted writes keep
+flowing while a non-executor MMIO read that the shim passed is outstanding. After
+the shim has acknowledged, a completion for an executor passes with debt, and a
+completion for anyone else pushes the writes ahead of it, because another socket
+may still be draining. ``pls_ioshim_tgt`` carries the outbound MMIO path and a
+32-entry table of device-side read tags.
+
+Intake
+------
+
+``pls_intake`` takes one locked request per cycle from its 16 inputs by a
+registered round robin, so each ``ready`` comes from a flop. One stage classifies
+the request, checks it and looks up the policy, and the next writes the table.
+The payload (378 bits per cluster) sits in a 16-entry ``pls_ram_1r1w``, while the
+entry state, epoch, tenant, class, source and tag stay in flops so that a fault
+needs no RAM read. Messages from the master are registered once before any entry
+changes. ``LockReq`` leaves through a 16-place queue of cluster numbers in
+acceptance order, and the 64 policy counters share one saturating incrementer a
+stage after the classification.
+
+Entries move through Free, Classify, Send, Wait, Selected, Granted, Exec and
+Respond. A granted entry is read from the RAM and offered to the executor from
+the RAM's output register. An abort or a master restart that reaches a granted
+entry before the offer is answered by the intake. Once offered, the executor
+answers.
+
+Executor and ALU
+----------------
+
+``pls_rmw`` is one state machine (Idle, Read, Alu, Issue, Write, Poison, Unlock,
+Result) with one request register towards the fabric and an 8-bit set of
+outstanding accesses. Its tag is a 3-bit generation, one per operation, followed
+by the access kind and the line, so a completion of an earlier operation is
+recognised and dropped. ``pls_rmw_lanes`` places the operand's bytes across the
+two lines for both the read and the write.
+
+``pls_alu`` is combinational and takes one full stage with registers on both
+sides in the executor. The add is one 128-bit ``+`` masked to the size after the
+carry chain, minimum and maximum compare the masked values unsigned and correct
+with the sign bits of the size, and compare-and-swap compares only the bytes of
+the size. The far-atomics engine will reuse it.
+
+An ``Abort`` that reaches an idle executor is remembered until the next
+``Resume``, so a later start of that epoch is answered with an abort fault
+without touching the fabric. A start offered after the master's ``Init`` is
+refused the same way, because the ``Grant`` it came from was lost with the
+master.
