@@ -1,6 +1,7 @@
 #!/usr/bin/env bash
-# Elaborate one build with Yosys. read_slang drives an undriven net with x, so
-# any x constant left in the netlist is reported as an undriven net.
+# Elaborate one build with Yosys. read_slang drives an undriven net with x, so a
+# module-level connection of a net to an x constant is reported as undriven. An x
+# on a cell input comes from proc's handling of indexed writes and is not one.
 set -euo pipefail
 build=$1
 out=$2
@@ -11,10 +12,11 @@ if ! yosys -q -l "$out/$build.log" -s "$out/$build.ys" > /dev/null; then
   echo "elab $build: FAILED, see $out/$build.log"
   exit 1
 fi
-undriven=$(grep -cE "[0-9]+'[01]*x" "$out/$build.il" || true)
+pattern="^  connect .*[0-9]+'[01]*x"
+undriven=$(grep -cE "$pattern" "$out/$build.il" || true)
 if [ "$undriven" -ne 0 ]; then
   echo "elab $build: FAILED, $undriven undriven net connections:"
-  grep -nE "[0-9]+'[01]*x" "$out/$build.il" | head -20
+  grep -nE "$pattern" "$out/$build.il" | head -20
   exit 1
 fi
 echo "elab $build: clean"
