@@ -1,0 +1,282 @@
+Lock protocol models
+====================
+
+The lock handshake and the messenger's replay rules are checked with rumur
+before their RTL is written. We use two Murphi models in ``model/``:
+
+* ``pls_lock.m`` holds the lock protocol between three copies (socket 0 is the
+  master) with two stop agents per socket and one requester per socket. Links
+  deliver in order and exactly once within a link session. A lost message shows
+  up only as a delay and a replay report, which is what the messenger
+  guarantees.
+* ``pls_link.m`` holds one link between two copies with sequence numbers,
+  cumulative acknowledgements, the replay buffer, losses, duplicates, restarts
+  and link down. It checks that the messenger gives the guarantee that the
+  first model assumes.
+
+``make model`` runs ``model/run.sh``, which generates C with rumur, compiles it
+with ``cc -O2 -mcx16`` and runs each configuration below. A configuration fails
+on any error, on a cover that is never hit, or when it runs past 5 minutes.
+
+Protocol model
+--------------
+
+Every message of the protocol is modeled with the fields that the protocol
+reads: epoch, holder or requester, debt and committed. The master runs the
+sequencer phases (idle, stop, hold, flush, abort, init) and every socket runs the
+local stop controller, its intake entry and its executor. The master's own
+socket uses a loopback that never loses.
+
+================ ===== ====================================================
+size             model hardware
+================ ===== ====================================================
+sockets          3     4
+stop agents      2     24
+requesters       3     64
+epoch modulus    4     256
+link capacity    4     replay window of 8
+================ ===== ====================================================
+
+Checked properties:
+
+* at most one executor has an access outstanding;
+* an executor has an access outstanding only while every agent of every socket
+  has acknowledged the stop;
+* no state is stuck, and from every reachable state a state can be reached in
+  which every request has been answered and every socket released (rumur
+  liveness), so every stop ends in ``Resume``;
+* every locked request is answered at most once, and the liveness property
+  makes it exactly once;
+* a message that a state does not expect stops the run, except where the
+  protocol drops it (stale epoch, ``Resume`` to a running socket);
+* while no socket restarts, no message in flight is more than one epoch older
+  than the master's epoch.
+
+Nondeterministic events, each bounded per run: link losses (a message to a peer
+lost and replayed, a message from a peer lost and replayed, an acknowledgement
+lost so that a delivered message is replayed), watchdog expiries (stop, hold,
+flush, abort-ack, init, local), socket restarts and regulator denials. Agent
+acknowledgements, executor reads and writes, debt and the torn outcome of a
+split write are free choices.
+
+Messenger model
+---------------
+
+Two ends exchange data messages and the link control messages ``Init`` and
+``InitAck``. Every flit can be dropped or duplicated as it reaches the head of
+the wire, within the fault budget. Acknowledgements travel as their own flits
+and coalesce with one already queued at the tail. The link timeout expires only
+once nothing that could acknowledge the oldest message is still in flight,
+which is what the timer ordering in the specification guarantees. Ghost fields
+number the copies, the link sessions and the messages of a session.
+
+=========================== ===== ==========
+size                        model hardware
+=========================== ===== ==========
+sequence number modulus     8     256
+replay window (credit)      2     8
+``Init`` and ``InitAck``    2     2
+  outside the window
+replays before link down    2     8
+=========================== ===== ==========
+
+Checked properties:
+
+* a message is never delivered to a later copy of its receiver than the one it
+  was sent to;
+* within a session, messages are delivered in order with none lost or doubled;
+* from every reachable state, a state can be reached in which every message of
+  the current sessions has been delivered and both ends are up.
+
+Results
+-------
+
+=============== ========================================== ========== ========
+configuration   events per run                             states     time
+=============== ========================================== ========== ========
+lock_base       3 requests, 1 denial                       64,422     2 s
+lock_loss       3 requests, 1 link loss                    1,924,642  135 s
+lock_timer      3 requests, 1 watchdog expiry              1,906,395  119 s
+lock_restart    3 requests, 1 socket restart               2,490,424  115 s
+link_faults     2 messages each way, 2 link faults         9,014      1 s
+link_restart    2 messages each way, 1 fault, 1 restart    5,947,183  121 s
+=============== ========================================== ========== ========
+
+The times are on 8 shared threads and vary with load. The lock runs cover a
+grant, a flush, three requests outstanding at once, a denial, an abort, a commit
+seen during an abort, a write completing after an abort, a flush after an abort,
+and a master restart.
+
+Messenger rules
+---------------
+
+The architecture leaves open how a link resynchronises after a restart. The
+messenger must follow these rules, which the messenger model checks.
+
+1. A copy leaving reset puts ``Init`` as sequence number 0 at the head of its
+   replay buffer for every peer and sends nothing else on that link until the
+   link is up. Its receiver drops every flit from that peer, and ignores its
+   acknowledgements, until the link is up.
+2. ``Init`` and ``InitAck`` are sent outside the credit window, so the replay
+   buffer holds 8 messages plus one of each. The sequence number modulus must
+   exceed twice the number of messages that can be outstanding (10), which 256
+   does.
+3. An ``Init`` is accepted whatever its sequence number and whether replayed or
+   not, and is reported to the local stop controller as a restart of the peer.
+   The end drops every message it holds for that peer, sent or not, and numbers
+   on from where it was. It sends nothing to that peer until the controller
+   answers ``InitAck``. If its receiver is up it sets the expected number to the
+   ``Init``'s plus one. An end that is itself waiting for ``InitAck`` keeps its
+   own ``Init`` and what it has already sent, and its receiver stays down.
+4. ``InitAck`` carries in its acknowledgement field the sequence number after the
+   ``Init`` it answers. An end waiting for ``InitAck`` takes only one that is not
+   marked replayed and that answers its own ``Init``. It then sets the expected
+   number to the ``InitAck``'s plus one, removes its ``Init`` from the replay
+   buffer and the link is up. An end that is up takes a fresh ``InitAck`` the
+   same way, and a replayed one only when it is next in sequence.
+5. After the programmed number of replays without an acknowledgement that frees
+   a message, the link is down. The end starts over as in rule 1, except that it
+   numbers on, skipping 0, and reports the peer as restarted.
+
+A duplicated or replayed ``Init`` therefore reaches the peer as a second
+restart. The master answers it as it answers a restart (drop the queued
+requests of that socket, abort the open epoch or send ``Resume`` at once), so
+the master must accept a second ``InitAck`` from a socket in the init phase and
+a socket must accept a ``Resume`` while running.
+
+Decisions
+---------
+
+These points are not fixed by the architecture. Each is modeled as written here.
+
+* A socket answers the master's ``Init`` with ``InitAck`` only once its executor
+  has no access outstanding, for the same reason as ``AbortAck``. The interface
+  specification names the messenger as the sender of ``InitAck``. The local
+  stop controller decides when, and the messenger sends it.
+* ``Flush(E)`` is accepted by a socket that is still stopping in E or that is
+  stopped since its own reset, because after an abort the flush reaches every
+  socket. Such a socket answers ``FlushAck(E)`` once its root ports have sent
+  their held writes.
+* The abort-ack and init timeouts must each exceed the longest fabric access,
+  MMIO included. Otherwise the master can send ``Resume`` while an aborted
+  executor still has a write outstanding, and that write lands after other
+  agents run again. The model lets these timeouts expire only while no executor
+  has an access outstanding. The timer table should state this ordering.
+* A socket's local watchdog releases its agents only while its own executor is
+  idle. The model lets it expire only while the master is idle, which the timer
+  ordering gives.
+* A flush that times out is not run again. The abort that follows ends in
+  ``Resume`` without a flush, and the debt is logged. An abort-ack timeout also
+  skips a flush owed by a commit seen during the abort.
+* When a peer restarts during an abort, the master clears that socket's
+  ``AbortAck`` and sends it ``Abort`` again after ``InitAck``.
+* ``Abort`` while a write is outstanding lets the write finish. A single-line
+  write then commits and ``Unlock`` follows, a split lock cut after its first
+  write is poisoned. Both match the abort table of the interface specification.
+* A locked request is accepted from a cluster only while its socket is running,
+  and the intake sends ``LockReq`` only once the link to the master is up.
+* A request held by a copy that restarts is lost with the copy and is not
+  answered.
+* A ``Resume`` that reaches a running socket (after its local watchdog, or a
+  second ``Resume`` after a doubled ``Init``) is dropped and counted.
+* No message in flight is ever more than one epoch older than the master's
+  epoch, because each link is in order and every socket answers each epoch
+  before the next opens, or the watchdogs end it. With an epoch modulus of 4 in
+  the model and 256 in hardware, a stale message cannot alias the open epoch.
+  A master restart resets the epoch, and the link rules drop every message of
+  the old session.
+
+Counterexamples
+---------------
+
+Each of these was found by a run, and the protocol above contains its fix. Each
+should become a directed top-level test.
+
+1. Flush after an abort reaches a restarted socket (protocol model).
+
+   * The holder on socket 0 commits with debt, and ``Unlock`` is still in the
+     loopback.
+   * Socket 1 restarts. Its ``Init`` makes the master abort the epoch.
+   * The master sees ``Unlock`` during the abort, so a flush is owed.
+   * After every ``AbortAck`` the master sends ``Flush(E)``. Socket 1 is stopped
+     since reset and has no epoch, and rejects it.
+
+   Fix: a socket stopped since reset, or still stopping in E, accepts
+   ``Flush(E)`` and answers ``FlushAck(E)``.
+
+2. Sequence numbers alias when control messages are counted (messenger model).
+
+   * End A sends two messages to end B, and B restarts with a doubled ``Init``.
+   * A answers each ``Init`` with an ``InitAck``, so four messages are
+     outstanding with a modulus of 4.
+   * B's acknowledgement wraps to the oldest number and A ignores it, then
+     replays. B delivers a message meant for its earlier copy.
+
+   Fix: ``Init`` and ``InitAck`` are counted in the outstanding messages, and the
+   modulus exceeds twice that count.
+
+3. A restarting end loses its own ``Init`` (messenger model).
+
+   * Both ends restart. End A's wire is full, so its ``Init`` is still queued.
+   * A receives B's ``Init`` and drops everything it holds, its own ``Init``
+     included, then answers ``InitAck``.
+   * B comes up on that ``InitAck``, but A waits for an ``InitAck`` that B never
+     sends, and replays forever.
+
+   Fix: an end waiting for ``InitAck`` keeps its own ``Init``.
+
+4. A stale ``Init`` brings up a restarted end (messenger model).
+
+   * End A restarts and its ``Init`` is doubled. B answers the first, and A comes
+     up and sends data to B.
+   * B restarts. The doubled ``Init`` from A reaches B's new copy, which took it
+     as the peer's restart and brought its receiver up.
+   * A's data, sent to B's old copy, is delivered to the new one.
+
+   Fix: an end waiting for its own ``InitAck`` takes a peer's ``Init`` as a
+   restart of the peer but keeps its receiver down.
+
+5. The replay buffer fills with ``InitAck`` messages (messenger model).
+
+   * End B restarts. A's ``InitAck`` is lost, B replays ``Init``, and A answers
+     again. That answer is lost too.
+   * A's buffer now holds its earlier messages and two ``InitAck`` messages that
+     B, still waiting, ignores because they come back marked replayed.
+   * A has no room to answer B's next ``Init``, and the link stays stuck.
+
+   Fix: an ``Init`` drops every message held for that peer, sent or not, and a
+   link that makes no progress goes down and starts over.
+
+6. An ``InitAck`` answers the wrong ``Init`` (messenger model).
+
+   * End B's link goes down and B sends an ``Init`` whose number wrapped to 0.
+   * A answers it, and before that ``InitAck`` arrives B's copy restarts and
+     sends its own ``Init``, also numbered 0.
+   * B's new copy takes the old ``InitAck``, comes up, and receives data that A
+     sent to its old copy.
+
+   Fix: ``InitAck`` names the ``Init`` it answers, and a link-down ``Init`` never
+   uses sequence number 0.
+
+What the models leave out
+-------------------------
+
+* Arbitration order. The master picks any waiting request, so the grant bound
+  of 64 tenures is left to the formal proof of the arbiter. The liveness
+  property shows that no request can be trapped, not that it is granted in
+  order.
+* Timing. Only the order of the timers is modeled, through the guards named
+  above.
+* Tenants, lock classes, the stuck agent reported in ``AbortAck`` and the error
+  log contents.
+* The protocol model does not double ``Init`` or take a link down. It relies on
+  the messenger model for those, and on the master answering a second restart
+  of the same socket as it answers the first.
+* A copy that restarts a second time before its first ``Init`` is answered. Both
+  ``Init`` messages are numbered 0, so an ``InitAck`` to the first can bring up
+  the second copy, which then receives what the master sent after answering the
+  first. Such messages are only the master's answer to a restart, so the
+  socket must drop, and count, a ``Grant`` or ``Deny`` that matches no intake
+  entry.
+* One restart of each end of a link in one run, and two faults together with a
+  restart, exceed the 5-minute limit and are not part of ``make model``.

@@ -1,0 +1,53 @@
+#!/bin/sh
+# Usage: model/run.sh [build folder] [configuration name ...]
+set -eu
+
+here=$(cd "$(dirname "$0")" && pwd)
+build=${1:-/tmp/build_model}
+[ $# -gt 0 ] && shift
+limit=${MODEL_TIME_LIMIT:-300}
+mkdir -p "$build"
+
+# name, model, constants
+configs='
+lock_base    pls_lock  Q0=1 Q1=1 Q2=1 MAXF=0 MAXW=0 MAXR=0 MAXD=1
+lock_loss    pls_lock  Q0=1 Q1=1 Q2=1 MAXF=1 MAXW=0 MAXR=0 MAXD=0
+lock_timer   pls_lock  Q0=1 Q1=1 Q2=1 MAXF=0 MAXW=1 MAXR=0 MAXD=0
+lock_restart pls_lock  Q0=1 Q1=1 Q2=1 MAXF=0 MAXW=0 MAXR=1 MAXD=0
+link_faults  pls_link  MAXMSG=2 MAXF=2 MAXR=0
+link_restart pls_link  MAXMSG=2 MAXF=1 MAXR=1
+'
+
+failed=0
+echo "$configs" | while read -r name model constants; do
+  [ -z "$name" ] && continue
+  if [ $# -gt 0 ]; then
+    case " $* " in *" $name "*) ;; *) continue ;; esac
+  fi
+
+  {
+    echo "const"
+    for c in $constants; do echo "  ${c%%=*}: ${c#*=};"; done
+    cat "$here/$model.m"
+  } > "$build/$name.m"
+
+  rumur --deadlock-detection stuck --pack-state off --output "$build/$name.c" "$build/$name.m"
+  cc -O2 -mcx16 -o "$build/$name" "$build/$name.c" -lpthread
+
+  start=$(date +%s)
+  status=0
+  timeout "$limit" "$build/$name" > "$build/$name.log" 2>&1 || status=$?
+  took=$(( $(date +%s) - start ))
+  states=$(sed -n 's/^\t*\([0-9]*\) states, .*/\1/p' "$build/$name.log" | tail -1)
+
+  if [ "$status" -eq 124 ]; then
+    echo "$name: FAIL, over $limit s"
+    failed=1
+  elif [ "$status" -ne 0 ] || ! grep -q "No error found" "$build/$name.log"; then
+    echo "$name: FAIL, see $build/$name.log"
+    failed=1
+  else
+    echo "$name: pass, $states states, $took s"
+  fi
+  [ "$failed" -eq 0 ] || exit 1
+done
