@@ -402,7 +402,9 @@ AbortAck      every socket          master                epoch, committed,
 Resume        master                every socket, or one  epoch
                                     restarted socket
 Init          messenger after reset every peer            none
-InitAck       messenger             the Init's sender     none
+              or link down
+InitAck       messenger             the Init's sender     ack: the number after the
+                                                          answered Init
 ============= ===================== ===================== ===========================
 
 A normal lock runs in this order.
@@ -502,6 +504,16 @@ progress the link is down, which is treated like a restart of the peer.
 A broadcast enters every destination link in the same cycle. A link whose credits
 are exhausted delays only its own copy of the message.
 
+A link resynchronises after a restart of either end, or after it went down, by
+the five rules in the lock protocol model notes (section Messenger rules). In
+short, ``Init`` is sequence number 0 after a reset and never 0 after a link went
+down, ``Init`` and ``InitAck`` travel outside the credit window, every ``Init``
+is accepted whatever its number and counts as a restart of its sender, and
+``InitAck`` names the ``Init`` it answers in its ``ack`` field. A duplicated or
+replayed ``Init`` therefore reaches the peer as a second restart. The answer to
+the master's ``Init`` waits until the socket's executor has no access
+outstanding.
+
 A replay is reported to the recovery unit of the sending socket, and a replayed
 message is reported by the receiving socket when delivered. On the master, a
 report of a message of the open epoch aborts that epoch with cause
@@ -528,6 +540,13 @@ stopped and its messenger sends ``Init`` to every peer.
 * The holder restarts during its operation. The operation is lost (no response
   reaches the core, which was reset with it) and the master logs a possibly torn
   split write.
+
+A socket that is still stopping in an epoch, or stopped since its own reset,
+accepts ``Flush`` of that epoch and answers ``FlushAck`` once its root ports have
+sent their held writes, because the flush after an abort reaches every socket.
+The master accepts a second ``InitAck`` from a socket during its init phase, and
+a running socket drops a ``Resume`` and counts it. A ``Grant`` or ``Deny`` that
+matches no waiting intake entry is dropped and counted.
 
 An access in the first cycle after reset is held at the port until the first
 ``Resume``, which is the only thing that opens the request channels.
@@ -559,7 +578,11 @@ settle_time        1,024     Above the longest completion latency in the fabric.
 link_down_replays  8         Replays without progress before a link is down.
 ================== ========= =========================================================
 
-The defaults assume a link latency of at most 200 cycles one way.
+The defaults assume a link latency of at most 200 cycles one way. The abort-ack
+and init timeouts must also exceed the longest fabric access, MMIO included, so
+that ``Resume`` never leaves while an aborted executor still has a write
+outstanding. The local watchdog releases a socket's agents only while its own
+executor is idle.
 
 Far atomics
 -----------
