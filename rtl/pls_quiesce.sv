@@ -1,0 +1,124 @@
+// Quiesce unit with the global sequencer and the local stop controller.
+module pls_quiesce
+  import pls_pkg::*;
+#(
+    parameter int unsigned NUM_SOCKETS = 4
+) (
+    input logic       clk,
+    input logic       rst_n,
+    input socket_t    socket_id,
+    input socket_t    master_socket,
+    input timer_cfg_t timers,
+
+    pls_msg_rx_if.consumer msg_rx,
+    pls_chan_if.tx seq_msg_tx,  // msg_tx_t, StopReq, Grant, Flush, Abort, Resume
+    pls_chan_if.tx local_msg_tx,  // msg_tx_t, StopAck, FlushAck, AbortAck
+    pls_grant_if.seq grant,
+    pls_budget_if.seq budget,
+    pls_watch_if.seq watch,
+    pls_linkstat_if.mon linkstat,
+    pls_stop_if.ctrl agent_stop[NumStopAgents],
+    pls_holder_if.local_ctrl holder,
+    pls_localwd_if.local_ctrl localwd
+);
+
+  logic    [15:0] seq_stale_count;
+  logic    [15:0] seq_unexpected_count;
+  logic           seq_illegal;
+  logic    [15:0] local_stale_count;
+  logic    [15:0] local_unexpected_count;
+  logic           local_illegal;
+
+  // SEQUENCER
+  msg_tx_t        seq_tx_flit;
+  msg_tx_t        local_tx_flit;
+
+  pls_quiesce_seq #(
+      .NUM_SOCKETS(NUM_SOCKETS)
+  ) u_seq (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .socket_id       (socket_id),
+      .master_socket   (master_socket),
+      .init_timeout    (timers.init_timeout),
+      .rx_valid        (msg_rx.valid),
+      .rx_msg          (msg_rx.msg),
+      .tx_valid        (seq_msg_tx.valid),
+      .tx_ready        (seq_msg_tx.ready),
+      .tx_flit         (seq_tx_flit),
+      .pick_valid      (grant.pick_valid),
+      .pick_requester  (grant.pick_requester),
+      .pick_tenant     (grant.pick_tenant),
+      .pick_class      (grant.pick_class),
+      .take            (grant.take),
+      .drop_valid      (grant.drop_valid),
+      .drop_socket     (grant.drop_socket),
+      .grant_valid     (budget.grant_valid),
+      .grant_tenant    (budget.grant_tenant),
+      .tenure_valid    (budget.tenure_valid),
+      .tenure_tenant   (budget.tenure_tenant),
+      .tenure_cycles   (budget.tenure_cycles),
+      .phase           (watch.phase),
+      .epoch           (watch.epoch),
+      .holder          (watch.holder),
+      .abort_req       (watch.abort_req),
+      .abort_cause     (watch.abort_cause),
+      .link_up         (linkstat.link_up),
+      .stale_count     (seq_stale_count),
+      .unexpected_count(seq_unexpected_count),
+      .rx_illegal      (seq_illegal)
+  );
+
+  assign seq_msg_tx.flit = seq_tx_flit;
+
+  // LOCAL STOP CONTROLLER
+  logic [NumStopAgents-1:0] stop;
+  logic [NumStopAgents-1:0] flush;
+  logic [NumStopAgents-1:0] ack;
+  logic [NumStopAgents-1:0] flush_done;
+
+  for (genvar a = 0; a < NumStopAgents; a++) begin : g_agent
+    assign agent_stop[a].stop = stop[a];
+    assign agent_stop[a].flush = flush[a];
+    assign ack[a] = agent_stop[a].ack;
+    assign flush_done[a] = agent_stop[a].flush_done;
+  end
+
+  pls_quiesce_local u_local (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .socket_id       (socket_id),
+      .master_socket   (master_socket),
+      .rx_valid        (msg_rx.valid),
+      .rx_msg          (msg_rx.msg),
+      .tx_valid        (local_msg_tx.valid),
+      .tx_ready        (local_msg_tx.ready),
+      .tx_flit         (local_tx_flit),
+      .stop            (stop),
+      .flush           (flush),
+      .ack             (ack),
+      .flush_done      (flush_done),
+      .holder_idle     (holder.idle),
+      .abort_done      (holder.abort_done),
+      .abort_committed (holder.abort_committed),
+      .abort_epoch     (holder.abort_epoch),
+      .release_agents  (localwd.release_agents),
+      .stopped         (localwd.stopped),
+      .agent_ack       (localwd.agent_ack),
+      .stale_count     (local_stale_count),
+      .unexpected_count(local_unexpected_count),
+      .rx_illegal      (local_illegal)
+  );
+
+  assign local_msg_tx.flit = local_tx_flit;
+
+  // The counters wait for the register file and the flags are read by the
+  // bound checker. The other timers run in the recovery unit.
+  logic unused;
+  assign unused = ^{seq_stale_count, seq_unexpected_count, seq_illegal, local_stale_count,
+                    local_unexpected_count, local_illegal, timers};
+
+  // The executor may hand over a result held for a Resume that will not come
+  assign holder.watchdog_release = localwd.release_agents;
+
+endmodule

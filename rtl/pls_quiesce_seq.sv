@@ -1,0 +1,528 @@
+// Global lock sequencer, active on the master socket only.
+module pls_quiesce_seq
+  import pls_pkg::*;
+#(
+    parameter int unsigned NUM_SOCKETS = 4
+) (
+    input logic    clk,
+    input logic    rst_n,
+    input socket_t socket_id,
+    input socket_t master_socket,
+    input timer_t  init_timeout,
+
+    // MESSAGES
+    input  logic      [MaxSockets-1:0] rx_valid,
+    input  lock_msg_t [MaxSockets-1:0] rx_msg,
+    output logic                       tx_valid,
+    input  logic                       tx_ready,
+    output msg_tx_t                    tx_flit,
+
+    // ARBITER
+    input  logic        pick_valid,
+    input  requester_t  pick_requester,
+    input  tenant_t     pick_tenant,
+    input  lock_class_e pick_class,
+    output logic        take,
+    output logic        drop_valid,
+    output socket_t     drop_socket,
+
+    // REGULATOR
+    output logic    grant_valid,
+    output tenant_t grant_tenant,
+    output logic    tenure_valid,
+    output tenant_t tenure_tenant,
+    output qcount_t tenure_cycles,
+
+    // RECOVERY
+    output seq_phase_e   phase,
+    output epoch_t       epoch,
+    output requester_t   holder,
+    input  logic         abort_req,
+    input  abort_cause_e abort_cause,
+    input  socket_mask_t link_up,
+
+    // DROPPED MESSAGES
+    output logic [15:0] stale_count,       // epoch not open, saturating
+    output logic [15:0] unexpected_count,  // open epoch, wrong phase or sender, saturating
+    output logic        rx_illegal         // a drop that the protocol never produces
+);
+
+  localparam socket_mask_t AllSockets = socket_mask_t'((1 << NUM_SOCKETS) - 1);
+
+  typedef enum logic [2:0] {
+    ActNone          = 3'd0,
+    ActResumeAll     = 3'd1,
+    ActResumeRestart = 3'd2,  // Resume to restarted peers while idle
+    ActStopReq       = 3'd3,
+    ActGrant         = 3'd4,
+    ActFlush         = 3'd5,
+    ActAbortAll      = 3'd6,
+    ActAbortRestart  = 3'd7   // Abort again to peers restarted during the abort
+  } action_e;
+
+  logic         is_master;
+  socket_mask_t peers;
+
+  assign is_master = socket_id == master_socket;
+  assign peers = AllSockets & ~(socket_mask_t'(1) << master_socket);
+
+  // STATE
+  seq_phase_e   phase_q;
+  epoch_t       epoch_q;
+  requester_t   holder_q;
+  socket_mask_t got_q;  // acknowledgements of the current phase
+  logic         unlock_q;  // Unlock of the open epoch seen, the commit
+  logic         debt_q;
+  logic         flushed_q;
+  logic         abort_owed_q;
+  abort_cause_e cause_q;
+  logic         expired_q;  // abort-ack timeout
+  socket_mask_t restart_q;  // restarted peers owed a Resume or an Abort
+  socket_mask_t asked_again_q;  // peers asked again during the abort of this epoch
+  socket_mask_t drop_q;
+  timer_t       init_count_q;
+  socket_mask_t link_up_q;
+
+  logic         epoch_open;
+  socket_t      holder_socket;
+
+  assign epoch_open = phase_q inside {PhaseStop, PhaseHold, PhaseFlush, PhaseAbort};
+  assign holder_socket = holder_q[RequesterW-1-:SocketW];
+
+  // RECEIVE
+  // Every message is taken in the cycle it arrives. Its effect is recorded
+  // in the flags above and acted on by the action stage in a later cycle.
+  socket_mask_t rx_stop_ack;
+  socket_mask_t rx_flush_ack;
+  socket_mask_t rx_abort_ack;
+  socket_mask_t rx_init_ack;
+  socket_mask_t rx_unlock;
+  socket_mask_t rx_init;
+  socket_mask_t rx_stale;
+  socket_mask_t rx_unexpected;
+  socket_mask_t rx_bad;
+
+  socket_mask_t rx_debt;
+
+  for (genvar s = 0; s < MaxSockets; s++) begin : g_rx
+    // Only the type, epoch and debt of a message matter here
+    /* verilator lint_off UNUSEDSIGNAL */
+    lock_msg_t msg;
+    /* verilator lint_on UNUSEDSIGNAL */
+    logic      valid;
+    logic      epoch_msg;
+    logic      current;
+    logic      taken;
+    logic      legal;
+
+    assign msg = rx_msg[s];
+    assign valid = rx_valid[s] && is_master && AllSockets[s];
+    assign epoch_msg = msg.mtype inside {MsgStopAck, MsgUnlock, MsgFlushAck, MsgAbortAck};
+    assign current = epoch_open && msg.epoch == epoch_q;
+    assign rx_debt[s] = msg.debt;
+
+    assign rx_stop_ack[s] = valid && msg.mtype == MsgStopAck && current &&
+        phase_q == PhaseStop && !got_q[s];
+    assign rx_flush_ack[s] = valid && msg.mtype == MsgFlushAck && current &&
+        phase_q == PhaseFlush && !got_q[s];
+    assign rx_abort_ack[s] = valid && msg.mtype == MsgAbortAck && current &&
+        phase_q == PhaseAbort && !got_q[s];
+    assign rx_unlock[s] = valid && msg.mtype == MsgUnlock && current &&
+        phase_q inside {PhaseHold, PhaseAbort} && !unlock_q && socket_t'(s) == holder_socket;
+    assign rx_init_ack[s] = valid && msg.mtype == MsgInitAck && phase_q == PhaseInit &&
+        peers[s] && !got_q[s];
+    assign rx_init[s] = valid && msg.mtype == MsgInit && peers[s];
+
+    assign taken = rx_stop_ack[s] || rx_flush_ack[s] || rx_abort_ack[s] || rx_unlock[s] ||
+        rx_init_ack[s] || rx_init[s];
+    assign rx_stale[s] = valid && epoch_msg && !current;
+    assign rx_unexpected[s] = valid && !taken && !rx_stale[s] &&
+        (epoch_msg || msg.mtype inside {MsgInit, MsgInitAck});
+
+    // Acknowledgements of the stop or the flush still arrive after an abort
+    // has overtaken them. A peer restarted during the abort can answer both
+    // Aborts, the broadcast that was still queued when its Init arrived and
+    // the one sent again. A doubled Init on the link is answered twice, so a
+    // second InitAck can come at any time.
+    assign legal = (phase_q == PhaseAbort && msg.mtype inside {MsgStopAck, MsgFlushAck}) ||
+        (msg.mtype == MsgAbortAck && asked_again_q[s]) || msg.mtype == MsgInitAck;
+    assign rx_bad[s] = rx_unexpected[s] && !legal;
+  end
+
+  assign rx_illegal = |rx_bad;
+
+  // RESTARTS
+  // A falling link is handled like an Init from that peer.
+  socket_mask_t link_fell;
+  socket_mask_t restart_in;
+  abort_cause_e restart_cause;
+
+  assign link_fell = link_up_q & ~link_up & peers;
+  assign restart_in = (rx_init | link_fell) & {MaxSockets{is_master}};
+  assign restart_cause = |rx_init ? CausePeerRestart : CauseLinkLoss;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      link_up_q <= '0;
+    end else begin
+      link_up_q <= link_up;
+    end
+  end
+
+  // ACTION
+  // One message is queued per cycle, and only when the queue has room.
+  logic    queue_ready;
+  logic    all_got;
+  logic    peers_got;
+  logic    init_done;
+  logic    flush_owed;
+  action_e action;
+
+  assign all_got = (got_q & AllSockets) == AllSockets;
+  assign peers_got = (got_q & peers) == peers;
+  assign init_done = peers_got || init_count_q >= init_timeout;
+  assign flush_owed = unlock_q && debt_q && !flushed_q;
+
+  always_comb begin
+    action = ActNone;
+    if (is_master && queue_ready) begin
+      case (phase_q)
+        PhaseInit: begin
+          if (init_done) action = ActResumeAll;
+        end
+        PhaseIdle: begin
+          if (restart_q != '0) action = ActResumeRestart;
+          else if (pick_valid) action = ActStopReq;
+        end
+        PhaseStop: begin
+          if (all_got) action = ActGrant;
+          else if (abort_owed_q) action = ActAbortAll;
+        end
+        PhaseHold: begin
+          if (unlock_q) action = debt_q ? ActFlush : ActResumeAll;
+          else if (abort_owed_q) action = ActAbortAll;
+        end
+        PhaseFlush: begin
+          if (all_got) action = ActResumeAll;
+          else if (abort_owed_q) action = ActAbortAll;
+        end
+        // The abort-ack timeout resumes at once, without a flush owed by a
+        // commit seen during the abort.
+        PhaseAbort: begin
+          if (expired_q) action = ActResumeAll;
+          else if (all_got) action = flush_owed ? ActFlush : ActResumeAll;
+          else if (restart_q != '0) action = ActAbortRestart;
+        end
+        default: action = ActNone;
+      endcase
+    end
+  end
+
+  assign take = action == ActStopReq;
+  assign grant_valid = take;
+  assign grant_tenant = pick_tenant;
+
+  // OUTGOING MESSAGE
+  msg_tx_t    queue_in;
+  logic [1:0] queue_count;
+  logic    queue_push;
+  epoch_t  epoch_next;
+
+  assign epoch_next = epoch_q + epoch_t'(1);
+  assign queue_push = action != ActNone;
+
+  always_comb begin
+    queue_in = '0;
+    queue_in.dst = AllSockets;
+    queue_in.msg.src = socket_id;
+    queue_in.msg.epoch = epoch_q;
+    queue_in.msg.requester = holder_q;
+    case (action)
+      ActResumeAll: queue_in.msg.mtype = MsgResume;
+      ActResumeRestart: begin
+        queue_in.dst = restart_q;
+        queue_in.msg.mtype = MsgResume;
+      end
+      ActStopReq: begin
+        queue_in.msg.mtype = MsgStopReq;
+        queue_in.msg.epoch = epoch_next;
+        queue_in.msg.requester = pick_requester;
+        queue_in.msg.tenant = pick_tenant;
+        queue_in.msg.lclass = pick_class;
+      end
+      ActGrant: begin
+        queue_in.dst = socket_mask_t'(1) << holder_socket;
+        queue_in.msg.mtype = MsgGrant;
+      end
+      ActFlush: queue_in.msg.mtype = MsgFlush;
+      ActAbortAll: begin
+        queue_in.msg.mtype = MsgAbort;
+        queue_in.msg.cause = cause_q;
+      end
+      ActAbortRestart: begin
+        queue_in.dst = restart_q;
+        queue_in.msg.mtype = MsgAbort;
+        queue_in.msg.cause = cause_q;
+      end
+      default: ;
+    endcase
+  end
+
+  // Two entries let a broadcast and the message after it go back to back.
+  pls_fifo #(
+      .T    (msg_tx_t),
+      .DEPTH(2)
+  ) u_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (queue_push),
+      .in_ready (queue_ready),
+      .in_data  (queue_in),
+      .out_valid(tx_valid),
+      .out_ready(tx_ready),
+      .out_data (tx_flit),
+      .count    (queue_count)
+  );
+
+  // The level is read by the bound checker only
+  logic unused;
+  assign unused = ^queue_count;
+
+  // PHASE
+  logic leave_open;  // the open epoch ends or turns into an abort
+  logic leave_abort;
+
+  assign leave_open  = action inside {ActResumeAll, ActAbortAll};
+  assign leave_abort = phase_q == PhaseAbort && action inside {ActResumeAll, ActFlush};
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      phase_q  <= is_master ? PhaseInit : PhaseIdle;
+      epoch_q  <= '0;
+      holder_q <= '0;
+    end else begin
+      case (action)
+        ActResumeAll: phase_q <= PhaseIdle;
+        ActStopReq: begin
+          phase_q  <= PhaseStop;
+          epoch_q  <= epoch_next;
+          holder_q <= pick_requester;
+        end
+        ActGrant: phase_q <= PhaseHold;
+        ActFlush: phase_q <= PhaseFlush;
+        ActAbortAll: phase_q <= PhaseAbort;
+        default: ;
+      endcase
+    end
+  end
+
+  // ACKNOWLEDGEMENTS
+  // A peer that restarts during the abort is asked again
+  logic         got_clear;
+  socket_mask_t got_lost;
+
+  assign got_lost  = phase_q == PhaseAbort ? restart_in : '0;
+  assign got_clear = action inside {ActResumeAll, ActStopReq, ActGrant, ActFlush, ActAbortAll};
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      got_q <= '0;
+    end else if (got_clear) begin
+      got_q <= '0;
+    end else begin
+      got_q <= (got_q | rx_stop_ack | rx_flush_ack | rx_abort_ack | rx_init_ack) & ~got_lost;
+    end
+  end
+
+  // COMMIT, DEBT AND FLUSH
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      unlock_q  <= 1'b0;
+      debt_q    <= 1'b0;
+      flushed_q <= 1'b0;
+    end else if (action == ActStopReq || action == ActResumeAll) begin
+      unlock_q  <= 1'b0;
+      debt_q    <= 1'b0;
+      flushed_q <= 1'b0;
+    end else begin
+      if (|rx_unlock) begin
+        unlock_q <= 1'b1;
+        debt_q   <= |(rx_unlock & rx_debt);
+      end
+      if (action == ActFlush) begin
+        flushed_q <= 1'b1;
+      end
+    end
+  end
+
+  // ABORT REQUESTS
+  // A request that arrives while the epoch is ending is dropped, because the
+  // broadcast queued in the same cycle reaches every socket anyway. An abort
+  // owed when the stop completes is carried into the hold.
+  logic in_open;
+  logic abort_in;
+
+  assign in_open = phase_q inside {PhaseStop, PhaseHold, PhaseFlush};
+  assign abort_in = in_open && (abort_req || restart_in != '0) ||
+      (action == ActStopReq && restart_in != '0);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      abort_owed_q <= 1'b0;
+      cause_q      <= CauseNone;
+    end else if (leave_open) begin
+      abort_owed_q <= 1'b0;
+    end else if (abort_in && !abort_owed_q) begin
+      abort_owed_q <= 1'b1;
+      cause_q      <= abort_req && in_open ? abort_cause : restart_cause;
+    end
+  end
+
+  // A further request from the recovery unit during the abort is the
+  // abort-ack timeout.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      expired_q <= 1'b0;
+    end else if (leave_abort || phase_q != PhaseAbort) begin
+      expired_q <= 1'b0;
+    end else if (abort_req) begin
+      expired_q <= 1'b1;
+    end
+  end
+
+  // RESTARTED PEERS
+  // While idle a restarted peer gets Resume of the current epoch. During an
+  // abort it gets the Abort again. A restart in the cycle of a StopReq
+  // aborts the new epoch instead, because the StopReq may name a request
+  // that the restarted copy has lost.
+  logic restart_sent;
+  logic restart_kept;
+
+  assign restart_sent = action inside {ActResumeRestart, ActAbortRestart} || leave_abort;
+  assign restart_kept = (phase_q == PhaseIdle && action != ActStopReq) ||
+      (phase_q == PhaseAbort && !leave_abort);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      restart_q     <= '0;
+      asked_again_q <= '0;
+    end else begin
+      restart_q <= (restart_sent ? '0 : restart_q) | (restart_kept ? restart_in : '0);
+      if (action == ActResumeAll) begin
+        asked_again_q <= '0;
+      end else if (phase_q == PhaseAbort && !leave_abort) begin
+        asked_again_q <= asked_again_q | restart_in;
+      end
+    end
+  end
+
+  // Dropped requests reach the arbiter one socket per cycle
+  socket_t drop_next;
+
+  always_comb begin
+    drop_next = '0;
+    for (int s = MaxSockets - 1; s >= 0; s--) begin
+      if (drop_q[s]) drop_next = socket_t'(s);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      drop_q <= '0;
+    end else begin
+      drop_q <= (drop_q & ~(socket_mask_t'(1) << drop_next)) | restart_in;
+    end
+  end
+
+  assign drop_valid  = drop_q != '0;
+  assign drop_socket = drop_next;
+
+  // INIT TIMEOUT
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      init_count_q <= '0;
+    end else if (phase_q == PhaseInit && is_master && init_count_q < init_timeout) begin
+      init_count_q <= init_count_q + timer_t'(1);
+    end
+  end
+
+  // TENURE
+  // A tenure runs from the cycle the messenger takes StopReq to the cycle it
+  // takes the broadcast Resume that closes it.
+  logic    tx_fire;
+  logic    tenure_open_q;
+  qcount_t tenure_count_q;
+  tenant_t tenure_tenant_q;
+  logic    tenure_end;
+
+  assign tx_fire = tx_valid && tx_ready;
+  assign tenure_end = tx_fire && tx_flit.msg.mtype == MsgResume && tenure_open_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      tenure_open_q  <= 1'b0;
+      tenure_count_q <= '0;
+      tenure_valid   <= 1'b0;
+    end else begin
+      tenure_valid <= tenure_end;
+      if (tx_fire && tx_flit.msg.mtype == MsgStopReq) begin
+        tenure_open_q  <= 1'b1;
+        tenure_count_q <= qcount_t'(1);
+      end else if (tenure_end) begin
+        tenure_open_q <= 1'b0;
+      end else if (tenure_open_q && tenure_count_q != '1) begin
+        tenure_count_q <= tenure_count_q + qcount_t'(1);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (tx_fire && tx_flit.msg.mtype == MsgStopReq) begin
+      tenure_tenant_q <= tx_flit.msg.tenant;
+    end
+    if (tenure_end) begin
+      tenure_tenant <= tenure_tenant_q;
+      tenure_cycles <= tenure_count_q;
+    end
+  end
+
+  // COUNTERS
+  logic [15:0] stale_q;
+  logic [15:0] unexpected_q;
+  logic [ 2:0] stale_now;
+  logic [ 2:0] unexpected_now;
+
+  always_comb begin
+    stale_now = '0;
+    unexpected_now = '0;
+    for (int s = 0; s < MaxSockets; s++) begin
+      stale_now = stale_now + 3'(rx_stale[s]);
+      unexpected_now = unexpected_now + 3'(rx_unexpected[s]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stale_q <= '0;
+      unexpected_q <= '0;
+    end else begin
+      stale_q <= saturate(stale_q, stale_now);
+      unexpected_q <= saturate(unexpected_q, unexpected_now);
+    end
+  end
+
+  function automatic logic [15:0] saturate(logic [15:0] count, logic [2:0] add);
+    logic [16:0] sum;
+    sum = {1'b0, count} + 17'(add);
+    return sum[16] ? '1 : sum[15:0];
+  endfunction
+
+  assign stale_count = stale_q;
+  assign unexpected_count = unexpected_q;
+
+  // PUBLISHED STATE
+  assign phase = phase_q;
+  assign epoch = epoch_q;
+  assign holder = holder_q;
+
+endmodule
