@@ -23,3 +23,8 @@ lint_off -rule PINCONNECTEMPTY -file "*/pls_top.sv" -match "*err_*"
 // Until the register file is part of the block every APB access is refused
 // without looking at its address, data or direction.
 lint_off -rule UNUSEDSIGNAL -file "*/pls_top.sv" -match "*'p*_i'*"
+
+// The regulator is not yet part of the block, so the sequencer's grant and
+// tenure charges have no reader.
+lint_off -rule UNUSEDSIGNAL -file "*/pls_budget_if.sv" -match "*'grant_*"
+lint_off -rule UNUSEDSIGNAL -file "*/pls_budget_if.sv" -match "*'tenure_*"

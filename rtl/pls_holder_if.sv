@@ -2,17 +2,19 @@
 interface pls_holder_if;
   import pls_pkg::*;
 
-  logic   idle;             // no operation and no fabric access outstanding
-  logic   abort_done;       // pulse, the executor has settled after Abort
+  logic   idle;  // no operation and no fabric access outstanding
+  logic   access_idle;  // no fabric access outstanding, a held result allowed
+  logic   abort_done;  // pulse, the executor has settled after Abort
   logic   abort_committed;  // the aborted epoch's write had completed and Unlock was sent
   epoch_t abort_epoch;
-  logic   torn_valid;       // pulse, a split write was cut between its lines and poisoned
+  logic   torn_valid;  // pulse, a split write was cut between its lines and poisoned
   paddr_t torn_addr0;
   paddr_t torn_addr1;
-  logic   watchdog_release; // agents released by the local watchdog, no Resume will come
+  logic   watchdog_release;  // agents released by the local watchdog, no Resume will come
 
   modport rmw(
       output idle,
+      output access_idle,
       output abort_done,
       output abort_committed,
       output abort_epoch,
@@ -23,10 +25,11 @@ interface pls_holder_if;
   );
   modport local_ctrl(
       input idle,
+      input access_idle,
       input abort_done,
       input abort_committed,
       input abort_epoch,
       output watchdog_release
   );
-  modport mon(input torn_valid, input torn_addr0, input torn_addr1);
+  modport mon(input access_idle, input torn_valid, input torn_addr0, input torn_addr1);
 endinterface

@@ -742,6 +742,7 @@ module pls_rmw
   end
 
   // HOLDER STATE
+  assign holder.access_idle = outstanding_q == '0 && !req_valid_q;
   assign holder.idle = state_q == StIdle;
   assign holder.abort_done = abort_done_q;
   assign holder.abort_epoch = abort_epoch_q;

@@ -405,7 +405,7 @@ module pls_top
       .rst_n        (rst_n),
       .socket_id    (socket_id_i),
       .master_socket(master_socket_i),
-      .exec_idle    (holder.idle),
+      .exec_idle    (holder.access_idle),
       .timers       (timers),
       .msg_tx       (msg_tx),
       .msg_rx       (msg_rx),
