@@ -13,8 +13,8 @@ module pls_far_reject
   logic     rsp_valid_q;
   fab_rsp_t rsp_q;
 
-  // One response register, refilled in the cycle it drains
-  assign far_req.ready = !rsp_valid_q || far_rsp.ready;
+  // One response register, refilled in the cycle it drains, closed in reset
+  assign far_req.ready = rst_n && (!rsp_valid_q || far_rsp.ready);
   assign far_rsp.valid = rsp_valid_q;
   assign far_rsp.flit  = rsp_q;
 
