@@ -1,0 +1,103 @@
+#!/usr/bin/env bash
+# Build one unit testbench with Verilator and run its tests on fixed seeds.
+# Usage: dv/unit/run_unit.sh UNIT [BUILD_DIR] [TEST]
+# PLS_RTL names another RTL folder, such as a mutated copy.
+set -u
+
+unit=${1:?usage: run_unit.sh UNIT [BUILD_DIR]}
+root=$(cd "$(dirname "$0")/../.." && pwd)
+build=${2:-$root/build/unit}
+mkdir -p "$build"
+build=$(cd "$build" && pwd)
+work=$build/$unit
+tb_dir=$root/dv/unit/$unit
+rtl=$(cd "${PLS_RTL:-$root/rtl}" && pwd)
+time_limit=${UNIT_TIME_LIMIT:-300}
+
+case $unit in
+  ioshim) tests="order drain_hold drain_push hold_debt link_order mmio reset_settle" ;;
+  arb) tests="order same_cycle deny eligible drop_init fairness non_master back_to_back" ;;
+  xmsg) tests="deliver loss dup replay credits broadcast idle_ack link_down per_source" ;;
+  *) echo "FAIL $unit: unknown unit"; echo "0 passed, 1 failed"; exit 1 ;;
+esac
+seeds=${UNIT_SEEDS:-"1 2"}
+[ -n "${3:-}" ] && tests=$3
+
+passed=0
+failed=0
+report() {
+  if [ "$1" = PASS ]; then
+    echo "PASS $2"
+    passed=$((passed + 1))
+  else
+    echo "FAIL $2: $3"
+    failed=$((failed + 1))
+  fi
+}
+fail_all() {
+  for t in $tests; do
+    for s in $seeds; do report FAIL "$unit.$t.s$s" "$1"; done
+  done
+  echo "$passed passed, $failed failed"
+  exit 1
+}
+
+# UNIT PRESENCE
+# A file that ends its port list with endmodule has no logic yet.
+unit_file=$rtl/pls_$unit.sv
+[ -f "$unit_file" ] || fail_all "missing $unit_file"
+if sed -e 's://.*$::' "$unit_file" | tr -s ' \t' ' ' | grep -v '^ *$' | tr '\n' ' ' |
+  grep -Eq '\) *; *endmodule *$'; then
+  fail_all "pls_$unit has no body yet"
+fi
+
+# BUILD
+sources=("$rtl/pls_pkg.sv")
+for f in "$rtl"/pls_*_if.sv; do sources+=("$f"); done
+sources+=("$unit_file")
+checker=$root/dv/chk/pls_${unit}_chk.sv
+[ -f "$checker" ] && sources+=("$checker")
+sources+=("$tb_dir/tb_pls_$unit.sv")
+
+rm -rf "$work/obj"
+mkdir -p "$work"
+if ! verilator --binary --timing --assert --timescale 1ns/1ps -Wno-fatal -Werror-PINMISSING -O2 -j 4 \
+  --top-module "tb_pls_$unit" --Mdir "$work/obj" -o "tb_pls_$unit" \
+  -I"$rtl" -I"$tb_dir" -y "$rtl" +libext+.sv \
+  "${sources[@]}" >"$work/build.log" 2>&1; then
+  tail -n 20 "$work/build.log"
+  fail_all "build failed, see $work/build.log"
+fi
+binary=$work/obj/tb_pls_$unit
+
+# RUN
+for t in $tests; do
+  for s in $seeds; do
+    name=$unit.$t.s$s
+    log=$work/$t.s$s.log
+    timeout "$time_limit" "$binary" +test="$t" +seed="$s" +verilator+seed+"$s" \
+      +verilator+rand+reset+2 >"$log" 2>&1
+    rc=$?
+    result=$(grep -m1 '^RESULT ' "$log")
+    case $result in
+      "RESULT PASS"*)
+        if [ $rc -eq 0 ] && ! grep -q '%Error' "$log"; then
+          report PASS "$name"
+        else
+          report FAIL "$name" "$(grep -m1 '%Error' "$log" || echo "exit code $rc")"
+        fi
+        ;;
+      "RESULT FAIL"*) report FAIL "$name" "${result#RESULT FAIL: }" ;;
+      *)
+        if [ $rc -eq 124 ]; then
+          report FAIL "$name" "time limit of ${time_limit}s"
+        else
+          report FAIL "$name" "no result, exit code $rc: $(grep -m1 -E '%Error|Assertion' "$log")"
+        fi
+        ;;
+    esac
+  done
+done
+
+echo "$passed passed, $failed failed"
+[ "$failed" -eq 0 ]

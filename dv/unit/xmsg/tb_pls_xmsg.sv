@@ -1,0 +1,1098 @@
+`timescale 1ns / 1ps
+
+module tb_pls_xmsg;
+  import pls_pkg::*;
+
+  // LIMITS
+  localparam int unsigned NumSockets = MaxSockets;
+  localparam int unsigned NumProducers = NumMsgProducers;
+  localparam int unsigned WatchdogCycles = 120000;
+  localparam int unsigned ReportBound = 32;
+  localparam int unsigned AckSlack = 8;
+  localparam int unsigned BroadcastSlack = 24;
+  localparam int unsigned DrainBound = 30000;
+  localparam int unsigned ProducerDepth = 4;
+  localparam int unsigned IdBits = 17;
+
+  typedef struct {
+    link_flit_t      flit;
+    longint unsigned due;
+  } wire_t;
+
+  typedef struct {
+    int id;
+    bit may_lose;
+  } expect_t;
+
+  typedef struct {
+    socket_t         socket;
+    msg_type_e       mtype;
+    epoch_t          epoch;
+    longint unsigned deadline;
+    bit              required;
+  } report_t;
+
+  // CLOCK AND RESETS
+  logic clk = 1'b0;
+  always #1.5 clk = ~clk;
+  logic rst_n[NumSockets];
+  timer_cfg_t timers;
+  socket_t master_socket = '0;
+  logic exec_idle[NumSockets];
+
+  // TESTBENCH SIDE OF EVERY COPY
+  logic tx_valid[NumSockets][NumProducers];
+  msg_tx_t tx_flit[NumSockets][NumProducers];
+  logic tx_ready[NumSockets][NumProducers];
+  logic [MaxSockets-1:0] rx_valid[NumSockets];
+  lock_msg_t [MaxSockets-1:0] rx_msg[NumSockets];
+  logic ls_valid[NumSockets];
+  socket_t ls_socket[NumSockets];
+  msg_type_e ls_type[NumSockets];
+  epoch_t ls_epoch[NumSockets];
+  socket_mask_t ls_link_up[NumSockets];
+  logic [NumSockets-1:0] ltx_valid[NumSockets];
+  link_flit_t [NumSockets-1:0] ltx_flit[NumSockets];
+  logic [NumSockets-1:0] lrx_valid[NumSockets];
+  link_flit_t [NumSockets-1:0] lrx_flit[NumSockets];
+
+  for (genvar c = 0; c < NumSockets; c++) begin : g_copy
+    pls_chan_if #(.T(msg_tx_t)) producer[NumProducers] ();
+    pls_msg_rx_if delivery ();
+    pls_linkstat_if linkstat ();
+
+    for (genvar p = 0; p < NumProducers; p++) begin : g_producer
+      assign producer[p].valid = tx_valid[c][p];
+      assign producer[p].flit = tx_flit[c][p];
+      assign tx_ready[c][p] = producer[p].ready;
+    end
+    assign rx_valid[c] = delivery.valid;
+    assign rx_msg[c] = delivery.msg;
+    assign ls_valid[c] = linkstat.replay_valid;
+    assign ls_socket[c] = linkstat.replay_socket;
+    assign ls_type[c] = linkstat.replay_type;
+    assign ls_epoch[c] = linkstat.replay_epoch;
+    assign ls_link_up[c] = linkstat.link_up;
+
+    pls_xmsg #(
+        .NUM_SOCKETS(NumSockets)
+    ) dut (
+        .clk          (clk),
+        .rst_n        (rst_n[c]),
+        .socket_id    (socket_t'(c)),
+        .master_socket(master_socket),
+        .exec_idle    (exec_idle[c]),
+        .timers       (timers),
+        .msg_tx       (producer),
+        .msg_rx       (delivery),
+        .linkstat     (linkstat),
+        .link_tx_valid(ltx_valid[c]),
+        .link_tx_flit (ltx_flit[c]),
+        .link_rx_valid(lrx_valid[c]),
+        .link_rx_flit (lrx_flit[c])
+    );
+  end
+
+  // RUN STATE
+  string test_name = "deliver";
+  int unsigned seed = 1;
+  longint unsigned cycle = 0;
+  bit failed = 1'b0;
+  bit trace_on = 1'b0;
+  bit reset_prev[NumSockets];  // a copy in reset at the previous edge
+  longint unsigned reset_cycle[NumSockets];
+
+  // Knobs
+  bit traffic_on = 1'b0;
+  int unsigned msg_pct = 8;  // per producer per cycle
+  int unsigned own_pct = 25;  // share of destination masks with the own socket
+  int unsigned drop_permille = 0;  // first transmissions of messages
+  int unsigned ack_drop_permille = 0;  // flits without a message
+  int unsigned dup_permille = 0;
+  int unsigned latency[NumSockets][NumSockets];
+  bit cut[NumSockets][NumSockets];
+  bit check_link_up = 1'b1;
+  bit allow_replay = 1'b0;  // a test without faults expects no replay at all
+  bit [NumSockets-1:0] source_mask = '1;
+  bit [NumSockets-1:0] dest_mask = '1;
+
+  // MODEL
+  expect_t expect_q[NumSockets][NumSockets][NumProducers][$];
+  lock_msg_t msg_of[int];
+  socket_mask_t dst_of[int];
+  int producer_of[int];
+  socket_mask_t delivered_mask[int];
+  socket_mask_t replay_carried[int];
+  socket_mask_t dropped_first[int];
+  longint unsigned accept_cycle[int];
+  longint unsigned deliver_cycle[int];
+  int next_id = 0;
+  msg_tx_t producer_q[NumSockets][NumProducers][$];
+  int init_seen[NumSockets][NumSockets];  // Init from a socket delivered at a socket
+  bit init_expected[NumSockets][NumSockets];
+  longint unsigned init_deadline[NumSockets][NumSockets];
+  bit resync_wait[NumSockets][NumSockets];  // sender waits for the Init of its peer
+  int deliveries = 0;
+  int max_same_cycle_sources = 0;
+  int replays_seen = 0;
+  int reports_seen = 0;
+  int init_acks_seen = 0;
+
+  // Link model
+  wire_t wire_q[NumSockets][NumSockets][$];
+  longint unsigned wire_last_due[NumSockets][NumSockets];
+
+  // Link monitor, per direction a to b
+  bit mon_known[NumSockets][NumSockets];
+  seq_t mon_next[NumSockets][NumSockets];
+  bit mon_ack_known[NumSockets][NumSockets];
+  seq_t mon_acked[NumSockets][NumSockets];
+  int mon_id[NumSockets][NumSockets][256];
+  longint unsigned mon_tx_time[NumSockets][NumSockets][256];
+  int replay_events[NumSockets][NumSockets];
+  bit mon_last_replayed[NumSockets][NumSockets];  // last message flit was a replay
+  seq_t mon_last_seq[NumSockets][NumSockets];
+  longint unsigned mon_lenient_until[NumSockets][NumSockets];
+  int seq_of[int];
+  longint unsigned seq_time[int];  // key is id times the socket count plus the receiver
+
+  // Acknowledgements sent by receiver b to sender a, and those it owes
+  bit ack_last_known[NumSockets][NumSockets];
+  seq_t ack_last[NumSockets][NumSockets];
+  int ack_check_q[$];  // flits whose acknowledgement is judged after this edge's deliveries
+  seq_t ack_check_from[$];
+  seq_t ack_check_to[$];
+  bit ack_owed[NumSockets][NumSockets];
+  seq_t ack_owed_seq[NumSockets][NumSockets];
+  longint unsigned ack_owed_deadline[NumSockets][NumSockets];
+
+  // Replay reports, expected and seen ahead of their cause
+  report_t report_q[NumSockets][$];
+  report_t unmatched_q[NumSockets][$];
+
+  // Broadcast entry, per message the cycle it entered each link
+  longint unsigned link_entry[int][NumSockets];
+
+  function automatic void fail(string reason);
+    if (failed) return;
+    failed = 1'b1;
+    $display("RESULT FAIL: cycle %0d: %s", cycle, reason);
+    $finish;
+  endfunction
+
+  function automatic int unsigned urange(int unsigned low, int unsigned high);
+    return low + ($urandom % (high - low + 1));
+  endfunction
+
+  function automatic bit chance(int unsigned pct);
+    return ($urandom % 100) < pct;
+  endfunction
+
+  function automatic bit per_mille(int unsigned rate);
+    return ($urandom % 1000) < rate;
+  endfunction
+
+  function automatic bit covers(seq_t ack, seq_t seq);
+    seq_t distance;
+    distance = ack - seq - seq_t'(1);
+    return distance < 8'd128;
+  endfunction
+
+  function automatic void add_report(int c, int peer, msg_type_e mtype, epoch_t epoch,
+                                     longint unsigned deadline, bit required);
+    foreach (unmatched_q[c][i]) begin
+      if (unmatched_q[c][i].socket == socket_t'(peer) && unmatched_q[c][i].mtype == mtype &&
+          unmatched_q[c][i].epoch == epoch) begin
+        unmatched_q[c].delete(i);
+        return;
+      end
+    end
+    report_q[c].push_back('{socket_t'(peer), mtype, epoch, deadline, required});
+  endfunction
+
+  // MESSAGE IDENTITY
+  // The requester, tenant and stuck-agent fields carry a unique id
+  function automatic int id_of(lock_msg_t msg);
+    return int'({msg.stuck_agent, msg.tenant, msg.requester});
+  endfunction
+
+  function automatic bit from_messenger(lock_msg_t msg);
+    return msg.mtype == MsgInit || msg.mtype == MsgInitAck;
+  endfunction
+
+  function automatic msg_type_e producer_type(int producer);
+    case (producer)
+      ProducerIntake: return MsgLockReq;
+      ProducerArb: return MsgDeny;
+      ProducerSeq: begin
+        case ($urandom % 5)
+          0: return MsgStopReq;
+          1: return MsgGrant;
+          2: return MsgFlush;
+          3: return MsgAbort;
+          default: return MsgResume;
+        endcase
+      end
+      ProducerLocal: begin
+        case ($urandom % 3)
+          0: return MsgStopAck;
+          1: return MsgFlushAck;
+          default: return MsgAbortAck;
+        endcase
+      end
+      default: return MsgUnlock;
+    endcase
+  endfunction
+
+  function automatic msg_tx_t make_message(int source, int producer, socket_mask_t dst);
+    msg_tx_t tx;
+    logic [IdBits-1:0] id;
+    id = IdBits'(next_id++);
+    tx = '0;
+    tx.dst = dst;
+    tx.msg.mtype = producer_type(producer);
+    tx.msg.src = socket_t'(source);
+    tx.msg.epoch = epoch_t'($urandom);
+    tx.msg.requester = id[5:0];
+    tx.msg.tenant = id[11:6];
+    tx.msg.stuck_agent = id[16:12];
+    tx.msg.lclass = lock_class_e'($urandom % NumLockClasses);
+    tx.msg.committed = 1'($urandom);
+    tx.msg.debt = 1'($urandom);
+    msg_of[int'(id)] = tx.msg;
+    dst_of[int'(id)] = dst;
+    producer_of[int'(id)] = producer;
+    delivered_mask[int'(id)] = '0;
+    replay_carried[int'(id)] = '0;
+    dropped_first[int'(id)] = '0;
+    return tx;
+  endfunction
+
+  function automatic socket_mask_t random_dst(int source);
+    socket_mask_t dst;
+    do begin
+      dst = socket_mask_t'($urandom) & dest_mask;
+      if (!chance(own_pct)) dst[source] = 1'b0;
+    end while (dst == '0 && dest_mask != '0 &&
+               (dest_mask != socket_mask_t'(1 << source) || own_pct != 0));
+    return dst;
+  endfunction
+
+  function automatic void queue_message(int source, int producer, socket_mask_t dst);
+    producer_q[source][producer].push_back(make_message(source, producer, dst));
+  endfunction
+
+  // PRODUCER ACCEPT
+  function automatic void accept(int source, int producer);
+    msg_tx_t tx;
+    int id;
+    tx = producer_q[source][producer].pop_front();
+    id = id_of(tx.msg);
+    accept_cycle[id] = cycle;
+    for (int b = 0; b < int'(NumSockets); b++)
+    if (tx.dst[b])
+      expect_q[source][b][producer].push_back('{id, b != source && resync_wait[source][b]});
+  endfunction
+
+  // DELIVERY
+  function automatic void delivered(int receiver, int source, lock_msg_t msg);
+    int id;
+    int key;
+    bit owes;
+    int producer;
+    expect_t head;
+    if (msg.src != socket_t'(source))
+      fail($sformatf(
+           "message from socket %0d delivered at %0d with src %0d", source, receiver, msg.src));
+    if (from_messenger(msg)) begin
+      if (msg.mtype == MsgInit) begin
+        if (!init_expected[source][receiver])
+          fail($sformatf("Init from socket %0d at %0d not expected", source, receiver));
+        init_expected[source][receiver] = 1'b0;
+        init_seen[source][receiver]++;
+        resync_wait[receiver][source] = 1'b0;
+      end else begin
+        init_acks_seen++;
+      end
+      return;
+    end
+    id = id_of(msg);
+    if (!msg_of.exists(id)) begin
+      fail($sformatf("unknown message delivered at %0d", receiver));
+      return;
+    end
+    if (msg != msg_of[id]) fail($sformatf("message %0d altered on its way to %0d", id, receiver));
+    if (!dst_of[id][receiver])
+      fail($sformatf("message %0d delivered at %0d, not a destination", id, receiver));
+    if (delivered_mask[id][receiver])
+      fail($sformatf("message %0d delivered twice at %0d", id, receiver));
+    producer = producer_of[id];
+    forever begin
+      if (expect_q[source][receiver][producer].size() == 0) begin
+        fail($sformatf(
+             "message %0d from %0d delivered at %0d twice or before it was accepted",
+             id,
+             source,
+             receiver
+             ));
+        return;
+      end
+      head = expect_q[source][receiver][producer].pop_front();
+      if (head.id == id) break;
+      if (!head.may_lose) begin
+        fail($sformatf(
+             "message %0d from %0d to %0d delivered ahead of %0d (lost or reordered)",
+             id,
+             source,
+             receiver,
+             head.id
+             ));
+        return;
+      end
+    end
+    delivered_mask[id][receiver] = 1'b1;
+    deliver_cycle[id] = cycle;
+    deliveries++;
+
+    // The receiver owes an acknowledgement, and a report if only a replay carried the message.
+    // Nothing is owed for a message sent before its sender was reset.
+    key = id * NumSockets + receiver;
+    owes = source != receiver && seq_of.exists(key) && seq_time[key] > reset_cycle[source] &&
+        seq_time[key] > reset_cycle[receiver];
+    if (owes && ack_last_known[receiver][source])
+      owes = !covers(ack_last[receiver][source], seq_t'(seq_of[key]));
+    if (owes) begin
+      if (!ack_owed[receiver][source]) begin
+        ack_owed[receiver][source] = 1'b1;
+        ack_owed_deadline[receiver][source] = cycle + timers.ack_interval + AckSlack;
+      end
+      ack_owed_seq[receiver][source] = seq_t'(seq_of[id*NumSockets+receiver]);
+    end
+    if (dropped_first[id][receiver])
+      add_report(receiver, source, msg.mtype, msg.epoch, cycle + ReportBound, 1'b1);
+  endfunction
+
+  // Init and InitAck travel outside the credit window
+  function automatic int unacked_messages(int a, int b, seq_t seq);
+    int count;
+    count = 0;
+    for (seq_t s = mon_acked[a][b]; s != seq; s++) begin
+      if (count > 255) break;
+      if (mon_id[a][b][s] >= 0) count++;
+    end
+    return count;
+  endfunction
+
+  // LINK MONITOR, SENDER SIDE
+  function automatic void monitor_tx(int a, int b, link_flit_t flit);
+    int   id;
+    seq_t seq;
+    seq_t behind;
+    if (trace_on && flit.msg_valid)
+      $display(
+          "cycle %0d link %0d to %0d seq %0d replayed %0b type %0d epoch %0d ack %0b/%0d",
+          cycle,
+          a,
+          b,
+          flit.seq,
+          flit.replayed,
+          flit.msg.mtype,
+          flit.msg.epoch,
+          flit.ack_valid,
+          flit.ack
+      );
+    if (flit.ack_valid) begin
+      if (ack_owed[a][b] && covers(flit.ack, ack_owed_seq[a][b])) ack_owed[a][b] = 1'b0;
+      if (ack_last_known[a][b] && cycle >= mon_lenient_until[b][a] && flit.ack != ack_last[a][b])
+      begin
+        ack_check_q.push_back(a * NumSockets + b);
+        ack_check_from.push_back(ack_last[a][b]);
+        ack_check_to.push_back(flit.ack);
+      end
+      ack_last[a][b] = flit.ack;
+      ack_last_known[a][b] = 1'b1;
+    end
+    if (!flit.msg_valid) return;
+    seq = flit.seq;
+    id  = from_messenger(flit.msg) ? -1 : id_of(flit.msg);
+    if (id >= 0) begin
+      if (!msg_of.exists(id)) fail($sformatf("unknown message on link %0d to %0d", a, b));
+      if (!dst_of[id][b]) fail($sformatf("message %0d sent on link %0d to %0d", id, a, b));
+      if (!link_entry.exists(id)) for (int s = 0; s < int'(NumSockets); s++) link_entry[id][s] = 0;
+      if (link_entry[id][b] == 0) link_entry[id][b] = cycle;
+      if (flit.replayed) replay_carried[id][b] = 1'b1;
+    end
+    // Either end may report any replayed message
+    if (flit.replayed) begin
+      add_report(a, b, flit.msg.mtype, flit.msg.epoch, cycle + DrainBound, 1'b0);
+      add_report(b, a, flit.msg.mtype, flit.msg.epoch, cycle + DrainBound, 1'b0);
+    end
+    if (!mon_known[a][b]) begin
+      if (flit.replayed) return;
+      mon_known[a][b] = 1'b1;
+      mon_next[a][b]  = seq;
+    end
+
+    // Sequence number 0 is skipped once a link has been down
+    if (!flit.replayed && mon_next[a][b] == 0 && seq == 1) mon_next[a][b] = 1;
+
+    // Numbering may restart while a link resynchronises after a reset
+    if (!flit.replayed && seq != mon_next[a][b] && cycle < mon_lenient_until[a][b]) begin
+      mon_next[a][b] = seq;
+      mon_ack_known[a][b] = 1'b0;
+    end
+    if (seq == mon_next[a][b]) begin
+      mon_last_replayed[a][b] = 1'b0;
+      if (flit.replayed)
+        fail($sformatf("new message %0d on link %0d to %0d marked replayed", seq, a, b));
+      if (id >= 0 && mon_ack_known[a][b] && unacked_messages(
+              a, b, seq
+          ) >= int'(ReplayDepth) && cycle >= mon_lenient_until[a][b])
+        fail($sformatf(
+             "link %0d to %0d sent a ninth unacknowledged message (seq %0d, acked %0d)",
+             a,
+             b,
+             seq,
+             mon_acked[a][b]
+             ));
+      mon_next[a][b] = seq + 1'b1;
+      mon_id[a][b][seq] = id;
+      mon_tx_time[a][b][seq] = cycle;
+      if (id >= 0) begin
+        seq_of[id*NumSockets+b]   = seq;
+        seq_time[id*NumSockets+b] = cycle;
+      end
+      return;
+    end
+    behind = mon_next[a][b] - seq;
+    if (behind == 0 || behind > seq_t'(ReplayDepth)) begin
+      if (cycle < mon_lenient_until[a][b]) return;
+      fail($sformatf(
+           "link %0d to %0d sent seq %0d outside the window (next %0d)", a, b, seq, mon_next[a][b]
+           ));
+    end
+    if (!flit.replayed)
+      fail($sformatf("resent seq %0d on link %0d to %0d not marked replayed", seq, a, b));
+    if (mon_id[a][b][seq] != id)
+      fail($sformatf("replay of seq %0d on link %0d to %0d carries another message", seq, a, b));
+    if (!allow_replay) fail($sformatf("replay on link %0d to %0d without any fault", a, b));
+    // A replay starts at the oldest message; later flits of the same run continue it
+    if (mon_ack_known[a][b] && seq == mon_acked[a][b] &&
+        !(mon_last_replayed[a][b] && mon_last_seq[a][b] == seq - 1'b1)) begin
+      if (cycle - mon_tx_time[a][b][seq] < timers.link_timeout)
+        fail($sformatf(
+             "replay on link %0d to %0d after %0d cycles, below the link timeout",
+             a,
+             b,
+             cycle - mon_tx_time[a][b][seq]
+             ));
+      replay_events[a][b]++;
+      replays_seen++;
+      add_report(a, b, flit.msg.mtype, flit.msg.epoch, cycle + ReportBound, 1'b1);
+    end
+    mon_tx_time[a][b][seq] = cycle;
+    mon_last_replayed[a][b] = 1'b1;
+    mon_last_seq[a][b] = seq;
+  endfunction
+
+  // LINK MONITOR, RECEIVER SIDE
+  function automatic void monitor_rx(int a, int b, link_flit_t flit);
+    int id;
+    if (flit.ack_valid) begin
+      if (mon_known[b][a] && seq_t'(mon_next[b][a] - flit.ack) > seq_t'(ReplayDepth) &&
+          cycle >= mon_lenient_until[b][a])
+        fail($sformatf(
+             "ack %0d from %0d to %0d is beyond the messages sent (next %0d)",
+             flit.ack,
+             a,
+             b,
+             mon_next[b][a]
+             ));
+      if (!mon_ack_known[b][a] || seq_t'(flit.ack - mon_acked[b][a]) < 8'd128 ||
+          cycle < mon_lenient_until[b][a])
+        mon_acked[b][a] = flit.ack;
+      mon_ack_known[b][a] = 1'b1;
+    end
+    if (!flit.msg_valid || from_messenger(flit.msg)) return;
+    id = id_of(flit.msg);
+    if (msg_of.exists(
+            id
+        ) && delivered_mask[id][b] && !ack_owed[b][a] && mon_tx_time[a][b][flit.seq] >
+            reset_cycle[a] && mon_tx_time[a][b][flit.seq] > reset_cycle[b]) begin
+      ack_owed[b][a] = 1'b1;
+      ack_owed_seq[b][a] = flit.seq;
+      ack_owed_deadline[b][a] = cycle + timers.ack_interval + AckSlack;
+    end
+  endfunction
+
+  // LINK MODEL
+  // One flit per cycle leaves each link in order; a duplicate follows its original
+  function automatic void link_send(int a, int b, link_flit_t flit);
+    longint unsigned due;
+    int id;
+    if (cut[a][b]) return;
+
+    // A duplicated Init is a second restart of its sender, so faults spare Init and InitAck
+    if (flit.msg_valid && from_messenger(flit.msg)) begin
+      due = cycle + latency[a][b];
+      if (due <= wire_last_due[a][b]) due = wire_last_due[a][b] + 1;
+      wire_q[a][b].push_back('{flit, due});
+      wire_last_due[a][b] = due;
+      return;
+    end
+    if (flit.msg_valid && !flit.replayed && !from_messenger(
+            flit.msg
+        ) && per_mille(
+            drop_permille
+        )) begin
+      id = id_of(flit.msg);
+      if (msg_of.exists(id)) dropped_first[id][b] = 1'b1;
+      return;
+    end
+    if (!flit.msg_valid && per_mille(ack_drop_permille)) return;
+    due = cycle + latency[a][b];
+    if (due <= wire_last_due[a][b]) due = wire_last_due[a][b] + 1;
+    wire_q[a][b].push_back('{flit, due});
+    wire_last_due[a][b] = due;
+    if (per_mille(dup_permille)) begin
+      wire_q[a][b].push_back('{flit, due + 1});
+      wire_last_due[a][b] = due + 1;
+    end
+  endfunction
+
+  task automatic drive_links();
+    for (int a = 0; a < int'(NumSockets); a++) begin
+      for (int b = 0; b < int'(NumSockets); b++) begin
+        lrx_valid[b][a] <= 1'b0;
+        lrx_flit[b][a]  <= '0;
+        if (a == b || wire_q[a][b].size() == 0) continue;
+        if (wire_q[a][b][0].due <= cycle + 1) begin
+          lrx_valid[b][a] <= 1'b1;
+          lrx_flit[b][a]  <= wire_q[a][b][0].flit;
+          void'(wire_q[a][b].pop_front());
+        end
+      end
+    end
+  endtask
+
+  // RESET OF ONE COPY
+  function automatic void model_reset(int r);
+    reset_cycle[r] = cycle;
+    for (int b = 0; b < int'(NumSockets); b++) begin
+      for (int p = 0; p < int'(NumProducers); p++) begin
+        foreach (expect_q[r][b][p][i]) expect_q[r][b][p][i].may_lose = 1'b1;
+        foreach (expect_q[b][r][p][i]) expect_q[b][r][p][i].may_lose = 1'b1;
+      end
+      if (b == r) continue;
+      init_expected[r][b] = 1'b1;
+      init_deadline[r][b] = 0;
+      resync_wait[b][r] = 1'b1;
+      mon_known[r][b] = 1'b0;
+      mon_known[b][r] = 1'b0;
+      mon_ack_known[r][b] = 1'b0;
+      mon_ack_known[b][r] = 1'b0;
+      ack_owed[r][b] = 1'b0;
+      ack_owed[b][r] = 1'b0;
+      ack_last_known[r][b] = 1'b0;
+      ack_last_known[b][r] = 1'b0;
+    end
+    foreach (report_q[r][i]) report_q[r][i].required = 1'b0;
+  endfunction
+
+  function automatic void reset_released(int r);
+    for (int b = 0; b < int'(NumSockets); b++) begin
+      if (b == r) continue;
+      init_deadline[r][b] = cycle + 4 * timers.link_timeout + 4 * latency[r][b] + 64;
+      mon_lenient_until[r][b] = cycle + 4 * timers.link_timeout;
+      mon_lenient_until[b][r] = cycle + 4 * timers.link_timeout;
+    end
+  endfunction
+
+  // CHECKS
+  task automatic check_reports(int c);
+    bit found;
+    if (ls_valid[c] && trace_on)
+      $display(
+          "cycle %0d socket %0d report peer %0d type %0d epoch %0d",
+          cycle,
+          c,
+          ls_socket[c],
+          ls_type[c],
+          ls_epoch[c]
+      );
+    if (ls_valid[c]) begin
+      reports_seen++;
+      found = 1'b0;
+      for (int pass = 1; pass >= 0 && !found; pass--) begin
+        foreach (report_q[c][i]) begin
+          if (report_q[c][i].required == pass[0] && report_q[c][i].socket == ls_socket[c] &&
+              report_q[c][i].mtype == ls_type[c] && report_q[c][i].epoch == ls_epoch[c]) begin
+            report_q[c].delete(i);
+            found = 1'b1;
+            break;
+          end
+        end
+      end
+      if (!found)
+        unmatched_q[c].push_back('{ls_socket[c], ls_type[c], ls_epoch[c], cycle + AckSlack, 1'b1});
+    end
+    foreach (unmatched_q[c][i])
+      if (unmatched_q[c][i].deadline < cycle)
+        fail($sformatf(
+             "socket %0d reported a replay (peer %0d, type %0d, epoch %0d) that did not happen",
+             c,
+             unmatched_q[c][i].socket,
+             unmatched_q[c][i].mtype,
+             unmatched_q[c][i].epoch
+             ));
+    for (int i = report_q[c].size() - 1; i >= 0; i--) begin
+      if (report_q[c][i].deadline < cycle) begin
+        if (report_q[c][i].required)
+          fail($sformatf(
+               "socket %0d never reported the replay of type %0d epoch %0d with peer %0d",
+               c,
+               report_q[c][i].mtype,
+               report_q[c][i].epoch,
+               report_q[c][i].socket
+               ));
+        report_q[c].delete(i);
+      end
+    end
+  endtask
+
+  task automatic check_copy(int c);
+    int sources;
+    if (ltx_valid[c][c]) fail($sformatf("socket %0d drives its own link", c));
+    sources = 0;
+    for (int s = 0; s < int'(NumSockets); s++) begin
+      if (!rx_valid[c][s]) continue;
+      sources++;
+      delivered(c, s, rx_msg[c][s]);
+    end
+    if (sources > max_same_cycle_sources) max_same_cycle_sources = sources;
+    check_reports(c);
+    for (int b = 0; b < int'(NumSockets); b++) begin
+      if (b == c) continue;
+      if (ack_owed[c][b] && cycle > ack_owed_deadline[c][b] && !cut[c][b] && rst_n[b])
+        fail($sformatf("socket %0d owes an acknowledgement to %0d past the interval", c, b));
+      if (init_expected[b][c] && init_deadline[b][c] != 0 && cycle > init_deadline[b][c])
+        fail($sformatf("Init from socket %0d never delivered at %0d", b, c));
+      if (check_link_up && !cut[c][b] && !cut[b][c] && cycle > init_deadline[c][b] &&
+          cycle > init_deadline[b][c] && !init_expected[b][c] && !init_expected[c][b] &&
+          !ls_link_up[c][b])
+        fail($sformatf("socket %0d reports its link to %0d down", c, b));
+    end
+  endtask
+
+  // An acknowledgement covers only messages already delivered
+  task automatic check_acks();
+    int a;
+    int b;
+    int id;
+    while (ack_check_q.size() != 0) begin
+      a = ack_check_q[0] / NumSockets;
+      b = ack_check_q[0] % NumSockets;
+      for (seq_t s = ack_check_from[0]; s != ack_check_to[0]; s++) begin
+        if (seq_t'(ack_check_to[0] - ack_check_from[0]) > seq_t'(ReplayDepth)) break;
+        id = mon_id[b][a][s];
+        if (id >= 0 && msg_of.exists(id) && dst_of[id][a] && !delivered_mask[id][a])
+          fail($sformatf("socket %0d acknowledged seq %0d from %0d before delivering it", a, s, b));
+      end
+      void'(ack_check_q.pop_front());
+      void'(ack_check_from.pop_front());
+      void'(ack_check_to.pop_front());
+    end
+  endtask
+
+  task automatic check_reset_transfers(int c);
+    for (int p = 0; p < int'(NumProducers); p++)
+      if (tx_valid[c][p] && tx_ready[c][p])
+        fail($sformatf("socket %0d accepted a message in reset", c));
+    if (ltx_valid[c] != '0) fail($sformatf("socket %0d sent a link flit in reset", c));
+    if (rx_valid[c] != '0) fail($sformatf("socket %0d delivered a message in reset", c));
+  endtask
+
+  // STIMULUS
+  task automatic drive_producers();
+    for (int c = 0; c < int'(NumSockets); c++) begin
+      for (int p = 0; p < int'(NumProducers); p++) begin
+        if (traffic_on && source_mask[c] && producer_q[c][p].size() < ProducerDepth && chance(
+                msg_pct
+            ))
+          queue_message(c, p, random_dst(c));
+        tx_valid[c][p] <= producer_q[c][p].size() != 0;
+        if (producer_q[c][p].size() != 0) tx_flit[c][p] <= producer_q[c][p][0];
+      end
+    end
+  endtask
+
+  task automatic step();
+    cycle++;
+    if (cycle > WatchdogCycles) fail("cycle watchdog expired");
+
+    // Resets
+    for (int c = 0; c < int'(NumSockets); c++) begin
+      if (!rst_n[c]) begin
+        if (!reset_prev[c]) model_reset(c);
+        else check_reset_transfers(c);
+        reset_prev[c] = 1'b1;
+      end else if (reset_prev[c]) begin
+        reset_prev[c] = 1'b0;
+        reset_released(c);
+      end
+    end
+
+    // Links as received, then as sent
+    for (int b = 0; b < int'(NumSockets); b++) begin
+      if (!rst_n[b]) continue;
+      for (int a = 0; a < int'(NumSockets); a++)
+      if (a != b && lrx_valid[b][a]) monitor_rx(a, b, lrx_flit[b][a]);
+    end
+    for (int a = 0; a < int'(NumSockets); a++) begin
+      if (!rst_n[a]) continue;
+      for (int b = 0; b < int'(NumSockets); b++) begin
+        if (a == b || !ltx_valid[a][b]) continue;
+        monitor_tx(a, b, ltx_flit[a][b]);
+        link_send(a, b, ltx_flit[a][b]);
+      end
+    end
+
+    // Deliveries, reports and acceptances
+    for (int c = 0; c < int'(NumSockets); c++) begin
+      if (!rst_n[c]) continue;
+      check_copy(c);
+      for (int p = 0; p < int'(NumProducers); p++)
+      if (tx_valid[c][p] && tx_ready[c][p]) accept(c, p);
+    end
+    check_acks();
+
+    drive_links();
+    drive_producers();
+  endtask
+
+  always @(posedge clk) step();
+
+  // SCENARIO HELPERS
+  task automatic cycles(int unsigned count);
+    repeat (count) @(negedge clk);
+  endtask
+
+  function automatic int outstanding();
+    int count;
+    count = 0;
+    for (int a = 0; a < int'(NumSockets); a++)
+    for (int b = 0; b < int'(NumSockets); b++)
+    for (int p = 0; p < int'(NumProducers); p++)
+    foreach (expect_q[a][b][p][i]) if (!expect_q[a][b][p][i].may_lose) count++;
+    for (int c = 0; c < int'(NumSockets); c++)
+    for (int p = 0; p < int'(NumProducers); p++) count += producer_q[c][p].size();
+    return count;
+  endfunction
+
+  function automatic bit inits_pending();
+    for (int a = 0; a < int'(NumSockets); a++)
+    for (int b = 0; b < int'(NumSockets); b++)
+    if (init_expected[a][b] && init_deadline[a][b] != 0) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  task automatic drain();
+    int unsigned waited;
+    traffic_on = 1'b0;
+    waited = 0;
+    while (outstanding() != 0 || inits_pending()) begin
+      cycles(1);
+      if (++waited > DrainBound) fail($sformatf("%0d messages never delivered", outstanding()));
+    end
+    cycles(4 * timers.link_timeout);
+  endtask
+
+  task automatic reset_copy(int r, int unsigned length);
+    if (trace_on) $display("cycle %0d reset of socket %0d", cycle, r);
+    @(negedge clk);
+    rst_n[r] = 1'b0;
+    cycles(length);
+
+    // Messages waiting on every producer for the first cycle after reset
+    for (int p = 0; p < int'(NumProducers); p++)
+      if (producer_q[r][p].size() == 0) queue_message(r, p, random_dst(r));
+    cycles(1);
+    rst_n[r] = 1'b1;
+  endtask
+
+  task automatic wait_delivered(int id, int receiver, int unsigned bound);
+    int unsigned waited;
+    waited = 0;
+    while (!delivered_mask[id][receiver]) begin
+      cycles(1);
+      if (++waited > bound) fail($sformatf("message %0d never delivered at %0d", id, receiver));
+    end
+  endtask
+
+  task automatic wait_idle();
+    int unsigned waited;
+    waited = 0;
+    while (outstanding() != 0) begin
+      cycles(1);
+      if (++waited > DrainBound) fail("system never went idle");
+    end
+    cycles(3 * timers.ack_interval + 2 * 40);
+  endtask
+
+  // DIRECTED SCENARIOS
+  task automatic scenario_broadcast();
+    int id;
+    int source;
+    socket_mask_t all;
+    all = '1;
+    for (int round = 0; round < 8; round++) begin
+      wait_idle();
+      source = $urandom % NumSockets;
+      @(negedge clk);
+      id = next_id;
+      queue_message(source, ProducerSeq, all);
+      for (int b = 0; b < int'(NumSockets); b++) wait_delivered(id, b, DrainBound);
+      for (int b = 0; b < int'(NumSockets); b++)
+      if (b != source && link_entry[id][b] != link_entry[id][(source+1)%NumSockets])
+        fail($sformatf(
+             "broadcast %0d entered link to %0d at cycle %0d, other links at %0d",
+             id,
+             b,
+             link_entry[id][b],
+             link_entry[id][(source+1)%NumSockets]
+             ));
+    end
+  endtask
+
+  // Fill the window of one slow link, then broadcast
+  task automatic scenario_credits();
+    int source;
+    int slow;
+    int fast;
+    int id;
+    int unsigned start;
+    socket_mask_t all;
+    all = '1;
+    source = $urandom % NumSockets;
+    slow = (source + 1 + $urandom % (NumSockets - 1)) % NumSockets;
+    timers.link_timeout = 20'd1000;
+    for (int round = 0; round < 3; round++) begin
+      wait_idle();
+      latency[source][slow] = 400;
+      latency[slow][source] = 400;
+      @(negedge clk);
+      for (int i = 0; i < int'(ReplayDepth); i++)
+      queue_message(source, i % 2 == 0 ? ProducerIntake : ProducerRmw, socket_mask_t'(1 << slow));
+      cycles(30);
+      id = next_id;
+      start = cycle;
+      queue_message(source, ProducerSeq, all);
+      for (int b = 0; b < int'(NumSockets); b++) begin
+        if (b == slow) continue;
+        wait_delivered(id, b, 4 * timers.ack_interval + 100);
+        if (deliver_cycle[id] - start > latency[source][b] + BroadcastSlack + ReplayDepth)
+          fail($sformatf(
+               "broadcast to %0d waited %0d cycles behind the slow link",
+               b,
+               deliver_cycle[id] - start
+               ));
+      end
+      if (delivered_mask[id][slow]) fail("broadcast passed the exhausted link");
+      wait_delivered(id, slow, DrainBound);
+      latency[source][slow] = urange(2, 12);
+      latency[slow][source] = latency[source][slow];
+    end
+  endtask
+
+  // One message, then silence: the receiver must acknowledge on its own
+  task automatic scenario_idle_ack();
+    int source;
+    int receiver;
+    int id;
+    for (int round = 0; round < 6; round++) begin
+      wait_idle();
+      source   = $urandom % NumSockets;
+      receiver = (source + 1 + $urandom % (NumSockets - 1)) % NumSockets;
+      @(negedge clk);
+      id = next_id;
+      queue_message(source, ProducerLocal, socket_mask_t'(1 << receiver));
+      wait_delivered(id, receiver, 400);
+      cycles(timers.link_timeout + 2 * latency[source][receiver] + 20);
+      if (!mon_ack_known[source][receiver] || !covers(
+              mon_acked[source][receiver], seq_t'(seq_of[id*NumSockets+receiver])
+          ))
+        fail($sformatf(
+             "message %0d from %0d to %0d never acknowledged on the idle link", id, source, receiver
+             ));
+    end
+  endtask
+
+  // Cut one direction and keep sending into it
+  task automatic scenario_link_down();
+    int source;
+    int receiver;
+    int unsigned waited;
+    int replays_at_cut;
+    check_link_up = 1'b0;
+    allow_replay  = 1'b1;
+    wait_idle();
+    source   = $urandom % NumSockets;
+    receiver = (source + 1 + $urandom % (NumSockets - 1)) % NumSockets;
+    if (!ls_link_up[source][receiver]) fail("link up missing before the cut");
+    @(negedge clk);
+    cut[source][receiver] = 1'b1;
+    replays_at_cut = replay_events[source][receiver];
+    for (int i = 0; i < 3; i++) queue_message(source, ProducerSeq, socket_mask_t'(1 << receiver));
+    waited = 0;
+    while (ls_link_up[source][receiver]) begin
+      cycles(1);
+      if (++waited > (timers.link_down_replays + 3) * (timers.link_timeout + 64))
+        fail("link never reported down after replays without progress");
+    end
+    if (replay_events[source][receiver] - replays_at_cut < int'(timers.link_down_replays))
+      fail($sformatf(
+           "link down after %0d replays, programmed %0d",
+           replay_events[source][receiver] - replays_at_cut,
+           timers.link_down_replays
+           ));
+    for (int p = 0; p < int'(NumProducers); p++)
+      foreach (expect_q[source][receiver][p][i]) expect_q[source][receiver][p][i].may_lose = 1'b1;
+
+    // A link that is down counts as a restarted peer, so a new Init may follow
+    init_expected[source][receiver] = 1'b1;
+    init_expected[receiver][source] = 1'b1;
+    init_deadline[source][receiver] = 0;
+    init_deadline[receiver][source] = 0;
+  endtask
+
+  // Every source sends a burst to one socket at once
+  task automatic scenario_per_source();
+    int target;
+    int unsigned start;
+    int last;
+    for (int a = 0; a < int'(NumSockets); a++)
+      for (int b = 0; b < int'(NumSockets); b++) latency[a][b] = 2;
+    for (int round = 0; round < 4; round++) begin
+      wait_idle();
+      target = $urandom % NumSockets;
+      @(negedge clk);
+      start = cycle;
+      for (int i = 0; i < 10; i++)
+      for (int a = 0; a < int'(NumSockets); a++)
+      queue_message(a, i % NumProducers, socket_mask_t'(1 << target));
+      last = next_id - 1;
+      wait_delivered(last, target, 2000);
+    end
+    if (max_same_cycle_sources < int'(NumSockets))
+      fail($sformatf("at most %0d sources delivered in one cycle", max_same_cycle_sources));
+  endtask
+
+  // MAIN
+  initial begin
+    int victim;
+    void'($value$plusargs("test=%s", test_name));
+    void'($value$plusargs("seed=%d", seed));
+    trace_on = $test$plusargs("trace");
+    void'($urandom(seed));
+
+    timers = TimerCfgDefault;
+    master_socket = socket_t'($urandom % NumSockets);
+    timers.ack_interval = 20'd12;
+    timers.link_timeout = 20'd96;
+    timers.link_down_replays = 4'd3;
+    for (int a = 0; a < int'(NumSockets); a++) begin
+      rst_n[a] = 1'b0;
+      exec_idle[a] = 1'b1;
+      reset_cycle[a] = 0;
+      reset_prev[a] = 1'b0;
+      for (int b = 0; b < int'(NumSockets); b++) begin
+        latency[a][b] = urange(2, 12);
+        cut[a][b] = 1'b0;
+        wire_last_due[a][b] = 0;
+        mon_lenient_until[a][b] = 0;
+        init_expected[a][b] = 1'b0;
+        init_deadline[a][b] = 0;
+        resync_wait[a][b] = 1'b0;
+        init_seen[a][b] = 0;
+        ack_owed[a][b] = 1'b0;
+        ack_last_known[a][b] = 1'b0;
+        mon_known[a][b] = 1'b0;
+        mon_ack_known[a][b] = 1'b0;
+        replay_events[a][b] = 0;
+      end
+      for (int p = 0; p < int'(NumProducers); p++) tx_valid[a][p] = 1'b0;
+    end
+    for (int a = 0; a < int'(NumSockets); a++)
+    for (int b = 0; b < int'(NumSockets); b++) begin
+      lrx_valid[a][b] = 1'b0;
+      lrx_flit[a][b]  = '0;
+    end
+
+    case (test_name)
+      "loss": begin
+        drop_permille = 30;
+        ack_drop_permille = 30;
+        allow_replay = 1'b1;
+      end
+      "dup": begin
+        dup_permille = 50;
+      end
+      "replay": begin
+        drop_permille = 10;
+        allow_replay = 1'b1;
+        msg_pct = 3;
+      end
+      "credits", "link_down": msg_pct = 4;
+      default: ;
+    endcase
+
+    // Power-on reset of every copy with messages waiting
+    cycles(4);
+    for (int c = 0; c < int'(NumSockets); c++)
+    for (int p = 0; p < int'(NumProducers); p++) queue_message(c, p, random_dst(c));
+    cycles(1);
+    for (int c = 0; c < int'(NumSockets); c++) rst_n[c] = 1'b1;
+
+    // Traffic, and one copy reset in its middle
+    traffic_on = 1'b1;
+    cycles(urange(600, 1200));
+    victim = $urandom % NumSockets;
+    reset_copy(victim, urange(2, 5));
+    cycles(urange(1500, 2500));
+
+    case (test_name)
+      "deliver", "loss", "dup", "replay": begin
+        cycles(6000);
+        if (test_name == "replay" && replays_seen == 0) fail("no replay happened");
+      end
+      "broadcast": begin
+        traffic_on = 1'b0;
+        scenario_broadcast();
+      end
+      "credits": begin
+        traffic_on = 1'b0;
+        scenario_credits();
+      end
+      "idle_ack": begin
+        traffic_on = 1'b0;
+        scenario_idle_ack();
+      end
+      "link_down": begin
+        traffic_on = 1'b0;
+        scenario_link_down();
+      end
+      "per_source": begin
+        traffic_on = 1'b0;
+        scenario_per_source();
+      end
+      default: fail({"unknown test ", test_name});
+    endcase
+
+    drain();
+    $display(
+        "RESULT PASS: %0d cycles, %0d messages, %0d deliveries, %0d replays, %0d reports, %0d InitAck",
+        cycle, next_id, deliveries, replays_seen, reports_seen, init_acks_seen);
+    $finish;
+  end
+
+endmodule
