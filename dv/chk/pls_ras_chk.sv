@@ -1,0 +1,166 @@
+// Bound assertions for the recovery unit.
+module pls_ras_chk
+  import pls_pkg::*;
+(
+    input logic       clk,
+    input logic       rst_n,
+    input socket_t    socket_id,
+    input socket_t    master_socket,
+    input timer_cfg_t timers,
+
+    input seq_phase_e   phase,
+    input epoch_t       epoch,
+    input logic         abort_req,
+    input abort_cause_e abort_cause,
+
+    input logic stopped,
+    input logic release_agents,
+
+    input logic              err_valid,
+    input err_entry_t        err_first,
+    input logic       [15:0] err_count
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  logic   master;
+  logic   phase_changed;
+  logic   phase_timeout;
+  timer_t phase_limit;
+  timer_t phase_cycles_q;  // cycles the phase was shown before this one
+  timer_t stopped_cycles_q;
+  logic   requested_q;  // an abort was requested in the current phase
+
+  assign master = socket_id == master_socket;
+  assign phase_changed = phase != $past(phase) || epoch != $past(epoch);
+  assign phase_timeout = abort_req && abort_cause != CauseLinkLoss;
+
+  always_comb begin
+    unique case (phase)
+      PhaseStop: phase_limit = timers.stop_timeout;
+      PhaseHold: phase_limit = timers.hold_timeout;
+      PhaseFlush: phase_limit = timers.flush_timeout;
+      default: phase_limit = timers.abort_ack_timeout;
+    endcase
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      phase_cycles_q   <= '0;
+      stopped_cycles_q <= '0;
+      requested_q      <= 1'b0;
+    end else begin
+      requested_q <= abort_req || (requested_q && !phase_changed);
+      phase_cycles_q <= phase_changed ? timer_t'(1) : phase_cycles_q + timer_t'(phase_cycles_q != '1);
+      stopped_cycles_q <= stopped ? stopped_cycles_q + timer_t'(stopped_cycles_q != '1) : '0;
+    end
+  end
+
+  // ABORT REQUESTS
+  a_abort_master_only :
+  assert property (abort_req |-> master);
+
+  a_abort_watched_phase :
+  assert property (abort_req |-> phase inside {PhaseStop, PhaseHold, PhaseFlush, PhaseAbort});
+
+  a_abort_link_loss_phase :
+  assert property (abort_req && abort_cause == CauseLinkLoss |->
+                   phase inside {PhaseStop, PhaseHold, PhaseFlush});
+
+  // A second request needs a new phase or epoch
+  a_abort_pulse :
+  assert property (abort_req |=> !abort_req || phase_changed);
+
+  a_abort_cause :
+  assert property (phase_timeout |->
+                   (phase == PhaseStop && abort_cause == CauseStopTimeout) ||
+                   (phase == PhaseHold && abort_cause == CauseHoldTimeout) ||
+                   (phase == PhaseFlush && abort_cause == CauseFlushTimeout) ||
+                   (phase == PhaseAbort && abort_cause == CauseNone));
+
+  // A watchdog fires once the phase has lasted longer than its limit, and not before
+  a_timeout_not_early :
+  assert property (phase_timeout |-> !phase_changed && phase_cycles_q >= phase_limit);
+
+  a_timeout_not_late :
+  assert property (master && !phase_changed && phase_cycles_q == phase_limit && phase_limit != 0 &&
+                   phase inside {PhaseStop, PhaseHold, PhaseFlush, PhaseAbort} &&
+                   !requested_q |-> abort_req);
+
+  // LOCAL WATCHDOG
+  a_release_pulse :
+  assert property (release_agents |=> !release_agents);
+
+  a_release_when_stopped :
+  assert property (release_agents |-> stopped && stopped_cycles_q >= timers.local_timeout);
+
+  // ERROR LOG
+  a_err_sticky :
+  assert property (err_valid |=> err_valid);
+
+  a_err_count_needs_first :
+  assert property (!err_valid |-> err_count == '0);
+
+  a_err_count_monotonic :
+  assert property (err_valid |=> err_count >= $past(err_count));
+
+  // Once logged, only the socket and agent of a logged entry without an agent change
+  a_err_first_kept :
+  assert property (err_valid && err_first.agent_valid |=> $stable(err_first));
+
+  a_err_agent_fill :
+  assert property (err_valid && !err_first.agent_valid |=> err_first.cause == $past(
+      err_first.cause
+  ) && err_first.epoch == $past(
+      err_first.epoch
+  ) && err_first.requester == $past(
+      err_first.requester
+  ) && err_first.addr == $past(
+      err_first.addr
+  ));
+
+  // COVERAGE
+  c_stop_timeout :
+  cover property (abort_req && abort_cause == CauseStopTimeout);
+
+  c_hold_timeout :
+  cover property (abort_req && abort_cause == CauseHoldTimeout);
+
+  c_flush_timeout :
+  cover property (abort_req && abort_cause == CauseFlushTimeout);
+
+  c_link_loss :
+  cover property (abort_req && abort_cause == CauseLinkLoss);
+
+  c_abort_ack_timeout :
+  cover property (abort_req && $past(phase) == PhaseAbort);
+
+  c_local_release :
+  cover property (release_agents);
+
+  c_agent_filled :
+  cover property (err_valid && $rose(err_first.agent_valid));
+
+  c_count_saturated :
+  cover property (err_count == '1);
+
+endmodule
+
+bind pls_ras pls_ras_chk u_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .socket_id     (socket_id),
+    .master_socket (master_socket),
+    .timers        (timers),
+    .phase         (watch.phase),
+    .epoch         (watch.epoch),
+    .abort_req     (watch.abort_req),
+    .abort_cause   (watch.abort_cause),
+    .stopped       (localwd.stopped),
+    .release_agents(localwd.release_agents),
+    .err_valid     (err_valid),
+    .err_first     (err_first),
+    .err_count     (err_count)
+);

@@ -1,0 +1,279 @@
+// Global lock arbiter that offers the oldest eligible request to the sequencer.
+module pls_arb
+  import pls_pkg::*;
+#(
+    parameter int unsigned NUM_SOCKETS = 4,
+    parameter int unsigned SLOTS = NUM_SOCKETS * NumClusters
+) (
+    input logic    clk,
+    input logic    rst_n,
+    input socket_t socket_id,
+    input socket_t master_socket,
+
+    pls_msg_rx_if.consumer msg_rx,  // LockReq, Init
+    pls_chan_if.tx         msg_tx,  // msg_tx_t, Deny
+    pls_grant_if.arb       grant,
+    pls_budget_if.arb      budget
+);
+
+  // Slots of one socket sit together, so a slot index is {socket, local cluster}
+  localparam int unsigned SlotsPerSocket = SLOTS / NUM_SOCKETS;
+  localparam int unsigned LocalW = $clog2(SlotsPerSocket);
+  localparam int unsigned SlotW = $clog2(SLOTS);
+  localparam int unsigned PairCount = SLOTS * (SLOTS - 1) / 2;
+
+  typedef logic [SlotW-1:0] slot_t;
+  typedef logic [SLOTS-1:0] slot_mask_t;
+
+  if (SlotsPerSocket < 2 || (1 << LocalW) != SlotsPerSocket ||
+      SlotsPerSocket * NUM_SOCKETS != SLOTS || SlotsPerSocket > NumClusters ||
+      NUM_SOCKETS > MaxSockets) begin : g_bad_size
+    $error("pls_arb: SLOTS must be NUM_SOCKETS times a power of two from 2 to NumClusters");
+  end
+
+  function automatic socket_t socket_of_slot(int unsigned slot);
+    return socket_t'(slot >> LocalW);
+  endfunction
+
+  function automatic requester_t requester_of_slot(slot_t slot);
+    requester_t requester;
+    requester = '0;
+    requester[RequesterW-1-:SocketW] = socket_of_slot(int'(slot));
+    requester[LocalW-1:0] = slot[LocalW-1:0];
+    return requester;
+  endfunction
+
+  // Age pairs are kept for i < j only, set when slot i is older than slot j
+  function automatic int unsigned pair_index(int unsigned i, int unsigned j);
+    return i * SLOTS - (i * (i + 1)) / 2 + (j - i - 1);
+  endfunction
+
+  // Position of a socket among same-cycle arrivals, 0 being the oldest
+  function automatic socket_t rank_of(socket_t socket, socket_t first);
+    if (socket >= first) begin
+      return socket - first;
+    end
+    return socket_t'(NUM_SOCKETS) - first + socket;
+  endfunction
+
+  // STATE
+  logic                         active;
+  slot_mask_t                   queued_q;
+  slot_mask_t                   deny_pending_q;
+  logic        [ PairCount-1:0] older_q;
+  socket_t                      priority_q;  // oldest position among same-cycle arrivals
+  logic        [NumTenants-1:0] eligible_q;
+
+  // Slot payload
+  tenant_t     [     SLOTS-1:0] tenant_q;
+  lock_class_e [     SLOTS-1:0] class_q;
+
+  // Offered pick
+  logic                         pick_valid_q;
+  slot_t                        pick_slot_q;
+  tenant_t                      pick_tenant_q;
+  lock_class_e                  pick_class_q;
+
+  // Deny output
+  logic                         tx_valid_q;
+  msg_tx_t                      tx_flit_q;
+  slot_t                        deny_next_q;  // round-robin start for the Deny scan
+
+  assign active = socket_id == master_socket;
+
+  // ARRIVALS
+  logic    [MaxSockets-1:0] lock_req;
+  logic    [MaxSockets-1:0] init_seen;
+  logic    [MaxSockets-1:0] denied;
+  logic    [MaxSockets-1:0] cleared_socket;
+  socket_t                  priority_now;
+
+  always_comb begin
+    for (int unsigned s = 0; s < MaxSockets; s++) begin
+      lock_req[s] = active && s < NUM_SOCKETS && msg_rx.valid[s] &&
+          msg_rx.msg[s].mtype == MsgLockReq;
+      init_seen[s] = active && s < NUM_SOCKETS && msg_rx.valid[s] && msg_rx.msg[s].mtype == MsgInit;
+      denied[s] = budget.deny[msg_rx.msg[s].tenant];
+      cleared_socket[s] = init_seen[s] ||
+          (active && grant.drop_valid && grant.drop_socket == socket_t'(s));
+    end
+  end
+
+  // Arrivals in the cycle of a take are already ordered by the rotated priority
+  logic take;
+
+  assign take = active && grant.take && pick_valid_q;
+  assign priority_now = !take ? priority_q :
+      (priority_q == socket_t'(NUM_SOCKETS - 1)) ? '0 : priority_q + 1'b1;
+
+  // SLOT UPDATE
+  slot_mask_t hit;
+  slot_mask_t queue_write;
+  slot_mask_t deny_write;
+  slot_mask_t slot_clear;
+  slot_mask_t take_slot;
+  slot_mask_t deny_sent;
+  slot_mask_t queued_d;
+  slot_mask_t deny_pending_d;
+  logic       tx_load;
+  slot_t      deny_slot;
+
+  always_comb begin
+    for (int unsigned i = 0; i < SLOTS; i++) begin
+      automatic socket_t socket = socket_of_slot(i);
+      hit[i] = lock_req[socket] && msg_rx.msg[socket].requester[LocalW-1:0] == LocalW'(i);
+      queue_write[i] = hit[i] && !denied[socket];
+      deny_write[i] = hit[i] && denied[socket];
+      slot_clear[i] = cleared_socket[socket];
+      take_slot[i] = take && pick_slot_q == slot_t'(i);
+      deny_sent[i] = tx_load && deny_slot == slot_t'(i);
+    end
+    queued_d = (queued_q & ~slot_clear & ~take_slot) | queue_write;
+    deny_pending_d = (deny_pending_q & ~slot_clear & ~deny_sent) | deny_write;
+  end
+
+  // AGE MATRIX
+  // An arriving slot is younger than every slot already queued. Two arrivals of
+  // one cycle are ordered by their sockets' ranks.
+  socket_t                    rank_of_slot[SLOTS];
+  logic       [PairCount-1:0] older_d;
+  slot_mask_t                 older_than  [SLOTS];  // bit j set when slot j is older
+
+  always_comb begin
+    for (int unsigned i = 0; i < SLOTS; i++) begin
+      rank_of_slot[i] = rank_of(socket_of_slot(i), priority_now);
+    end
+  end
+
+  for (genvar i = 0; i < SLOTS; i++) begin : g_row
+    assign older_than[i][i] = 1'b0;
+    for (genvar j = i + 1; j < SLOTS; j++) begin : g_pair
+      localparam int unsigned Pair = pair_index(i, j);
+
+      always_comb begin
+        if (queue_write[i]) begin
+          older_d[Pair] = queue_write[j] && rank_of_slot[i] < rank_of_slot[j];
+        end else if (queue_write[j]) begin
+          older_d[Pair] = 1'b1;
+        end else begin
+          older_d[Pair] = older_q[Pair];
+        end
+      end
+
+      assign older_than[j][i] = older_q[Pair];
+      assign older_than[i][j] = !older_q[Pair];
+    end
+  end
+
+  // OLDEST ELIGIBLE PICK
+  // One cycle from the registered slots and eligibility to the registered pick.
+  slot_mask_t  candidate;
+  slot_mask_t  winner;
+  slot_t       winner_slot;
+  tenant_t     winner_tenant;
+  lock_class_e winner_class;
+
+  for (genvar i = 0; i < SLOTS; i++) begin : g_candidate
+    assign candidate[i] = queued_q[i] && eligible_q[tenant_q[i]];
+    assign winner[i] = candidate[i] && (candidate & older_than[i]) == '0;
+  end
+
+  always_comb begin
+    winner_slot   = '0;
+    winner_tenant = '0;
+    winner_class  = lock_class_e'('0);
+    for (int unsigned i = 0; i < SLOTS; i++) begin
+      winner_slot |= {SlotW{winner[i]}} & slot_t'(i);
+      winner_tenant |= {TenantW{winner[i]}} & tenant_q[i];
+      winner_class = lock_class_e'(winner_class | ({2{winner[i]}} & class_q[i]));
+    end
+  end
+
+  // A pick is withheld for one cycle after a take, and dropped when its socket
+  // is cleared, so the sequencer never sees a slot that has just left.
+  logic pick_valid_d;
+
+  assign pick_valid_d = active && winner != '0 && !take && (winner & slot_clear) == '0;
+
+  // DENY SCAN
+  slot_mask_t deny_from_next;
+  slot_mask_t deny_choice;
+
+  always_comb begin
+    for (int unsigned i = 0; i < SLOTS; i++) begin
+      deny_from_next[i] = deny_pending_q[i] && slot_t'(i) >= deny_next_q;
+    end
+    deny_choice = (deny_from_next != '0) ? deny_from_next : deny_pending_q;
+    deny_slot   = '0;
+    for (int i = SLOTS - 1; i >= 0; i--) begin
+      if (deny_choice[i]) begin
+        deny_slot = slot_t'(i);
+      end
+    end
+  end
+
+  assign tx_load = (!tx_valid_q || msg_tx.ready) && deny_pending_q != '0;
+
+  function automatic msg_tx_t deny_flit(slot_t slot, tenant_t tenant, socket_t src);
+    msg_tx_t flit;
+    flit = '0;
+    flit.dst[socket_of_slot(int'(slot))] = 1'b1;
+    flit.msg.mtype = MsgDeny;
+    flit.msg.src = src;
+    flit.msg.requester = requester_of_slot(slot);
+    flit.msg.tenant = tenant;
+    return flit;
+  endfunction
+
+  // REGISTERS
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      queued_q       <= '0;
+      deny_pending_q <= '0;
+      older_q        <= '0;
+      priority_q     <= '0;
+      pick_valid_q   <= 1'b0;
+      tx_valid_q     <= 1'b0;
+      deny_next_q    <= '0;
+    end else begin
+      queued_q       <= queued_d;
+      deny_pending_q <= deny_pending_d;
+      older_q        <= older_d;
+      priority_q     <= priority_now;
+      pick_valid_q   <= pick_valid_d;
+      if (tx_load) begin
+        tx_valid_q  <= 1'b1;
+        deny_next_q <= deny_slot + 1'b1;
+      end else if (msg_tx.ready) begin
+        tx_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  // Payload
+  always_ff @(posedge clk) begin
+    for (int unsigned i = 0; i < SLOTS; i++) begin
+      if (queue_write[i] || deny_write[i]) begin
+        tenant_q[i] <= msg_rx.msg[socket_of_slot(i)].tenant;
+        class_q[i]  <= msg_rx.msg[socket_of_slot(i)].lclass;
+      end
+    end
+    eligible_q    <= budget.eligible;
+    pick_slot_q   <= winner_slot;
+    pick_tenant_q <= winner_tenant;
+    pick_class_q  <= winner_class;
+    if (tx_load) begin
+      tx_flit_q <= deny_flit(deny_slot, tenant_q[deny_slot], socket_id);
+    end
+  end
+
+  // OUTPUTS
+  assign grant.pick_valid     = pick_valid_q;
+  assign grant.pick_requester = requester_of_slot(pick_slot_q);
+  assign grant.pick_tenant    = pick_tenant_q;
+  assign grant.pick_class     = pick_class_q;
+
+  assign msg_tx.valid         = tx_valid_q;
+  assign msg_tx.flit          = tx_flit_q;
+
+endmodule

@@ -1,0 +1,328 @@
+// Recovery unit with the sequencer watchdogs, the local watchdog and the first-error log.
+module pls_ras
+  import pls_pkg::*;
+(
+    input logic       clk,
+    input logic       rst_n,
+    input socket_t    socket_id,
+    input socket_t    master_socket,
+    input timer_cfg_t timers,
+
+    pls_watch_if.ras       watch,
+    pls_localwd_if.ras     localwd,
+    pls_linkstat_if.mon    linkstat,
+    pls_holder_if.mon      holder,
+    pls_msg_rx_if.consumer msg_rx,
+
+    // ERROR LOG
+    output logic              err_valid,  // first error captured
+    output err_entry_t        err_first,
+    output logic       [15:0] err_count   // errors after the first, saturating
+);
+
+  localparam int unsigned ErrCountW = 16;
+
+  // Error sources in log priority order
+  localparam int unsigned EvAbort = 0;  // one per source socket
+  localparam int unsigned EvTorn = EvAbort + MaxSockets;
+  localparam int unsigned EvLocal = EvTorn + 1;
+  localparam int unsigned EvReplay = EvLocal + 1;
+  localparam int unsigned EvStuck = EvReplay + 1;  // one per source socket
+  localparam int unsigned NumEvents = EvStuck + MaxSockets;
+  localparam int unsigned EventCountW = $clog2(NumEvents + 1);
+
+  typedef logic [ErrCountW-1:0] err_count_t;
+  typedef logic [EventCountW-1:0] event_count_t;
+
+  function automatic logic has_epoch(msg_type_e mtype);
+    return !(mtype inside {MsgLockReq, MsgDeny, MsgInit, MsgInitAck});
+  endfunction
+
+  // The link, init and settle timers belong to the messenger and the stop
+  // controller. The holder reaches the log through the Abort message, and the
+  // log keeps only the first line of a torn pair.
+  logic unused_inputs;
+
+  assign unused_inputs = ^{
+    timers.link_timeout,
+    timers.ack_interval,
+    timers.link_down_replays,
+    timers.init_timeout,
+    timers.settle_time,
+    watch.holder,
+    holder.torn_addr1
+  };
+
+  logic master;
+
+  assign master = socket_id == master_socket;
+
+  // SEQUENCER WATCHDOGS
+  seq_phase_e   phase_q;
+  epoch_t       epoch_q;
+  timer_t       phase_elapsed_q;  // cycles since the phase was entered
+  logic         phase_requested_q;  // an abort was already requested in this phase
+  logic         phase_changed;
+  logic         watched;
+  timer_t       phase_limit;
+  abort_cause_e phase_cause;
+  logic         phase_expired;
+  logic         replay_open;
+  logic         link_loss;
+  logic         abort_request;
+
+  assign phase_changed = watch.phase != phase_q || watch.epoch != epoch_q;
+
+  always_comb begin
+    watched     = 1'b1;
+    phase_limit = timers.stop_timeout;
+    phase_cause = CauseStopTimeout;
+    unique case (watch.phase)
+      PhaseStop: begin
+        phase_limit = timers.stop_timeout;
+        phase_cause = CauseStopTimeout;
+      end
+      PhaseHold: begin
+        phase_limit = timers.hold_timeout;
+        phase_cause = CauseHoldTimeout;
+      end
+      PhaseFlush: begin
+        phase_limit = timers.flush_timeout;
+        phase_cause = CauseFlushTimeout;
+      end
+      // The sequencer reads a request during the abort as the abort-ack timeout
+      PhaseAbort: begin
+        phase_limit = timers.abort_ack_timeout;
+        phase_cause = CauseNone;
+      end
+      default: watched = 1'b0;
+    endcase
+  end
+
+  assign phase_expired = master && watched && !phase_changed && phase_elapsed_q >= phase_limit;
+
+  // A replayed LockReq or Deny, or a replay of an ended epoch, is only logged
+  assign replay_open = has_epoch(linkstat.replay_type) && linkstat.replay_epoch == watch.epoch;
+  assign link_loss = master && linkstat.replay_valid && replay_open &&
+      watch.phase inside {PhaseStop, PhaseHold, PhaseFlush};
+
+  // The request is raised in the cycle it is detected, so it always refers to
+  // the phase and epoch that the sequencer shows in that cycle.
+  assign abort_request = rst_n && (phase_changed || !phase_requested_q) &&
+      (phase_expired || link_loss);
+  assign watch.abort_req = abort_request;
+  assign watch.abort_cause = !abort_request ? CauseNone : link_loss ? CauseLinkLoss : phase_cause;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      phase_q           <= PhaseIdle;
+      epoch_q           <= '0;
+      phase_elapsed_q   <= '0;
+      phase_requested_q <= 1'b0;
+    end else begin
+      phase_q <= watch.phase;
+      epoch_q <= watch.epoch;
+      if (phase_changed) begin
+        phase_elapsed_q   <= timer_t'(1);
+        phase_requested_q <= abort_request;
+      end else begin
+        if (phase_elapsed_q != '1) begin
+          phase_elapsed_q <= phase_elapsed_q + 1'b1;
+        end
+        phase_requested_q <= phase_requested_q || abort_request;
+      end
+    end
+  end
+
+  // LOCAL WATCHDOG
+  timer_t local_elapsed_q;
+  logic   local_fired_q;
+  logic   local_expired;
+
+  assign local_expired = rst_n && localwd.stopped && !local_fired_q &&
+      local_elapsed_q >= timers.local_timeout;
+  assign localwd.release_agents = local_expired;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      local_elapsed_q <= '0;
+      local_fired_q   <= 1'b0;
+    end else begin
+      if (!localwd.stopped) begin
+        local_elapsed_q <= '0;
+        local_fired_q   <= 1'b0;
+      end else begin
+        if (local_elapsed_q != '1) begin
+          local_elapsed_q <= local_elapsed_q + 1'b1;
+        end
+        local_fired_q <= local_fired_q || local_expired;
+      end
+    end
+  end
+
+  // Lowest-numbered agent that has not acknowledged the stop
+  logic   unacked_valid;
+  agent_t unacked_agent;
+
+  always_comb begin
+    unacked_valid = 1'b0;
+    unacked_agent = '0;
+    for (int i = NumStopAgents - 1; i >= 0; i--) begin
+      if (!localwd.agent_ack[i]) begin
+        unacked_valid = 1'b1;
+        unacked_agent = agent_t'(i);
+      end
+    end
+  end
+
+  // LAST STOP AND ABORT SEEN
+  // Kept to fill the entries of a local watchdog release and of a torn write.
+  epoch_t       stop_epoch_q;
+  requester_t   stop_holder_q;
+  abort_cause_e abort_cause_q;
+  epoch_t       abort_epoch_q;
+  requester_t   abort_holder_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stop_epoch_q   <= '0;
+      stop_holder_q  <= '0;
+      abort_cause_q  <= CauseNone;
+      abort_epoch_q  <= '0;
+      abort_holder_q <= '0;
+    end else begin
+      for (int unsigned s = 0; s < MaxSockets; s++) begin
+        if (msg_rx.valid[s] && msg_rx.msg[s].mtype == MsgStopReq) begin
+          stop_epoch_q  <= msg_rx.msg[s].epoch;
+          stop_holder_q <= msg_rx.msg[s].requester;
+        end
+        if (msg_rx.valid[s] && msg_rx.msg[s].mtype == MsgAbort) begin
+          abort_cause_q  <= msg_rx.msg[s].cause;
+          abort_epoch_q  <= msg_rx.msg[s].epoch;
+          abort_holder_q <= msg_rx.msg[s].requester;
+        end
+      end
+    end
+  end
+
+  // ERROR EVENTS
+  logic                        err_valid_q;
+  err_entry_t                  err_first_q;
+  err_count_t                  err_count_q;
+
+  logic       [ NumEvents-1:0] event_valid;
+  logic       [MaxSockets-1:0] stuck_fits;  // names the agent of the logged abort
+
+  // One candidate entry per source
+  err_entry_t [ NumEvents-1:0] event_entry;
+
+  always_comb begin
+    for (int unsigned e = 0; e < NumEvents; e++) begin
+      event_entry[e] = '0;
+    end
+
+    for (int unsigned s = 0; s < MaxSockets; s++) begin
+      event_valid[EvAbort+s] = msg_rx.valid[s] && msg_rx.msg[s].mtype == MsgAbort;
+      event_entry[EvAbort+s].cause = msg_rx.msg[s].cause;
+      event_entry[EvAbort+s].epoch = msg_rx.msg[s].epoch;
+      event_entry[EvAbort+s].socket = msg_rx.msg[s].src;
+      event_entry[EvAbort+s].requester = msg_rx.msg[s].requester;
+
+      event_valid[EvStuck+s] = msg_rx.valid[s] && msg_rx.msg[s].mtype == MsgAbortAck &&
+          msg_rx.msg[s].stuck_valid;
+      event_entry[EvStuck+s].cause = msg_rx.msg[s].cause;
+      event_entry[EvStuck+s].epoch = msg_rx.msg[s].epoch;
+      event_entry[EvStuck+s].socket = msg_rx.msg[s].src;
+      event_entry[EvStuck+s].agent_valid = 1'b1;
+      event_entry[EvStuck+s].agent = msg_rx.msg[s].stuck_agent;
+      stuck_fits[s] = err_valid_q && !err_first_q.agent_valid &&
+          err_first_q.epoch == msg_rx.msg[s].epoch;
+    end
+
+    event_valid[EvTorn] = holder.torn_valid;
+    event_entry[EvTorn].cause = abort_cause_q;
+    event_entry[EvTorn].epoch = abort_epoch_q;
+    event_entry[EvTorn].socket = socket_id;
+    event_entry[EvTorn].requester = abort_holder_q;
+    event_entry[EvTorn].addr = holder.torn_addr0;
+
+    event_valid[EvLocal] = local_expired;
+    event_entry[EvLocal].cause = CauseLocalWatchdog;
+    event_entry[EvLocal].epoch = stop_epoch_q;
+    event_entry[EvLocal].socket = socket_id;
+    event_entry[EvLocal].agent_valid = unacked_valid;
+    event_entry[EvLocal].agent = unacked_agent;
+    event_entry[EvLocal].requester = stop_holder_q;
+
+    event_valid[EvReplay] = linkstat.replay_valid;
+    event_entry[EvReplay].cause = CauseLinkLoss;
+    event_entry[EvReplay].epoch = linkstat.replay_epoch;
+    event_entry[EvReplay].socket = linkstat.replay_socket;
+  end
+
+  // FIRST ENTRY, AGENT FILL AND COUNT
+  // A stuck AbortAck that fits the logged entry fills its agent instead of
+  // counting. Only the first of several that fit in one cycle does.
+  logic         log_first;
+  err_entry_t   first_entry;
+  logic         fill_agent;
+  socket_t      fill_socket;
+  agent_t       fill_agent_number;
+  event_count_t counted;
+
+  always_comb begin
+    log_first   = 1'b0;
+    first_entry = '0;
+    for (int e = NumEvents - 1; e >= 0; e--) begin
+      if (event_valid[e]) begin
+        log_first   = !err_valid_q;
+        first_entry = event_entry[e];
+      end
+    end
+
+    fill_agent        = 1'b0;
+    fill_socket       = '0;
+    fill_agent_number = '0;
+    for (int s = MaxSockets - 1; s >= 0; s--) begin
+      if (event_valid[EvStuck+s] && stuck_fits[s]) begin
+        fill_agent        = 1'b1;
+        fill_socket       = msg_rx.msg[s].src;
+        fill_agent_number = msg_rx.msg[s].stuck_agent;
+      end
+    end
+
+    counted = '0;
+    for (int unsigned e = 0; e < NumEvents; e++) begin
+      counted += event_count_t'(event_valid[e]);
+    end
+    counted -= event_count_t'(log_first) + event_count_t'(fill_agent);
+  end
+
+  logic [ErrCountW:0] count_sum;
+
+  assign count_sum = {1'b0, err_count_q} + (ErrCountW + 1)'(counted);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      err_valid_q <= 1'b0;
+      err_first_q <= '0;
+      err_count_q <= '0;
+    end else begin
+      if (log_first) begin
+        err_valid_q <= 1'b1;
+        err_first_q <= first_entry;
+      end else if (fill_agent) begin
+        err_first_q.socket      <= fill_socket;
+        err_first_q.agent_valid <= 1'b1;
+        err_first_q.agent       <= fill_agent_number;
+      end
+      err_count_q <= count_sum[ErrCountW] ? '1 : count_sum[ErrCountW-1:0];
+    end
+  end
+
+  // OUTPUTS
+  assign err_valid = err_valid_q;
+  assign err_first = err_first_q;
+  assign err_count = err_count_q;
+
+endmodule
