@@ -139,8 +139,10 @@ module pls_ras
   logic   local_fired_q;
   logic   local_expired;
 
+  // The release waits for the executor to finish its accesses, or an aborted
+  // write could land after the agents run again.
   assign local_expired = rst_n && localwd.stopped && !local_fired_q &&
-      local_elapsed_q >= timers.local_timeout;
+      local_elapsed_q >= timers.local_timeout && holder.access_idle;
   assign localwd.release_agents = local_expired;
 
   always_ff @(posedge clk) begin
