@@ -2,54 +2,84 @@
 # Apply each mutant of the table to a copy of the RTL and run the test named in its row.
 # A mutant is killed when that test fails, its cycle watchdog included. A build
 # error, a time-out of the run or a line that no longer matches is not a kill.
+# A row whose test column starts with "waived:" or "equivalent:" is not run and
+# counts as neither.
 set -uo pipefail
 out=${1:-build/mutants}
 table=dv/mutants/mutants.tsv
-limit=${MUTANT_TIMEOUT:-600}
+limit=${MUTANT_TIMEOUT:-1500}
+jobs=${MUTANT_JOBS:-4}
+export OBJCACHE=${OBJCACHE:-$(command -v ccache || true)}
 mkdir -p "$out"
-killed=0
-survived=0
 
-while IFS=$'\t' read -r id unit file line class operator old new test; do
-  [[ $id == \#* || -z $id ]] && continue
-  dir=$out/$id
+run_one() {
+  local id=$1 file=$2 line=$3 old=$4 new=$5 test=$6
+  local dir=$out/$id
   rm -rf "$dir"
   mkdir -p "$dir"
   cp -r rtl "$dir/rtl"
+  local target
   target=$dir/rtl/$(basename "$file")
+  local current indent
   current=$(sed -n "${line}p" "$target" | sed -E 's/^[[:space:]]+//; s/[[:space:]]*\/\/.*$//; s/[[:space:]]+$//')
   if [ "$current" != "$old" ]; then
-    echo "FAIL $id: line $line of $file no longer reads '$old'"
-    survived=$((survived + 1))
-    continue
+    echo "FAIL $id: line $line of $file no longer reads '$old'" > "$dir/result"
+    return
   fi
   indent=$(sed -n "${line}p" "$target" | sed -E 's/^([[:space:]]*).*/\1/')
   NEW="$indent$new" LINE=$line perl -i -pe 'if ($. == $ENV{LINE}) { $_ = "$ENV{NEW}\n" }' "$target"
 
-  runner=${test%%:*}
-  name=${test#*:}
+  local runner=${test%%:*}
+  local name=${test#*:}
+  local cmd
   case $runner in
-    system) cmd=(bash dv/run_tests.sh "$dir/build" "$name") ;;
-    unit) cmd=(bash dv/unit/run_unit.sh "${name%%/*}" "$dir/build" "${name#*/}") ;;
+    system) cmd=(env SOCKETS=2 BUILD_DIR="$dir/build" bash dv/run_tests.sh "dv/tests/cases/$name") ;;
+    unit) cmd=(bash dv/unit/run_unit.sh "$name" "$dir/build") ;;
     alu) cmd=(bash dv/unit/alu/run.sh "$dir/build") ;;
-    *) echo "FAIL $id: unknown runner '$runner'"; survived=$((survived + 1)); continue ;;
+    *)
+      echo "FAIL $id: unknown runner '$runner'" > "$dir/result"
+      return
+      ;;
   esac
   PLS_RTL=$dir/rtl timeout "$limit" "${cmd[@]}" > "$dir/run.log" 2>&1
-  status=$?
+  local status=$?
   if [ $status -eq 124 ]; then
-    echo "FAIL $id: run timed out, not a kill"
-    survived=$((survived + 1))
+    echo "FAIL $id: run timed out, not a kill" > "$dir/result"
+  elif grep -qE '^FAIL .*(did not build|build failed|no body)' "$dir/run.log"; then
+    echo "FAIL $id: build error, not a kill" > "$dir/result"
   elif grep -qE '^FAIL ' "$dir/run.log"; then
-    echo "PASS $id killed by $test"
-    killed=$((killed + 1))
+    echo "PASS $id killed by $test" > "$dir/result"
   elif grep -qE '^PASS ' "$dir/run.log"; then
-    echo "FAIL $id survived $test"
-    survived=$((survived + 1))
+    echo "FAIL $id survived $test" > "$dir/result"
   else
-    echo "FAIL $id: no test ran (build error or crash), not a kill"
-    survived=$((survived + 1))
+    echo "FAIL $id: no test ran (crash), not a kill" > "$dir/result"
   fi
-done < "$table"
+}
 
+ids=()
+while IFS=$'\t' read -r id unit file line class operator old new test; do
+  [[ $id == \#* || -z $id ]] && continue
+  if [[ $test == waived:* || $test == equivalent:* ]]; then
+    echo "$id ${test%%:*}: ${test#*:}"
+    continue
+  fi
+  ids+=("$id")
+  run_one "$id" "$file" "$line" "$old" "$new" "$test" &
+  while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do
+    wait -n
+  done
+done < "$table"
+wait
+
+killed=0
+survived=0
+for id in "${ids[@]}"; do
+  result=$(cat "$out/$id/result" 2>/dev/null || echo "FAIL $id: no result")
+  echo "$result"
+  case $result in
+    PASS*) killed=$((killed + 1)) ;;
+    *) survived=$((survived + 1)) ;;
+  esac
+done
 echo "$killed passed, $survived failed"
 [ "$survived" -eq 0 ]
