@@ -5,6 +5,7 @@
 set -uo pipefail
 build=${1:-build}
 mkdir -p "$build/test"
+export OBJCACHE=${OBJCACHE:-$(command -v ccache || true)}
 log=$build/test/results.txt
 : > "$log"
 known=dv/tests/cases/known_failures.txt
@@ -33,7 +34,7 @@ run alu bash dv/unit/alu/run.sh "$build/unit/alu"
 for unit in ioshim arb xmsg; do
   run "unit_$unit" bash dv/unit/run_unit.sh "$unit" "$build/unit/$unit"
 done
-run system bash dv/run_tests.sh "$build/tb"
+run system env BUILD_DIR="$build/tb" bash dv/run_tests.sh
 
 passed=0
 failed=0
