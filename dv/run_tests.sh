@@ -1,0 +1,75 @@
+#!/usr/bin/env bash
+# Build the system testbench at 2 and 4 sockets and run a test list.
+# Usage: dv/run_tests.sh [test list]
+# Environment: BUILD_DIR (default build/tb), SOCKETS (default "2 4"), JOBS, TEST_TIMEOUT
+set -u
+
+repo="$(cd "$(dirname "$0")/.." && pwd)"
+list="${1:-$repo/dv/tests/cases/system.list}"
+build="${BUILD_DIR:-$repo/build/tb}"
+jobs="${JOBS:-4}"
+timeout_s="${TEST_TIMEOUT:-120}"
+mkdir -p "$build"
+build="$(cd "$build" && pwd)"
+
+passed=0
+failed=0
+declare -A built
+
+# BUILD
+build_one() {
+  local sockets="$1"
+  local out="$build/s$sockets"
+  local checkers=()
+  if compgen -G "$repo/dv/chk/*.sv" > /dev/null; then
+    checkers=("$repo"/dv/chk/*.sv)
+  fi
+  mkdir -p "$out"
+  (cd "$repo" && verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+      -O2 -j "$jobs" --x-assign unique --x-initial unique \
+      -GNUM_SOCKETS="$sockets" --top-module tb_top \
+      -Irtl -Idv/tb \
+      -F "${PLS_RTL:-$repo/rtl}/pls.f" "${checkers[@]}" -f dv/tb/tb.f \
+      --Mdir "$out" -o tb_top) > "$out/build.log" 2>&1
+}
+
+for sockets in ${SOCKETS:-2 4}; do
+  if build_one "$sockets"; then
+    built[$sockets]=1
+  else
+    built[$sockets]=0
+    echo "build at $sockets sockets failed, see $build/s$sockets/build.log" >&2
+  fi
+done
+
+# RUN
+while read -r name sockets seed extra; do
+  [[ -z "${name:-}" || "$name" == \#* ]] && continue
+  label="$name.s$sockets.seed$seed"
+  if [[ "${built[$sockets]:-0}" != 1 ]]; then
+    echo "FAIL $label: testbench did not build at $sockets sockets"
+    failed=$((failed + 1))
+    continue
+  fi
+  log="$build/$label.log"
+  # shellcheck disable=SC2086
+  timeout "$timeout_s" "$build/s$sockets/tb_top" +verilator+rand+reset+2 \
+      +verilator+seed+"$seed" +seed="$seed" +test="$name" ${extra:-} > "$log" 2>&1
+  status=$?
+  if [[ $status -eq 124 ]]; then
+    echo "FAIL $label: timed out after ${timeout_s}s"
+    failed=$((failed + 1))
+  elif grep -q "^TEST PASSED" "$log" && ! grep -q "%Error\|ERROR:" "$log" && [[ $status -eq 0 ]]; then
+    echo "PASS $label"
+    passed=$((passed + 1))
+  else
+    reason="$(grep -m1 "^TEST FAILED" "$log" | sed 's/^TEST FAILED [^:]*: //')"
+    [[ -z "$reason" ]] && reason="$(grep -m1 "%Error\|ERROR:" "$log")"
+    [[ -z "$reason" ]] && reason="exit status $status, no result line"
+    echo "FAIL $label: $reason"
+    failed=$((failed + 1))
+  fi
+done < "$list"
+
+echo "$passed passed, $failed failed"
+[[ $failed -eq 0 ]]

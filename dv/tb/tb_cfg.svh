@@ -1,0 +1,147 @@
+// ADDRESS MAP
+// addr[41:40] region, addr[37:36] socket, addr[7:6] home slice of a memory line,
+// addr[17:16] root port and addr[15:0] register offset of an MMIO address.
+localparam int unsigned RegionLsb = 40;
+localparam int unsigned SocketLsb = 36;
+localparam int unsigned RootPortLsb = 16;
+localparam int unsigned RegionCacheable = 0;
+localparam int unsigned RegionUncached = 1;
+localparam int unsigned RegionMmio = 2;
+localparam int unsigned MmioLines = 1024;
+localparam int unsigned RegReadClear = 1008;  // register line cleared by a read
+localparam int unsigned RegFifo = 1009;  // register line that pops on a read
+localparam int unsigned DmaLineBase = 4096;  // DMA buffers, above the cluster pools
+
+function automatic int unsigned tb_region(paddr_t addr);
+  return int'(addr[RegionLsb+:2]);
+endfunction
+
+function automatic int unsigned tb_socket_of(paddr_t addr);
+  return int'(addr[SocketLsb+:2]);
+endfunction
+
+function automatic int unsigned tb_slice_of(paddr_t addr);
+  return int'(addr[LineOffsetW+:2]);
+endfunction
+
+function automatic int unsigned tb_root_port_of(paddr_t addr);
+  return int'(addr[RootPortLsb+:2]);
+endfunction
+
+function automatic int unsigned tb_reg_line_of(paddr_t addr);
+  return int'(addr[LineOffsetW+:10]);
+endfunction
+
+function automatic paddr_t tb_mem_addr(int unsigned region, int unsigned socket,
+                                       int unsigned line_index, int unsigned offset);
+  paddr_t addr;
+  addr = '0;
+  addr[RegionLsb+:2] = 2'(region);
+  addr[SocketLsb+:2] = 2'(socket);
+  addr[LineOffsetW+:28] = 28'(line_index);
+  addr[LineOffsetW-1:0] = 6'(offset);
+  return addr;
+endfunction
+
+function automatic paddr_t tb_mmio_addr(int unsigned socket, int unsigned root_port,
+                                        int unsigned reg_line, int unsigned offset);
+  paddr_t addr;
+  addr = '0;
+  addr[RegionLsb+:2] = 2'(RegionMmio);
+  addr[SocketLsb+:2] = 2'(socket);
+  addr[RootPortLsb+:2] = 2'(root_port);
+  addr[LineOffsetW+:10] = 10'(reg_line);
+  addr[LineOffsetW-1:0] = 6'(offset);
+  return addr;
+endfunction
+
+function automatic mem_attr_e tb_attr_of(paddr_t addr);
+  case (tb_region(
+      addr
+  ))
+    RegionCacheable: return AttrWriteBack;
+    RegionUncached: return AttrUncached;
+    default: return AttrMmio;
+  endcase
+endfunction
+
+function automatic line_addr_t tb_line_of(paddr_t addr);
+  return addr[PaW-1:LineOffsetW];
+endfunction
+
+function automatic paddr_t tb_line_base(line_addr_t line);
+  return {line, 6'd0};
+endfunction
+
+// TEST CONFIGURATION
+class tb_cfg;
+  int unsigned num_sockets;
+  int unsigned master;
+  string test_name;
+  longint max_cycles = 200000;
+
+  // latencies in cycles
+  int unsigned link_latency_min = 20;
+  int unsigned link_latency_max = 40;
+  int unsigned link_latency_fixed[MaxSockets][MaxSockets];  // zero when random
+  int unsigned fabric_latency_min = 1;
+  int unsigned fabric_latency_max = 6;
+  int unsigned home_latency_min = 4;
+  int unsigned home_latency_max = 24;
+  int unsigned device_latency_min = 4;
+  int unsigned device_latency_max = 40;
+  bit remote_adds_link = 1'b1;
+
+  // backpressure, percent of cycles
+  int unsigned ready_pct = 70;
+  int unsigned valid_gap_pct = 20;
+
+  // cluster traffic, per mille per cycle and per cluster
+  int unsigned traffic_permille = 0;
+  int unsigned lock_permille = 0;
+  int unsigned active_sockets_mask = 4'hf;
+  int unsigned active_clusters = NumClusters;
+  int unsigned weight_load = 30;
+  int unsigned weight_store = 30;
+  int unsigned weight_uc_read = 8;
+  int unsigned weight_uc_write = 8;
+  int unsigned weight_mmio_read = 6;
+  int unsigned weight_mmio_write = 6;
+  int unsigned weight_atomic = 4;
+  int unsigned cache_lines = 6;
+  int unsigned wb_depth = 4;
+  int unsigned max_outstanding = 8;
+  int unsigned cacheable_pool = 24;  // lines per socket
+  int unsigned uncached_pool = 8;
+  int unsigned mmio_pool = 4;  // plain registers per root port
+  bit lock_mmio = 1'b1;
+  bit lock_split = 1'b1;
+  bit remote_traffic = 1'b1;
+
+  // root ports, per mille per cycle
+  int unsigned dma_permille = 0;
+  int unsigned dma_read_pct = 30;
+  bit strict_posted = 1'b0;  // completion waits for every earlier posted write
+  bit device_hold_cpl = 1'b0;
+
+  // home
+  int unsigned rmw_write_latency = 0;  // home latency of executor writes, when not zero
+  int unsigned dir_capacity = 12;
+  int unsigned scrub_permille = 2;
+  int unsigned stop_ack_delay_max = 6;
+
+  // link faults
+  bit fault_enable = 1'b0;
+  int unsigned fault_source = 0;
+  int unsigned fault_destination = 1;
+  msg_type_e fault_type;
+  int unsigned fault_occurrence = 1;
+  bit fault_duplicate = 1'b0;
+
+  function new(int unsigned num_sockets, int unsigned master, string test_name);
+    this.num_sockets = num_sockets;
+    this.master = master;
+    this.test_name = test_name;
+    foreach (link_latency_fixed[i, j]) link_latency_fixed[i][j] = 0;
+  endfunction
+endclass

@@ -1,0 +1,457 @@
+typedef struct packed {
+  logic      has_data;
+  fab_rsp_t  rsp;
+  fab_data_t data;
+} tb_snoop_answer_t;
+
+typedef enum int {
+  HomeDirectory,
+  HomeSnoop,
+  HomeWait,
+  HomeMemory,
+  HomeFill
+} tb_home_phase_e;
+
+class tb_home_txn;
+  fab_req_t req;
+  line_addr_t line;
+  tb_home_phase_e phase = HomeDirectory;
+  int timer = 0;
+  int pending = 0;
+  bit wait_wb = 1'b0;
+  node_t wait_node;
+  bit back_invalidate = 1'b0;
+  bit voluntary = 1'b0;
+  snp_op_e snoop_op;
+endclass
+
+// Home slice: memory, a small directory that overflows into back-invalidations,
+// snoops for cacheable lines and the stop handshake.
+class tb_home;
+  tb_env env;
+  tb_cfg cfg;
+  int unsigned socket;
+  int unsigned slice;
+  node_t node;
+
+  tb_delay_q #(fab_req_t) in_q;
+  tb_delay_q #(tb_snoop_answer_t) answer_q;
+  fab_req_t blocked[$];
+  bit busy[line_addr_t];
+  tb_home_txn txns[$];
+  tb_home_txn snoop_owner[int];
+  int unsigned next_snoop_tag = 0;
+
+  // DIRECTORY
+  bit owner_valid[line_addr_t];
+  node_t owner[line_addr_t];
+  bit [NumRequesters-1:0] sharers[line_addr_t];
+  bit back_invalidate_busy = 1'b0;
+
+  // STOP HANDSHAKE
+  bit stop_ack = 1'b0;
+  int stop_timer = -1;
+  int unsigned voluntary_open = 0;
+
+  // STATISTICS
+  int unsigned requests = 0;
+  int unsigned snoops_sent = 0;
+  int unsigned back_invalidations = 0;
+  int unsigned discarded = 0;
+
+  function new(tb_env env, int unsigned socket, int unsigned slice);
+    this.env = env;
+    this.cfg = env.cfg;
+    this.socket = socket;
+    this.slice = slice;
+    this.node = node_of(socket_t'(socket), AgentHomeBase + slice);
+    in_q = new();
+    answer_q = new();
+  endfunction
+
+  function int unsigned holder_index(node_t holder);
+    return int'(holder.socket) * NumClusters + int'(holder.agent);
+  endfunction
+
+  function bit tracked(line_addr_t line);
+    return (owner_valid.exists(line) && owner_valid[line]) ||
+        (sharers.exists(line) && sharers[line] != '0);
+  endfunction
+
+  function int unsigned directory_size();
+    int unsigned count;
+    count = 0;
+    foreach (owner_valid[line]) if (tracked(line)) count++;
+    return count;
+  endfunction
+
+  function void cleanup(line_addr_t line);
+    if (!tracked(line)) begin
+      owner_valid.delete(line);
+      owner.delete(line);
+      sharers.delete(line);
+    end
+  endfunction
+
+  function void ensure_entry(line_addr_t line);
+    if (!owner_valid.exists(line)) begin
+      owner_valid[line] = 1'b0;
+      owner[line] = '0;
+      sharers[line] = '0;
+    end
+  endfunction
+
+  function int unsigned latency();
+    return $urandom_range(cfg.home_latency_max, cfg.home_latency_min);
+  endfunction
+
+  // ARRIVALS
+  function void accept(fab_req_t req);
+    line_addr_t line;
+    fab_rsp_t   rsp;
+    line = tb_line_of(req.addr);
+    requests++;
+    case (req.op)
+      OpWriteBack, OpEvict: begin
+        ensure_entry(line);
+        if (req.op == OpWriteBack && owner_valid[line] && owner[line] == req.src) begin
+          if (req.data != env.mem.coherent_value(line))
+            env.error(
+                $sformatf(
+                "home %0d.%0d: writeback of line %h differs from the reference", socket, slice, line
+                ));
+          env.mem.write_actual(line, req.data, '1);
+          owner_valid[line] = 1'b0;
+          foreach (txns[i])
+          if (txns[i].wait_wb && txns[i].line == line && txns[i].wait_node == req.src)
+            txns[i].wait_wb = 1'b0;
+        end else if (req.op == OpWriteBack) begin
+          discarded++;
+        end else begin
+          if (req.src.agent < NumClusters) sharers[line][holder_index(req.src)] = 1'b0;
+          if (owner_valid[line] && owner[line] == req.src) owner_valid[line] = 1'b0;
+        end
+        cleanup(line);
+        rsp = '0;
+        rsp.dst = req.src;
+        rsp.src = node;
+        rsp.tag = req.tag;
+        rsp.status = RspOk;
+        env.send_rsp(socket, rsp, latency());
+      end
+      OpAtomic: env.far_deliver(socket, slice, req);
+      default:  blocked.push_back(req);
+    endcase
+  endfunction
+
+  function void start_blocked();
+    bit seen[line_addr_t];
+    for (int i = 0; i < blocked.size(); i++) begin
+      line_addr_t line;
+      line = tb_line_of(blocked[i].addr);
+      if (!busy.exists(line) && !seen.exists(line)) begin
+        tb_home_txn txn;
+        txn = new();
+        txn.req = blocked[i];
+        txn.line = line;
+        busy[line] = 1'b1;
+        txns.push_back(txn);
+        blocked.delete(i);
+        i--;
+      end else begin
+        seen[line] = 1'b1;
+      end
+    end
+  endfunction
+
+  // SNOOPS
+  function void send_snoop(tb_home_txn txn, node_t target, snp_op_e op);
+    fab_snp_t snp;
+    int tag;
+    tag = -1;
+    for (int i = 0; i < NumTags; i++) begin
+      int candidate;
+      candidate = (next_snoop_tag + i) % NumTags;
+      if (!snoop_owner.exists(candidate)) begin
+        tag = candidate;
+        break;
+      end
+    end
+    if (tag < 0) begin
+      env.error($sformatf("home %0d.%0d: out of snoop tags", socket, slice));
+      return;
+    end
+    next_snoop_tag = (tag + 1) % NumTags;
+    snp.op = op;
+    snp.line = txn.line;
+    snp.src = node;
+    snp.tag = tag_t'(tag);
+    snoop_owner[tag] = txn;
+    txn.pending++;
+    snoops_sent++;
+    env.send_snoop(socket, target, snp);
+  endfunction
+
+  function void issue_snoops(tb_home_txn txn);
+    node_t requester;
+    bit cluster_requester;
+    bit invalidate;
+    requester = txn.req.src;
+    cluster_requester = !txn.back_invalidate && requester.agent < NumClusters;
+    if (txn.back_invalidate) invalidate = 1'b1;
+    else
+      case (txn.req.op)
+        OpReadShared: invalidate = 1'b0;
+        OpReadUnique, OpWriteUnique: invalidate = 1'b1;
+        default: return;
+      endcase
+    txn.snoop_op = invalidate ? SnpInvalidate : SnpShared;
+    if (!owner_valid.exists(txn.line)) return;
+    if (owner_valid[txn.line] && !(cluster_requester && owner[txn.line] == requester))
+      send_snoop(txn, owner[txn.line], txn.snoop_op);
+    if (invalidate) begin
+      for (int i = 0; i < NumRequesters; i++) begin
+        node_t target;
+        if (!sharers[txn.line][i]) continue;
+        target = node_of(socket_t'(i / NumClusters), i % NumClusters);
+        if (owner_valid[txn.line] && owner[txn.line] == target) continue;
+        if (cluster_requester && target == requester) continue;
+        send_snoop(txn, target, SnpInvalidate);
+      end
+    end
+  endfunction
+
+  function void answer(tb_snoop_answer_t item);
+    tb_home_txn txn;
+    node_t from;
+    int tag;
+    line_addr_t line;
+    tag  = item.has_data ? int'(item.data.tag) : int'(item.rsp.tag);
+    from = item.has_data ? item.data.src : item.rsp.src;
+    if (!snoop_owner.exists(tag)) begin
+      env.error(
+          $sformatf(
+          "home %0d.%0d: snoop answer with tag %0d that is not outstanding", socket, slice, tag));
+      return;
+    end
+    txn = snoop_owner[tag];
+    snoop_owner.delete(tag);
+    txn.pending--;
+    line = txn.line;
+    ensure_entry(line);
+    if (item.has_data) begin
+      if (item.data.data != env.mem.coherent_value(line))
+        env.error($sformatf(
+                  "home %0d.%0d: snoop data of line %h from %0d.%0d differs from the reference",
+                  socket,
+                  slice,
+                  line,
+                  from.socket,
+                  from.agent
+                  ));
+      env.mem.write_actual(line, item.data.data, '1);
+      if (owner_valid[line] && owner[line] == from) owner_valid[line] = 1'b0;
+      if (txn.snoop_op == SnpShared) sharers[line][holder_index(from)] = 1'b1;
+      else sharers[line][holder_index(from)] = 1'b0;
+    end else begin
+      if (owner_valid[line] && owner[line] == from) begin
+        txn.wait_wb   = 1'b1;
+        txn.wait_node = from;
+      end
+      if (txn.snoop_op == SnpInvalidate) sharers[line][holder_index(from)] = 1'b0;
+    end
+    cleanup(line);
+  endfunction
+
+  // MEMORY ACCESS
+  function void complete(tb_home_txn txn);
+    fab_req_t req;
+    line_addr_t line;
+    line_t prior;
+    req  = txn.req;
+    line = txn.line;
+    if (txn.back_invalidate) return;
+    prior = env.mem.read_actual(line);
+    if (!(owner_valid.exists(line) && owner_valid[line]) && prior != env.mem.coherent_value(line))
+      env.error($sformatf(
+                "home %0d.%0d: line %h differs from the reference at %s",
+                socket,
+                slice,
+                line,
+                req.op.name()
+                ));
+    case (req.op)
+      OpReadShared, OpReadUnique, OpReadNoSnoop: begin
+        fab_data_t data;
+        data = '0;
+        data.kind = DataRead;
+        data.dst = req.src;
+        data.src = node;
+        data.tag = req.tag;
+        data.data = prior;
+        data.byte_en = (req.op == OpReadNoSnoop) ? req.byte_en : '1;
+        data.poison = env.mem.poisoned.exists(line);
+        if (is_rmw_node(req.src))
+          env.model.rmw_read(req, env.mem.coherent_value(line), data.poison);
+        if (req.src.agent < NumClusters) begin
+          ensure_entry(line);
+          if (req.op == OpReadShared) sharers[line][holder_index(req.src)] = 1'b1;
+          if (req.op == OpReadUnique) begin
+            owner_valid[line] = 1'b1;
+            owner[line] = req.src;
+            sharers[line] = '0;
+          end
+          cleanup(line);
+        end else if (req.op == OpReadUnique && owner_valid.exists(line)) begin
+          owner_valid[line] = 1'b0;
+          sharers[line] = '0;
+          cleanup(line);
+        end
+        env.send_data(socket, data, 0);
+      end
+      OpWriteUnique, OpWriteNoSnoop: begin
+        fab_rsp_t rsp;
+        env.mem.write_actual(line, req.data, req.byte_en);
+        if (is_rmw_node(req.src)) env.model.rmw_write(req);
+        else begin
+          env.mem.write_golden(line, req.data, req.byte_en);
+          env.model.note_write(line, req.src);
+        end
+        if (req.poison) env.mem.poisoned[line] = 1'b1;
+        rsp = '0;
+        rsp.dst = req.src;
+        rsp.src = node;
+        rsp.tag = req.tag;
+        rsp.status = RspOk;
+        env.send_rsp(socket, rsp, 0);
+      end
+      default: begin
+        fab_rsp_t rsp;
+        env.error($sformatf("home %0d.%0d: unexpected %s", socket, slice, req.op.name()));
+        rsp = '0;
+        rsp.dst = req.src;
+        rsp.src = node;
+        rsp.tag = req.tag;
+        rsp.status = RspError;
+        env.send_rsp(socket, rsp, 0);
+      end
+    endcase
+  endfunction
+
+  function bit needs_entry(tb_home_txn txn);
+    if (txn.back_invalidate || txn.req.src.agent >= NumClusters) return 1'b0;
+    if (txn.req.op != OpReadShared && txn.req.op != OpReadUnique) return 1'b0;
+    return !tracked(txn.line);
+  endfunction
+
+  function void start_back_invalidate(bit voluntary);
+    line_addr_t candidates[$];
+    tb_home_txn txn;
+    foreach (owner_valid[line]) if (tracked(line) && !busy.exists(line)) candidates.push_back(line);
+    if (candidates.size() == 0) return;
+    txn = new();
+    txn.line = candidates[$urandom_range(candidates.size()-1)];
+    txn.back_invalidate = 1'b1;
+    txn.voluntary = voluntary;
+    txn.req = '0;
+    busy[txn.line] = 1'b1;
+    back_invalidate_busy = 1'b1;
+    if (voluntary) voluntary_open++;
+    back_invalidations++;
+    txns.push_back(txn);
+  endfunction
+
+  // CYCLE
+  function void step(bit stop);
+    while (in_q.ready(
+        env.cycle
+    )) begin
+      accept(in_q.front());
+      in_q.pop();
+    end
+    while (answer_q.ready(
+        env.cycle
+    )) begin
+      answer(answer_q.front());
+      answer_q.pop();
+    end
+    start_blocked();
+
+    for (int i = 0; i < txns.size(); i++) begin
+      tb_home_txn txn;
+      txn = txns[i];
+      case (txn.phase)
+        HomeDirectory: begin
+          if (needs_entry(txn) && directory_size() >= cfg.dir_capacity) begin
+            if (!back_invalidate_busy) start_back_invalidate(1'b0);
+          end else begin
+            txn.phase = HomeSnoop;
+          end
+        end
+        HomeSnoop: begin
+          issue_snoops(txn);
+          txn.phase = HomeWait;
+        end
+        HomeWait: begin
+          if (txn.pending == 0 && !txn.wait_wb) begin
+            txn.phase = HomeMemory;
+            txn.timer = txn.back_invalidate ? 0 : latency();
+            if (cfg.rmw_write_latency != 0 && is_rmw_node(
+                    txn.req.src
+                ) && (txn.req.op == OpWriteNoSnoop || txn.req.op == OpWriteUnique))
+              txn.timer = cfg.rmw_write_latency;
+          end
+        end
+        HomeFill: begin
+        end
+        HomeMemory: begin
+          if (txn.timer > 0) txn.timer--;
+          else begin
+            complete(txn);
+            // The line stays busy until the cluster has its fill, so that
+            // no snoop overtakes the data.
+            if (!txn.back_invalidate && txn.req.src.agent < NumClusters &&
+                (txn.req.op == OpReadShared || txn.req.op == OpReadUnique)) begin
+              txn.phase = HomeFill;
+              continue;
+            end
+            busy.delete(txn.line);
+            if (txn.back_invalidate) begin
+              back_invalidate_busy = 1'b0;
+              if (txn.voluntary) voluntary_open--;
+            end
+            txns.delete(i);
+            i--;
+          end
+        end
+      endcase
+    end
+
+    // Scrubs are the home's own traffic and stop with the slice.
+    if (!stop && !stop_ack && !back_invalidate_busy && $urandom_range(999) < cfg.scrub_permille)
+      start_back_invalidate(1'b1);
+
+    if (!stop) begin
+      stop_ack   = 1'b0;
+      stop_timer = -1;
+    end else if (!stop_ack && voluntary_open == 0) begin
+      if (stop_timer < 0) stop_timer = $urandom_range(cfg.stop_ack_delay_max);
+      else if (stop_timer == 0) stop_ack = 1'b1;
+      else stop_timer--;
+    end
+  endfunction
+
+  function bit fill_delivered(node_t requester, tag_t tag);
+    foreach (txns[i])
+    if (txns[i].phase == HomeFill && txns[i].req.src == requester && txns[i].req.tag == tag) begin
+      busy.delete(txns[i].line);
+      txns.delete(i);
+      return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function bit quiet();
+    return in_q.size() == 0 && answer_q.size() == 0 && blocked.size() == 0 && txns.size() == 0;
+  endfunction
+endclass

@@ -1,0 +1,55 @@
+// One direction of an inter-socket link: in order, fixed or random latency,
+// with one chosen message dropped or duplicated as a fault.
+class tb_link;
+  int unsigned source;
+  int unsigned destination;
+  tb_cfg cfg;
+  tb_delay_q #(link_flit_t) wire_q;
+  int unsigned fault_seen = 0;
+  bit fault_done = 1'b0;
+  int unsigned dropped = 0;
+  int unsigned duplicated = 0;
+
+  function new(tb_cfg cfg, int unsigned source, int unsigned destination);
+    this.cfg = cfg;
+    this.source = source;
+    this.destination = destination;
+    wire_q = new();
+  endfunction
+
+  function int unsigned latency();
+    if (cfg.link_latency_fixed[source][destination] != 0)
+      return cfg.link_latency_fixed[source][destination];
+    return $urandom_range(cfg.link_latency_max, cfg.link_latency_min);
+  endfunction
+
+  // Flit leaving the sender at cycle now
+  function void send(link_flit_t flit, longint now);
+    longint when;
+    when = now + latency();
+    if (cfg.fault_enable && !fault_done && source == cfg.fault_source &&
+        destination == cfg.fault_destination && flit.msg_valid && !flit.replayed &&
+        flit.msg.mtype == cfg.fault_type) begin
+      fault_seen++;
+      if (fault_seen == cfg.fault_occurrence) begin
+        fault_done = 1'b1;
+        if (cfg.fault_duplicate) begin
+          duplicated++;
+          wire_q.push(flit, when);
+          wire_q.push(flit, when + 1);
+        end else begin
+          dropped++;
+        end
+        return;
+      end
+    end
+    wire_q.push(flit, when);
+  endfunction
+
+  function bit deliver(longint now, output link_flit_t flit);
+    if (!wire_q.ready(now)) return 1'b0;
+    flit = wire_q.front();
+    wire_q.pop();
+    return 1'b1;
+  endfunction
+endclass

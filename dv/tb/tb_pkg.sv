@@ -1,0 +1,18 @@
+package tb_pkg;
+  import pls_pkg::*;
+
+  typedef class tb_env;
+  typedef class tb_ref;
+
+  `include "tb_amo.svh"
+  `include "tb_cfg.svh"
+  `include "tb_delay_q.svh"
+  `include "tb_link.svh"
+  `include "tb_memory.svh"
+  `include "tb_cluster.svh"
+  `include "tb_device.svh"
+  `include "tb_home.svh"
+  `include "tb_ref.svh"
+  `include "tb_env.svh"
+  `include "tb_test.svh"
+endpackage

@@ -1,0 +1,795 @@
+// The master socket sends its own LockReq messages through a loopback that is not
+// seen at the ports, one per cycle, so only a window of arrival is known.
+localparam int unsigned LocalArrivalSlack = NumClusters + 16;
+localparam int unsigned StopSlack = 8;  // link delivery to the stop of the agents
+localparam int unsigned FairnessTenures = 64;
+
+class tb_lock;
+  int unsigned socket;
+  int unsigned cluster;
+  requester_t requester;
+  fab_req_t req;
+  int unsigned size_bytes;
+  lock_class_e lclass;
+  bit expect_error = 1'b0;
+  longint accept_cycle;
+  bit arrived = 1'b0;
+  longint arrival_min;
+  longint arrival_max;
+  int unsigned tenures_at_arrival;
+  bit granted = 1'b0;
+  int epoch = -1;
+  longint grant_cycle;
+  bit lost = 1'b0;  // intake or master reset took it
+
+  // execution
+  line_addr_t lines[$];
+  bit line_mmio[$];
+  line_t old_line[line_addr_t];
+  bit read_seen[line_addr_t];
+  bit poison_seen = 1'b0;
+  bit values_known = 1'b0;
+  operand_t old_value;
+  operand_t new_value;
+  bit do_write;
+  int unsigned writes_seen = 0;
+  bit write_issued = 1'b0;
+  bit write_done[line_addr_t];
+  int write_tag[line_addr_t];
+  bit write_complete[line_addr_t];
+  int unsigned confirms = 0;
+  bit complete = 1'b0;
+endclass
+
+// Transaction-level reference: lock protocol on the links, locked-operation
+// results, grant order, and the hold invariants.
+class tb_ref;
+  tb_env env;
+  tb_cfg cfg;
+
+  tb_lock active[int];  // by requester
+  tb_lock all_locks[$];
+  tb_lock holder;  // lock whose executor is running
+  int unsigned tenures = 0;
+  int unsigned locks_ok = 0;
+  int unsigned locks_faulted = 0;
+
+  // LINK MONITOR
+  bit tx_synced[MaxSockets][MaxSockets];
+  int unsigned tx_next[MaxSockets][MaxSockets];
+  bit rx_synced[MaxSockets][MaxSockets];
+  int unsigned rx_next[MaxSockets][MaxSockets];
+  int unsigned replays = 0;
+  int unsigned messages_sent[msg_type_e];
+
+  // EPOCH STATE SEEN ON THE LINKS
+  bit link_open[MaxSockets];  // master to peer: StopReq sent, Resume not yet
+  int link_epoch[MaxSockets];
+  bit stop_sent[int][MaxSockets];
+  bit resume_sent[int][MaxSockets];
+  bit stop_acked[int][MaxSockets];
+  bit aborted[int];
+  bit flushed[int];
+  bit debt_owed[int];
+  bit unlock_seen[int];
+  requester_t epoch_holder[int];
+  int open_epoch = -1;
+  longint stop_time[int];
+  longint resume_time[int];
+
+  // SOCKET STOP WINDOWS
+  bit socket_stopped[MaxSockets];
+  longint socket_stop_start[MaxSockets];
+  bit socket_fresh[MaxSockets];  // stopped since reset, accepts any epoch
+
+  bit socket_drained[MaxSockets];  // StopAck sent, Resume not yet delivered
+  bit socket_flushing[MaxSockets];
+
+  // HOLD WINDOW
+  bit hold_open = 1'b0;
+  int unsigned hold_socket;
+  int unsigned rmw_open[MaxSockets];
+
+  function new(tb_env env);
+    this.env = env;
+    this.cfg = env.cfg;
+    foreach (tx_synced[i, j]) begin
+      tx_synced[i][j] = 1'b0;
+      rx_synced[i][j] = 1'b0;
+    end
+    foreach (link_open[i]) begin
+      link_open[i] = 1'b0;
+      socket_stopped[i] = 1'b1;
+      socket_stop_start[i] = 0;
+      socket_fresh[i] = 1'b1;
+      rmw_open[i] = 0;
+      socket_drained[i] = 1'b0;
+      socket_flushing[i] = 1'b0;
+    end
+  endfunction
+
+  function int master();
+    return int'(cfg.master);
+  endfunction
+
+  // LOCK BYTES
+  function paddr_t byte_address(tb_lock lock, int unsigned k);
+    paddr_t first;
+    paddr_t page_end;
+    paddr_t address;
+    first = lock.req.addr;
+    page_end = {first[PaW-1:PageOffsetW] + 1'b1, 12'd0};
+    address = first + k;
+    if (address >= page_end) address = {lock.req.page_hi, 12'd0} + (address - page_end);
+    return address;
+  endfunction
+
+  function void lock_accepted(int unsigned socket, int unsigned cluster, fab_req_t req);
+    tb_lock lock;
+    paddr_t last;
+    int index;
+    lock = new();
+    lock.socket = socket;
+    lock.cluster = cluster;
+    lock.requester = requester_of(socket_t'(socket), cluster_t'(cluster));
+    lock.req = req;
+    lock.accept_cycle = env.cycle;
+    index = int'(lock.requester);
+    if (active.exists(index) && !active[index].lost)
+      env.error($sformatf("requester %0d has two locked requests", index));
+
+    // classification
+    if (req.amo > AmoCas || req.size > Size16) begin
+      lock.expect_error = 1'b1;
+    end else begin
+      lock.size_bytes = tb_size_bytes(req.size);
+      last = req.addr + lock.size_bytes - 1;
+      if (last[PaW-1:PageOffsetW] != req.addr[PaW-1:PageOffsetW]) lock.lclass = ClassSplitPage;
+      else if (last[PaW-1:LineOffsetW] != req.addr[PaW-1:LineOffsetW]) lock.lclass = ClassSplitLine;
+      else if (req.attr == AttrUncached || req.attr == AttrMmio) lock.lclass = ClassUncached;
+      else lock.expect_error = 1'b1;
+    end
+    if (!lock.expect_error) begin
+      for (int k = 0; k < lock.size_bytes; k++) begin
+        line_addr_t line;
+        bit seen;
+        line = tb_line_of(byte_address(lock, k));
+        seen = 1'b0;
+        foreach (lock.lines[i]) if (lock.lines[i] == line) seen = 1'b1;
+        if (!seen) begin
+          lock.lines.push_back(line);
+          lock.line_mmio.push_back(tb_region(tb_line_base(line)) == RegionMmio);
+        end
+      end
+      if (socket == master()) begin
+        lock.arrived = 1'b1;
+        lock.arrival_min = env.cycle;
+        lock.arrival_max = env.cycle + LocalArrivalSlack;
+        lock.tenures_at_arrival = tenures;
+      end
+    end
+    active[index] = lock;
+    all_locks.push_back(lock);
+  endfunction
+
+  // Attribute the lock gives to one of its lines
+  function mem_attr_e line_attr(tb_lock lock, line_addr_t line);
+    paddr_t base;
+    base = tb_line_base(line);
+    if (lock.lclass == ClassSplitPage && base[PaW-1:PageOffsetW] == lock.req.page_hi)
+      return lock.req.attr_hi;
+    return lock.req.attr;
+  endfunction
+
+  function line_be_t line_bytes(tb_lock lock, line_addr_t line);
+    line_be_t byte_en;
+    byte_en = '0;
+    for (int k = 0; k < lock.size_bytes; k++) begin
+      paddr_t address;
+      address = byte_address(lock, k);
+      if (tb_line_of(address) == line) byte_en[address[5:0]] = 1'b1;
+    end
+    return byte_en;
+  endfunction
+
+  function void compute_values(tb_lock lock);
+    operand_t old_value;
+    old_value = '0;
+    for (int k = 0; k < lock.size_bytes; k++) begin
+      paddr_t address;
+      address = byte_address(lock, k);
+      old_value[k*8+:8] = tb_line_byte(lock.old_line[tb_line_of(address)], int'(address[5:0]));
+    end
+    lock.old_value = old_value;
+    lock.new_value = tb_amo_apply(lock.req.amo, lock.size_bytes, old_value, lock.req.operand,
+                                  lock.req.compare, lock.do_write);
+    lock.values_known = 1'b1;
+    if (!lock.do_write || lock.poison_seen) lock.complete = 1'b1;
+  endfunction
+
+  function tb_lock holder_for(node_t src);
+    if (holder == null || holder.socket != src.socket) begin
+      env.error($sformatf(
+                "executor of socket %0d accessed memory with no lock held there", src.socket));
+      return null;
+    end
+    return holder;
+  endfunction
+
+  // EXECUTOR ACCESSES
+  function void rmw_request(int unsigned socket, fab_req_t req);
+    rmw_open[socket]++;
+    foreach (rmw_open[s])
+    if (s != socket && rmw_open[s] != 0)
+      env.error($sformatf("executors of sockets %0d and %0d active together", s, socket));
+    if (holder != null && holder.socket == socket && !hold_open) begin
+      hold_open   = 1'b1;
+      hold_socket = socket;
+    end
+    if (holder == null || holder.socket != socket)
+      env.error($sformatf(
+                "executor of socket %0d issued %s with no lock granted to it", socket, req.op.name()
+                ));
+    else if (req.op == OpWriteUnique || req.op == OpWriteNoSnoop) holder.write_issued = 1'b1;
+  endfunction
+
+  function void rmw_completion(int unsigned socket, tag_t tag);
+    if (rmw_open[socket] == 0)
+      env.error($sformatf("executor of socket %0d got a completion with nothing open", socket));
+    else rmw_open[socket]--;
+    if (holder != null && holder.socket == socket)
+      foreach (holder.write_tag[line])
+      if (holder.write_tag[line] == int'(tag)) holder.write_complete[line] = 1'b1;
+  endfunction
+
+  function void rmw_read(fab_req_t req, line_t prior, bit poison);
+    tb_lock lock;
+    line_addr_t line;
+    bit known;
+    lock = holder_for(req.src);
+    if (lock == null) return;
+    line  = tb_line_of(req.addr);
+    known = 1'b0;
+    foreach (lock.lines[i]) if (lock.lines[i] == line) known = 1'b1;
+    if (!known) begin
+      env.error($sformatf("executor read line %h outside its lock", line));
+      return;
+    end
+    if (lock.read_seen.exists(line)) begin
+      env.error($sformatf("executor read line %h twice", line));
+      return;
+    end
+    if (lock.writes_seen != 0) env.error("executor read after its first write");
+    if (line_attr(lock, line) != AttrWriteBack) begin
+      if (req.op != OpReadNoSnoop)
+        env.error($sformatf("executor read of uncached line %h with %s", line, req.op.name()));
+      else if (req.byte_en != line_bytes(lock, line))
+        env.error($sformatf(
+                  "executor read of line %h enables %h, expected %h",
+                  line,
+                  req.byte_en,
+                  line_bytes(
+                      lock, line
+                  )
+                  ));
+    end else if (req.op != OpReadUnique) begin
+      env.error($sformatf("executor read of cacheable line %h with %s", line, req.op.name()));
+    end
+    lock.old_line[line]  = prior;
+    lock.read_seen[line] = 1'b1;
+    if (poison) lock.poison_seen = 1'b1;
+    if (lock.read_seen.num() == lock.lines.size()) compute_values(lock);
+  endfunction
+
+  function void rmw_write(fab_req_t req);
+    tb_lock lock;
+    line_addr_t line;
+    line_be_t expected_be;
+    line_t expected_data;
+    lock = holder_for(req.src);
+    if (lock == null) return;
+    line = tb_line_of(req.addr);
+    if (!lock.values_known) begin
+      env.error($sformatf("executor wrote line %h before reading every line", line));
+      return;
+    end
+    if (req.poison) begin
+      if (!aborted.exists(lock.epoch))
+        env.error($sformatf("executor wrote poison to line %h outside an abort", line));
+      lock.write_done[line] = 1'b1;
+      return;
+    end
+    if (!lock.do_write) env.error("compare-and-swap that failed wrote memory");
+    if (req.op != ((line_attr(lock, line) == AttrWriteBack) ? OpWriteUnique : OpWriteNoSnoop))
+      env.error($sformatf("executor wrote line %h with %s", line, req.op.name()));
+    if (lock.poison_seen) env.error("executor wrote after reading poisoned data");
+    if (lock.write_done.exists(line)) env.error($sformatf("executor wrote line %h twice", line));
+
+    // lower line first, the second only after the first completed
+    foreach (lock.lines[i]) begin
+      if (lock.lines[i] < line && !lock.write_done.exists(lock.lines[i]))
+        env.error("split lock wrote its higher line first");
+      if (lock.lines[i] < line && lock.write_done.exists(
+              lock.lines[i]
+          ) && !lock.write_complete.exists(
+              lock.lines[i]
+          ))
+        env.error("split lock started its second write before the first completed");
+    end
+
+    expected_be   = '0;
+    expected_data = '0;
+    for (int k = 0; k < lock.size_bytes; k++) begin
+      paddr_t address;
+      address = byte_address(lock, k);
+      if (tb_line_of(address) == line) begin
+        expected_be[address[5:0]] = 1'b1;
+        expected_data[int'(address[5:0])*8+:8] = lock.new_value[k*8+:8];
+      end
+    end
+    if (req.byte_en != expected_be)
+      env.error($sformatf(
+                "executor write to line %h enables %h, expected %h", line, req.byte_en, expected_be
+                ));
+    for (int b = 0; b < LineBytes; b++)
+    if (expected_be[b] && req.data[b*8+:8] != expected_data[b*8+:8]) begin
+      env.error($sformatf(
+                "executor wrote %h at byte %0d of line %h, expected %h",
+                req.data[b*8+:8],
+                b,
+                line,
+                expected_data[b*8+:8]
+                ));
+      break;
+    end
+    if (tb_region(req.addr) != RegionMmio) begin
+      env.mem.write_golden(line, expected_data, expected_be);
+      lock.write_tag[line] = int'(req.tag);
+    end
+    lock.write_done[line] = 1'b1;
+    lock.writes_seen++;
+    check_complete(lock);
+  endfunction
+
+  function void rmw_confirm(fab_req_t req);
+    tb_lock lock;
+    line_addr_t line;
+    lock = holder_for(req.src);
+    if (lock == null) return;
+    line = tb_line_of(req.addr);
+    if (!lock.write_done.exists(line))
+      env.error($sformatf("zero-length read of line %h before the write it confirms", line));
+    lock.confirms++;
+    lock.write_complete[line] = 1'b1;
+    check_device(lock, line);
+    check_complete(lock);
+  endfunction
+
+  function void check_complete(tb_lock lock);
+    if (lock.write_done.num() == lock.lines.size()) lock.complete = 1'b1;
+  endfunction
+
+  // Writes by anyone but the executor, at their point of coherence
+  function void note_write(line_addr_t line, node_t src);
+    if (holder == null || !hold_open || holder.complete) return;
+    foreach (holder.lines[i])
+    if (holder.lines[i] == line && holder.read_seen.exists(line))
+      env.error($sformatf(
+                "node %0d.%0d wrote line %h between the locked read and write",
+                src.socket,
+                src.agent,
+                line
+                ));
+  endfunction
+
+  function void note_debt(int unsigned socket);
+    if (open_epoch >= 0) debt_owed[open_epoch] = 1'b1;
+  endfunction
+
+  function void check_accept(int unsigned socket);
+    if (socket_stopped[socket] && env.cycle > socket_stop_start[socket])
+      env.error($sformatf("socket %0d accepted a new request while stopped", socket));
+  endfunction
+
+  // CORE RESPONSES
+  function void lock_response(int unsigned socket, int unsigned cluster, fab_req_t req,
+                              fab_rsp_t rsp);
+    tb_lock lock;
+    int index;
+    operand_t mask;
+    index = int'(requester_of(socket_t'(socket), cluster_t'(cluster)));
+    if (!active.exists(index)) begin
+      env.error($sformatf("locked response to requester %0d with none outstanding", index));
+      return;
+    end
+    lock = active[index];
+    active.delete(index);
+    if (holder == lock) holder = null;
+    if (lock.expect_error) begin
+      if (rsp.status != RspError)
+        env.error($sformatf(
+                  "locked request of requester %0d answered %s, expected RspError",
+                  index,
+                  rsp.status.name()
+                  ));
+      return;
+    end
+    if (lock.lost && !lock.granted) begin
+      if (rsp.status != RspFaultAbort)
+        env.error($sformatf(
+                  "requester %0d lost its lock to a reset but got %s", index, rsp.status.name()));
+      locks_faulted++;
+      return;
+    end
+    if (!lock.granted) begin
+      env.error($sformatf("requester %0d answered %s without a grant", index, rsp.status.name()));
+      return;
+    end
+    mask = tb_size_mask(lock.size_bytes);
+    if (lock.lost || (aborted.exists(lock.epoch) && !unlock_seen.exists(lock.epoch))) begin
+      case (rsp.status)
+        RspFaultAbort:
+        if (lock.write_issued)
+          env.error($sformatf("requester %0d got RspFaultAbort after a write was issued", index));
+        RspFaultPoison: begin
+        end
+        RspOk:
+        if (!lock.complete)
+          env.error($sformatf("requester %0d got RspOk for an incomplete aborted lock", index));
+        default:
+        env.error($sformatf("aborted lock of requester %0d answered %s", index, rsp.status.name()));
+      endcase
+      if (rsp.status == RspOk && (rsp.result & mask) != (lock.old_value & mask))
+        env.error($sformatf(
+                  "lock of requester %0d returned %h, expected %h",
+                  index,
+                  rsp.result & mask,
+                  lock.old_value & mask
+                  ));
+      if (rsp.status == RspOk) locks_ok++;
+      else locks_faulted++;
+      return;
+    end
+    if (lock.poison_seen) begin
+      if (rsp.status != RspFaultPoison)
+        env.error($sformatf("requester %0d read poison but got %s", index, rsp.status.name()));
+      return;
+    end
+    if (rsp.status != RspOk) begin
+      env.error($sformatf(
+                "lock of requester %0d answered %s, expected RspOk", index, rsp.status.name()));
+      return;
+    end
+    if (!lock.complete) begin
+      env.error($sformatf("lock of requester %0d answered before its write completed", index));
+      return;
+    end
+    if ((rsp.result & mask) != (lock.old_value & mask))
+      env.error($sformatf(
+                "lock of requester %0d returned %h, expected %h",
+                index,
+                rsp.result & mask,
+                lock.old_value & mask
+                ));
+    if (debt_owed.exists(lock.epoch) && !resume_sent_all(lock.epoch))
+      env.error($sformatf("lock of requester %0d with order debt answered before Resume", index));
+    foreach (lock.lines[i])
+    if (lock.line_mmio[i] && lock.do_write) begin
+      if (!lock.write_complete.exists(lock.lines[i]))
+        env.error($sformatf(
+                  "MMIO write of line %h not confirmed by a zero-length read", lock.lines[i]));
+    end
+    locks_ok++;
+  endfunction
+
+  function void check_device(tb_lock lock, line_addr_t line);
+    paddr_t base;
+    line_t  value;
+    base  = tb_line_base(line);
+    value = env.device_of(base).register_value(tb_reg_line_of(base));
+    for (int k = 0; k < lock.size_bytes; k++) begin
+      paddr_t address;
+      address = byte_address(lock, k);
+      if (tb_line_of(
+              address
+          ) == line && value[int'(address[5:0])*8+:8] != lock.new_value[k*8+:8]) begin
+        env.error($sformatf(
+                  "device register %h holds %h at byte %0d after the lock, expected %h",
+                  base,
+                  value[int'(address[5:0])*8+:8],
+                  address[5:0],
+                  lock.new_value[k*8+:8]
+                  ));
+        return;
+      end
+    end
+  endfunction
+
+  function void far_response(fab_req_t req, fab_rsp_t rsp);
+    if (rsp.status != RspUnsupported && rsp.status != RspFaultPoison)
+      env.error(
+          $sformatf(
+          "far atomic answered %s, expected RspUnsupported without the engine", rsp.status.name()));
+  endfunction
+
+  // LINK MONITOR
+  function void link_reset(int unsigned socket);
+    for (int i = 0; i < MaxSockets; i++) begin
+      tx_synced[socket][i] = 1'b0;
+      tx_synced[i][socket] = 1'b0;
+      rx_synced[socket][i] = 1'b0;
+      rx_synced[i][socket] = 1'b0;
+    end
+  endfunction
+
+  function void on_tx(int unsigned source, int unsigned destination, link_flit_t flit);
+    if (!flit.msg_valid) return;
+    if (flit.msg.src != socket_t'(source))
+      env.error($sformatf("message from socket %0d names source %0d", source, flit.msg.src));
+    if (!tx_synced[source][destination]) begin
+      tx_synced[source][destination] = 1'b1;
+      tx_next[source][destination]   = int'(flit.seq);
+    end
+    if (int'(flit.seq) == tx_next[source][destination]) begin
+      tx_next[source][destination] = (tx_next[source][destination] + 1) % 256;
+      message_sent(source, destination, flit.msg);
+    end else if (flit.replayed) begin
+      replays++;
+    end else begin
+      env.error($sformatf(
+                "link %0d to %0d sent sequence %0d, expected %0d",
+                source,
+                destination,
+                flit.seq,
+                tx_next[source][destination]
+                ));
+    end
+  endfunction
+
+  function void on_rx(int unsigned source, int unsigned destination, link_flit_t flit);
+    if (!flit.msg_valid) return;
+    if (!rx_synced[source][destination]) begin
+      rx_synced[source][destination] = 1'b1;
+      rx_next[source][destination]   = int'(flit.seq);
+    end
+    if (int'(flit.seq) != rx_next[source][destination]) return;
+    rx_next[source][destination] = (rx_next[source][destination] + 1) % 256;
+    message_delivered(source, destination, flit.msg);
+  endfunction
+
+  function bit resume_sent_all(int epoch);
+    for (int d = 0; d < cfg.num_sockets; d++) begin
+      if (d == master()) continue;
+      if (stop_sent.exists(
+              epoch
+          ) && stop_sent[epoch][d] && !(resume_sent.exists(
+              epoch
+          ) && resume_sent[epoch][d]))
+        return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  function void message_sent(int unsigned source, int unsigned destination, lock_msg_t msg);
+    int epoch;
+    epoch = int'(msg.epoch);
+    if (!messages_sent.exists(msg.mtype)) messages_sent[msg.mtype] = 0;
+    messages_sent[msg.mtype]++;
+    if (source == master()) begin
+      case (msg.mtype)
+        MsgStopReq: begin
+          if (link_open[destination])
+            env.error($sformatf(
+                      "StopReq %0d to socket %0d before Resume of epoch %0d",
+                      epoch,
+                      destination,
+                      link_epoch[destination]
+                      ));
+          link_open[destination] = 1'b1;
+          link_epoch[destination] = epoch;
+          stop_sent[epoch][destination] = 1'b1;
+          if (!epoch_holder.exists(epoch)) begin
+            epoch_holder[epoch] = msg.requester;
+            stop_time[epoch] = env.cycle;
+            grant_event(epoch, msg.requester);
+            socket_stopped[master()] = 1'b1;
+            socket_stop_start[master()] = env.cycle + StopSlack;
+            socket_fresh[master()] = 1'b0;
+          end else if (epoch_holder[epoch] != msg.requester) begin
+            env.error($sformatf("StopReq %0d names two holders", epoch));
+          end
+        end
+        MsgGrant: begin
+          if (!epoch_holder.exists(epoch) || epoch_holder[epoch] != msg.requester)
+            env.error($sformatf(
+                      "Grant %0d names requester %0d, not the holder", epoch, msg.requester));
+          for (int d = 0; d < cfg.num_sockets; d++)
+          if (d != master() && !(stop_acked.exists(epoch) && stop_acked[epoch][d]))
+            env.error($sformatf("Grant %0d before StopAck of socket %0d", epoch, d));
+          if (aborted.exists(epoch)) env.error($sformatf("Grant %0d after its Abort", epoch));
+        end
+        MsgFlush: begin
+          flushed[epoch] = 1'b1;
+        end
+        MsgAbort: begin
+          if (open_epoch != epoch)
+            env.error($sformatf("Abort of epoch %0d, which is not open", epoch));
+          aborted[epoch] = 1'b1;
+        end
+        MsgResume: begin
+          if (link_open[destination] && link_epoch[destination] != epoch)
+            env.error($sformatf(
+                      "Resume %0d to socket %0d closes epoch %0d",
+                      epoch,
+                      destination,
+                      link_epoch[destination]
+                      ));
+          if (debt_owed.exists(epoch) && !flushed.exists(epoch) && !aborted.exists(epoch))
+            env.error($sformatf("Resume %0d without the flush that its order debt needs", epoch));
+          link_open[destination] = 1'b0;
+          resume_sent[epoch][destination] = 1'b1;
+          if (resume_sent_all(epoch)) begin
+            resume_time[epoch] = env.cycle;
+            if (open_epoch == epoch) open_epoch = -1;
+            socket_stopped[master()] = 1'b0;
+          end
+        end
+        default: ;
+      endcase
+      if (msg.mtype == MsgStopReq && open_epoch != epoch) open_epoch = epoch;
+    end else if (destination == master()) begin
+      if (msg.mtype == MsgStopAck) socket_drained[source] = 1'b1;
+      if (msg.mtype == MsgUnlock) begin
+        unlock_seen[epoch] = 1'b1;
+        if (msg.debt) debt_owed[epoch] = 1'b1;
+      end
+    end
+  endfunction
+
+  function void message_delivered(int unsigned source, int unsigned destination, lock_msg_t msg);
+    int epoch;
+    epoch = int'(msg.epoch);
+    if (destination == master()) begin
+      case (msg.mtype)
+        MsgLockReq: lockreq_arrived(msg.requester);
+        MsgStopAck: begin
+          if (!(stop_sent.exists(epoch) && stop_sent[epoch][source]))
+            env.error($sformatf("StopAck %0d from socket %0d that got no StopReq", epoch, source));
+          stop_acked[epoch][source] = 1'b1;
+          env.check_socket_stopped(source);
+        end
+        default: ;
+      endcase
+    end
+    if (source == master()) begin
+      case (msg.mtype)
+        MsgStopReq: begin
+          socket_stopped[destination] = 1'b1;
+          socket_stop_start[destination] = env.cycle + StopSlack;
+          socket_fresh[destination] = 1'b0;
+        end
+        MsgResume: begin
+          socket_stopped[destination]  = 1'b0;
+          socket_drained[destination]  = 1'b0;
+          socket_flushing[destination] = 1'b0;
+        end
+        MsgFlush: socket_flushing[destination] = 1'b1;
+        default:  ;
+      endcase
+    end
+  endfunction
+
+  // ARBITRATION
+  function void lockreq_arrived(requester_t requester);
+    int index;
+    tb_lock lock;
+    index = int'(requester);
+    if (!active.exists(index)) begin
+      env.error($sformatf("LockReq of requester %0d with no locked request outstanding", index));
+      return;
+    end
+    lock = active[index];
+    if (lock.lost) return;
+    if (lock.arrived) begin
+      env.error($sformatf("second LockReq of requester %0d", index));
+      return;
+    end
+    lock.arrived = 1'b1;
+    lock.arrival_min = env.cycle;
+    lock.arrival_max = env.cycle;
+    lock.tenures_at_arrival = tenures;
+  endfunction
+
+  function void grant_event(int epoch, requester_t requester);
+    tb_lock lock;
+    int index;
+    tenures++;
+    env.count_open_traffic();
+    index = int'(requester);
+    if (!active.exists(index)) begin
+      env.error($sformatf("StopReq %0d for requester %0d with no locked request", epoch, index));
+      return;
+    end
+    lock = active[index];
+    if (lock.expect_error) env.error($sformatf("invalid locked request of %0d was granted", index));
+    if (lock.granted) env.error($sformatf("requester %0d granted twice", index));
+    if (!lock.arrived)
+      env.error($sformatf("requester %0d granted before its LockReq arrived", index));
+    if (tenures - lock.tenures_at_arrival > FairnessTenures)
+      env.error($sformatf(
+                "requester %0d waited %0d tenures", index, tenures - lock.tenures_at_arrival));
+    foreach (active[other]) begin
+      tb_lock waiting;
+      waiting = active[other];
+      if (waiting == lock || waiting.granted || !waiting.arrived || waiting.expect_error ||
+          waiting.lost)
+        continue;
+      if (waiting.arrival_max < lock.arrival_min)
+        env.error($sformatf(
+                  "epoch %0d granted requester %0d (arrived %0d) ahead of requester %0d (arrived %0d)",
+                  epoch,
+                  index,
+                  lock.arrival_min,
+                  other,
+                  waiting.arrival_max
+                  ));
+    end
+    if (holder != null && !holder.complete && !aborted.exists(holder.epoch))
+      env.error(
+          $sformatf(
+          "requester %0d granted while requester %0d still holds the lock", index, holder.requester
+          ));
+    lock.granted = 1'b1;
+    lock.epoch = epoch;
+    lock.grant_cycle = env.cycle;
+    holder = lock;
+    hold_open = 1'b0;
+  endfunction
+
+  // Hold window closes once the executor is done
+  function void step();
+    if (hold_open && holder != null && rmw_open[hold_socket] == 0 && holder.complete)
+      hold_open = 1'b0;
+    if (hold_open && holder != null && aborted.exists(holder.epoch) && rmw_open[hold_socket] == 0)
+      hold_open = 1'b0;
+  endfunction
+
+  // RESET OF ONE SOCKET
+  function void socket_reset(int unsigned socket);
+    link_reset(socket);
+    socket_stopped[socket] = 1'b1;
+    socket_stop_start[socket] = env.cycle;
+    socket_fresh[socket] = 1'b1;
+    socket_drained[socket] = 1'b0;
+    socket_flushing[socket] = 1'b0;
+    rmw_open[socket] = 0;
+    foreach (active[index]) if (active[index].socket == socket) active[index].lost = 1'b1;
+    if (socket == master()) begin
+      foreach (active[index]) if (!active[index].granted) active[index].lost = 1'b1;
+      if (holder != null) holder.lost = 1'b1;
+      aborted.delete();
+
+      // A restarted master numbers epochs afresh.
+      stop_sent.delete();
+      resume_sent.delete();
+      stop_acked.delete();
+      flushed.delete();
+      debt_owed.delete();
+      unlock_seen.delete();
+      epoch_holder.delete();
+      open_epoch = -1;
+      foreach (link_open[i]) link_open[i] = 1'b0;
+    end
+  endfunction
+
+  // END OF TEST
+  function void final_check();
+    foreach (active[index])
+    if (!active[index].lost)
+      env.error($sformatf("locked request of requester %0d never answered", index));
+    for (int d = 0; d < cfg.num_sockets; d++)
+    if (d != master() && link_open[d])
+      env.error($sformatf("epoch %0d to socket %0d never ended in Resume", link_epoch[d], d));
+    if (hold_open) env.error("hold window still open at the end");
+  endfunction
+endclass

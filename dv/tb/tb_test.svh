@@ -1,0 +1,579 @@
+// Top-level tests, chosen by name
+class tb_test;
+  tb_env env;
+  tb_cfg cfg;
+
+  function new(tb_env env);
+    this.env = env;
+    this.cfg = env.cfg;
+  endfunction
+
+  function int unsigned non_master(int unsigned pick);
+    return (cfg.master + 1 + pick % (cfg.num_sockets - 1)) % cfg.num_sockets;
+  endfunction
+
+  function fab_req_t locked(paddr_t addr, mem_attr_e attr, amo_op_e amo, amo_size_e size,
+                            logic [127:0] operand, logic [127:0] compare);
+    fab_req_t req;
+    req = '0;
+    req.op = OpLocked;
+    req.attr = attr;
+    req.addr = addr;
+    req.amo = amo;
+    req.size = size;
+    req.operand = operand;
+    req.compare = compare;
+    req.tenant = 6'd1;
+    return req;
+  endfunction
+
+  task wait_locks(tb_cluster cluster, int unsigned count, int unsigned limit);
+    int unsigned waited;
+    waited = 0;
+    while (cluster.locks_done < count && waited < limit && !env.finished) begin
+      env.wait_cycles(8);
+      waited += 8;
+    end
+    if (cluster.locks_done < count)
+      env.error($sformatf(
+                "locked request of cluster %0d.%0d not answered within %0d cycles",
+                cluster.socket,
+                cluster.index,
+                limit
+                ));
+  endtask
+
+  task wait_lock_budgets(int unsigned limit);
+    int unsigned waited;
+    bit pending;
+    waited = 0;
+    do begin
+      pending = 1'b0;
+      for (int s = 0; s < cfg.num_sockets; s++)
+      for (int c = 0; c < NumClusters; c++)
+      if (env.clusters[s][c].lock_budget != 0 || env.clusters[s][c].lock_outstanding)
+        pending = 1'b1;
+      if (pending) begin
+        env.wait_cycles(64);
+        waited += 64;
+      end
+    end while (pending && waited < limit && !env.finished);
+    if (pending) env.error($sformatf("random locked requests still open after %0d cycles", limit));
+  endtask
+
+  // Cycles from the accepted request to the last cluster port opening again
+  function longint release_latency(longint accepted);
+    longint last;
+    last = 0;
+    for (int s = 0; s < cfg.num_sockets; s++)
+    for (int c = 0; c < NumClusters; c++)
+    if (env.ready_rise[s][c] > last) last = env.ready_rise[s][c];
+    if (last <= accepted) return -1;
+    return last + 1 - accepted;
+  endfunction
+
+  task measure_lock(tb_cluster cluster, fab_req_t req, string label, bit checked);
+    longint accepted;
+    longint latency;
+    int unsigned done;
+    done = cluster.locks_done;
+    cluster.push_locked(req);
+    while (!(cluster.outstanding.num() != 0 && cluster.req_q.size() == 0) && !env.finished)
+      env.wait_cycles(1);
+    accepted = cluster.last_accept_cycle;
+    wait_locks(cluster, done + 1, 8000);
+    env.wait_cycles(1000);
+    latency = release_latency(accepted);
+    if (checked) begin
+      $display("latency %s: %0d cycles (limit 6 x 100 + 120 = 720)", label, latency);
+      if (latency < 0 || latency > 720)
+        env.error($sformatf("%s lock took %0d cycles, above 720", label, latency));
+    end else begin
+      $display("latency %s: %0d cycles (reported only)", label, latency);
+    end
+  endtask
+
+  function void random_traffic(int unsigned permille, int unsigned locks_per_cluster);
+    cfg.traffic_permille = permille;
+    for (int s = 0; s < cfg.num_sockets; s++)
+    for (int c = 0; c < NumClusters; c++)
+    if (c < cfg.active_clusters && cfg.lock_permille != 0)
+      env.clusters[s][c].lock_budget = locks_per_cluster;
+  endfunction
+
+  function void dma_budget(int unsigned count);
+    for (int s = 0; s < cfg.num_sockets; s++)
+    for (int r = 0; r < NumRootPorts; r++) env.devices[s][r].dma_budget = count;
+  endfunction
+
+  // TESTS
+  task smoke_lock();
+    tb_cluster requester;
+    tb_cluster local_requester;
+    requester = env.clusters[non_master(0)][3];
+    local_requester = env.clusters[cfg.master][0];
+    env.wait_cycles(1200);
+    requester.push_locked(locked(
+                          tb_mem_addr(
+                              RegionUncached, requester.socket, 2, 8
+                          ),
+                          AttrUncached,
+                          AmoAdd,
+                          Size8,
+                          128'h1_0000_0001,
+                          '0
+                          ));
+    wait_locks(requester, 1, 20000);
+    local_requester.push_locked(locked(
+                                tb_mem_addr(
+                                    RegionUncached, requester.socket, 2, 8
+                                ),
+                                AttrUncached,
+                                AmoCas,
+                                Size4,
+                                128'h5a5a_5a5a,
+                                '0
+                                ));
+    wait_locks(local_requester, 1, 20000);
+  endtask
+
+  task latency();
+    tb_cluster   requester;
+    int unsigned socket;
+    int unsigned remote;
+    socket = non_master(1);
+    remote = non_master(2);
+    requester = env.clusters[socket][5];
+    env.wait_cycles(2000);
+    measure_lock(requester, locked(
+                 tb_mem_addr(RegionUncached, socket, 3, 16), AttrUncached, AmoAdd, Size8, 128'd7, '0
+                 ), "uncached single-line", 1'b1);
+    measure_lock(requester, locked(
+                 tb_mem_addr(RegionUncached, socket, 4, 60), AttrUncached, AmoAdd, Size8, 128'd9, '0
+                 ), "uncached split-line", 1'b1);
+    measure_lock(
+        requester, locked(
+        tb_mem_addr(RegionUncached, remote, 5, 16), AttrUncached, AmoAdd, Size8, 128'd11, '0),
+        $sformatf("remote-home single-line (home on socket %0d)", remote), 1'b0);
+    measure_lock(
+        requester, locked(
+        tb_mem_addr(RegionUncached, remote, 6, 60), AttrUncached, AmoAdd, Size8, 128'd13, '0),
+        $sformatf("remote-home split-line (home on socket %0d)", remote), 1'b0);
+  endtask
+
+  task traffic_quiesce();
+    env.wait_cycles(1200);
+    random_traffic(120, 2);
+    dma_budget(60);
+    env.set_traffic(1'b1);
+    env.wait_cycles(12000);
+    wait_lock_budgets(60000);
+    env.set_traffic(1'b0);
+    if (env.model.aborted.num() != 0) env.error("a stop under traffic ended in an abort");
+    if (env.open_reads_at_stop == 0 || env.open_writebacks_at_stop == 0 ||
+        env.open_snoops_at_stop == 0 || env.open_io_at_stop == 0)
+      env.error("some kind of traffic was never open at a StopReq");
+  endtask
+
+  task contention();
+    env.wait_cycles(1200);
+    random_traffic(0, 2);
+    env.set_traffic(1'b1);
+    wait_lock_budgets(cfg.max_cycles);
+    env.set_traffic(1'b0);
+  endtask
+
+  // A second socket's lock arrives while the first one's stop is running
+  task lock_mid_quiesce();
+    tb_cluster first;
+    tb_cluster second;
+    first  = env.clusters[non_master(0)][1];
+    second = env.clusters[non_master(1)][2];
+    env.wait_cycles(1200);
+    random_traffic(80, 0);
+    env.set_traffic(1'b1);
+    first.push_locked(
+        locked(
+        tb_mem_addr(RegionUncached, first.socket, 1, 0), AttrUncached, AmoOr, Size4, 128'hf0, '0));
+    while (env.model.open_epoch < 0 && !env.finished) env.wait_cycles(1);
+    env.wait_cycles(3);
+    second.push_locked(
+        locked(
+        tb_mem_addr(RegionUncached, first.socket, 1, 2), AttrUncached, AmoXor, Size4, 128'h0f0f, '0
+        ));
+    wait_locks(first, 1, 20000);
+    wait_locks(second, 1, 20000);
+    env.set_traffic(1'b0);
+  endtask
+
+  // Page-split lock whose second page is a device register
+  task split_cache_mmio();
+    tb_cluster requester;
+    fab_req_t req;
+    paddr_t high;
+    requester = env.clusters[non_master(0)][4];
+    env.wait_cycles(1200);
+    random_traffic(150, 0);
+    env.set_traffic(1'b1);
+    env.wait_cycles(800);
+    req = locked(
+        tb_mem_addr(
+            RegionCacheable, requester.socket, 63, 60
+        ),
+        AttrWriteBack,
+        AmoAdd,
+        Size8,
+        128'h0102_0304_0506_0708,
+        '0
+    );
+    req.attr_hi = AttrMmio;
+    high = tb_mmio_addr(requester.socket, 1, 0, 0);
+    req.page_hi = high[PaW-1:PageOffsetW];
+    requester.push_locked(req);
+    wait_locks(requester, 1, 20000);
+    req.addr = tb_mem_addr(RegionCacheable, requester.socket, 63, 62);
+    req.amo  = AmoSwap;
+    req.size = Size4;
+    requester.push_locked(req);
+    wait_locks(requester, 2, 20000);
+    env.set_traffic(1'b0);
+  endtask
+
+  // A device sends a DMA read and then DMA writes just before a stop
+  task posted_behind_np();
+    tb_device  device;
+    tb_cluster requester;
+    device = env.devices[non_master(0)][2];
+    requester = env.clusters[non_master(1)][6];
+    env.wait_cycles(1200);
+    for (int i = 0; i < 4; i++) begin
+      void'(device.new_dma_read(tb_mem_addr(RegionCacheable, device.socket, DmaLineBase + i, 0)));
+      device.new_dma_write(tb_mem_addr(RegionCacheable, device.socket, DmaLineBase + 8 + i, 0), '1,
+                           device.random_line());
+    end
+    requester.push_locked(
+        locked(
+        tb_mem_addr(RegionUncached, requester.socket, 0, 0), AttrUncached, AmoAdd, Size2, 128'h3, '0
+        ));
+    wait_locks(requester, 1, 20000);
+  endtask
+
+  // A device posts writes and then completes a core's MMIO read across a stop
+  task posted_cpl_stop();
+    tb_device  device;
+    tb_cluster reader;
+    tb_cluster requester;
+    fab_req_t  req;
+    device = env.devices[non_master(0)][1];
+    reader = env.clusters[device.socket][7];
+    requester = env.clusters[non_master(1)][8];
+    cfg.device_latency_min = 150;
+    cfg.device_latency_max = 250;
+    env.wait_cycles(1200);
+    for (int round = 0; round < 4; round++) begin
+      req = reader.blank_req();
+      req.op = OpReadNoSnoop;
+      req.attr = AttrMmio;
+      req.addr = tb_mmio_addr(device.socket, 1, 2, 0);
+      req.byte_en = 64'hff;
+      void'(reader.issue(TxnMmioRead, req));
+      env.wait_cycles(60 + 20 * round);
+      for (int i = 0; i < 6; i++)
+      device.new_dma_write(tb_mem_addr(RegionCacheable, device.socket, DmaLineBase + i, 0), '1,
+                           device.random_line());
+      requester.push_locked(locked(
+                            tb_mem_addr(
+                                RegionUncached, requester.socket, 0, 0
+                            ),
+                            AttrUncached,
+                            AmoAdd,
+                            Size4,
+                            128'h1,
+                            '0
+                            ));
+      wait_locks(requester, round + 1, 20000);
+    end
+  endtask
+
+  // The lock's own MMIO read completes behind posted writes held during the hold
+  task locked_mmio_flush();
+    tb_device  device;
+    tb_cluster requester;
+    device = env.devices[non_master(0)][0];
+    requester = env.clusters[non_master(1)][9];
+    cfg.device_latency_min = 60;
+    cfg.device_latency_max = 80;
+    env.wait_cycles(1200);
+    for (int round = 0; round < 3; round++) begin
+      requester.push_locked(
+          locked(tb_mmio_addr(device.socket, 0, 1, 8), AttrMmio, AmoAdd, Size8, 128'h11, '0));
+      while (env.model.holder == null && !env.finished) env.wait_cycles(1);
+      while (env.model.rmw_open[requester.socket] == 0 && !env.finished) env.wait_cycles(1);
+      for (int i = 0; i < 4; i++)
+      device.new_dma_write(tb_mem_addr(RegionCacheable, device.socket, DmaLineBase + i, 0), '1,
+                           device.random_line());
+      wait_locks(requester, round + 1, 20000);
+      if (!env.model.flushed.exists(env.model.all_locks[$].epoch) && cfg.num_sockets > 1)
+        env.error($sformatf(
+                  "locked MMIO read behind held posted writes ran no flush (epoch %0d)",
+                  env.model.all_locks[$].epoch
+                  ));
+    end
+  endtask
+
+  // Writeback buffers full when the stop arrives
+  task full_wb_stop();
+    env.wait_cycles(1200);
+    cfg.cache_lines = 2;
+    cfg.wb_depth = 2;
+    cfg.weight_store = 80;
+    cfg.ready_pct = 40;
+    random_traffic(300, 1);
+    env.set_traffic(1'b1);
+    env.wait_cycles(6000);
+    wait_lock_budgets(60000);
+    env.set_traffic(1'b0);
+    if (env.model.aborted.num() != 0)
+      env.error("a full writeback buffer at StopReq caused an abort");
+  endtask
+
+  // Locked read of a read-to-clear register, then a core reads it back
+  task confirm_rc();
+    tb_cluster requester;
+    tb_cluster reader;
+    fab_req_t  req;
+    tb_device  device;
+    requester = env.clusters[non_master(0)][10];
+    reader = env.clusters[cfg.master][11];
+    device = env.devices[non_master(0)][3];
+    env.wait_cycles(1200);
+    requester.push_locked(
+        locked(
+        tb_mmio_addr(device.socket, 3, RegReadClear, 4), AttrMmio, AmoOr, Size4, 128'h8000_0001, '0
+        ));
+    wait_locks(requester, 1, 20000);
+    env.wait_cycles(200);
+    req = reader.blank_req();
+    req.op = OpReadNoSnoop;
+    req.attr = AttrMmio;
+    req.addr = tb_mmio_addr(device.socket, 3, RegReadClear, 0);
+    req.byte_en = 64'hff;
+    void'(reader.issue(TxnMmioRead, req));
+  endtask
+
+  // DMA writes stream while a core's MMIO read is outstanding at StopReq
+  task dma_fill_posted();
+    tb_device  device;
+    tb_cluster reader;
+    tb_cluster requester;
+    fab_req_t  req;
+    device = env.devices[non_master(0)][2];
+    reader = env.clusters[device.socket][12];
+    requester = env.clusters[non_master(1)][13];
+    cfg.device_latency_min = 300;
+    cfg.device_latency_max = 300;
+    env.wait_cycles(1200);
+    req = reader.blank_req();
+    req.op = OpReadNoSnoop;
+    req.attr = AttrMmio;
+    req.addr = tb_mmio_addr(device.socket, 2, 3, 0);
+    req.byte_en = 64'hf;
+    void'(reader.issue(TxnMmioRead, req));
+    env.wait_cycles(40);
+    for (int i = 0; i < 40; i++)
+      device.new_dma_write(tb_mem_addr(RegionCacheable, device.socket, DmaLineBase + (i % 16), 0),
+                           '1, device.random_line());
+    requester.push_locked(
+        locked(
+        tb_mem_addr(RegionUncached, requester.socket, 1, 0), AttrUncached, AmoAdd, Size8, 128'h5, '0
+        ));
+    wait_locks(requester, 1, 20000);
+    if (env.model.aborted.num() != 0) env.error("the DMA stream at StopReq caused an abort");
+  endtask
+
+  // The hold watchdog fires around the moment the holder commits
+  task abort_unlock();
+    tb_cluster requester;
+    int unsigned offsets[6] = '{3900, 3980, 4020, 4050, 4080, 4140};
+    requester = env.clusters[non_master(0)][2];
+    env.wait_cycles(1200);
+    foreach (offsets[i]) begin
+      cfg.rmw_write_latency = offsets[i];
+      requester.push_locked(locked(
+                            tb_mem_addr(
+                                RegionUncached, requester.socket, 7, 8
+                            ),
+                            AttrUncached,
+                            AmoAdd,
+                            Size8,
+                            128'h100 + i,
+                            '0
+                            ));
+      wait_locks(requester, i + 1, 30000);
+      env.wait_cycles(500);
+    end
+    cfg.rmw_write_latency = 0;
+    requester.push_locked(
+        locked(
+        tb_mem_addr(RegionUncached, requester.socket, 7, 8), AttrUncached, AmoAdd, Size8, 128'h1, '0
+        ));
+    wait_locks(requester, $size(offsets) + 1, 30000);
+    if (env.model.aborted.num() == 0)
+      env.error("no hold timeout fired, the abort and Unlock never crossed");
+  endtask
+
+  // One lost or repeated link message
+  task link_fault();
+    int unsigned type_code;
+    if (!$value$plusargs("fault_type=%d", type_code)) type_code = MsgStopReq;
+    cfg.fault_enable = 1'b1;
+    cfg.fault_type = msg_type_e'(type_code);
+    cfg.fault_duplicate = $test$plusargs("fault_dup");
+    case (cfg.fault_type)
+      MsgLockReq, MsgStopAck, MsgUnlock, MsgFlushAck, MsgAbortAck: begin
+        cfg.fault_source = non_master(0);
+        cfg.fault_destination = cfg.master;
+      end
+      default: begin
+        cfg.fault_source = cfg.master;
+        cfg.fault_destination = non_master(0);
+      end
+    endcase
+    env.wait_cycles(1200);
+    cfg.active_clusters = 4;
+    random_traffic(60, 3);
+    env.set_traffic(1'b1);
+    wait_lock_budgets(120000);
+    env.set_traffic(1'b0);
+  endtask
+
+  // Reset of one socket alone in mid-traffic, with an access right after it
+  task reset_one(int unsigned target_kind);
+    int unsigned target;
+    tb_cluster   requester;
+    env.wait_cycles(1200);
+    cfg.active_clusters = 6;
+    random_traffic(80, 4);
+    dma_budget(20);
+    env.set_traffic(1'b1);
+    requester = env.clusters[non_master(0)][0];
+    requester.push_locked(
+        locked(
+        tb_mem_addr(RegionUncached, requester.socket, 5, 0), AttrUncached, AmoAdd, Size8, 128'h1, '0
+        ));
+    case (target_kind)
+      0: target = cfg.master;
+      1: begin
+        while (env.model.holder == null && !env.finished) env.wait_cycles(1);
+        target = env.model.holder.socket;
+      end
+      default: begin
+        while (env.model.holder == null && !env.finished) env.wait_cycles(1);
+        target = (env.model.holder.socket == non_master(1)) ? non_master(2) : non_master(1);
+      end
+    endcase
+    env.wait_cycles(5);
+    env.reset_socket(target, 8);
+    begin
+      tb_cluster first;
+      tb_cluster reader;
+      fab_req_t  req;
+      first  = env.clusters[target][14];
+      reader = env.clusters[target][15];
+      first.push_locked(
+          locked(tb_mem_addr(RegionUncached, target, 6, 0), AttrUncached, AmoAdd, Size4, 128'h2, '0
+          ));
+      req = reader.blank_req();
+      req.op = OpReadNoSnoop;
+      req.attr = AttrUncached;
+      req.addr = tb_mem_addr(RegionUncached, target, 6, 0);
+      req.byte_en = 64'hff;
+      void'(reader.issue(TxnUcRead, req));
+    end
+    env.wait_cycles(6000);
+    wait_lock_budgets(100000);
+    env.set_traffic(1'b0);
+  endtask
+
+  task run();
+    configure();
+    env.reset_all();
+    case (cfg.test_name)
+      "smoke_lock": smoke_lock();
+      "latency": latency();
+      "traffic_quiesce": traffic_quiesce();
+      "contention": contention();
+      "lock_mid_quiesce": lock_mid_quiesce();
+      "split_cache_mmio": split_cache_mmio();
+      "posted_behind_np": posted_behind_np();
+      "posted_cpl_stop": posted_cpl_stop();
+      "locked_mmio_flush": locked_mmio_flush();
+      "full_wb_stop": full_wb_stop();
+      "confirm_rc": confirm_rc();
+      "dma_fill_posted": dma_fill_posted();
+      "abort_unlock": abort_unlock();
+      "link_fault": link_fault();
+      "reset_master": reset_one(0);
+      "reset_holder": reset_one(1);
+      "reset_other": reset_one(2);
+      default: env.error($sformatf("unknown test %s", cfg.test_name));
+    endcase
+    env.set_traffic(1'b0);
+    env.wait_quiet(40000);
+    env.wait_cycles(200);
+    env.final_check();
+    env.report();
+  endtask
+
+  function void configure();
+    case (cfg.test_name)
+      "latency": begin
+        foreach (cfg.link_latency_fixed[i, j]) cfg.link_latency_fixed[i][j] = 100;
+        cfg.fabric_latency_min = 1;
+        cfg.fabric_latency_max = 1;
+        cfg.home_latency_min = 16;
+        cfg.home_latency_max = 16;
+        cfg.device_latency_min = 16;
+        cfg.device_latency_max = 16;
+        cfg.ready_pct = 100;
+        cfg.valid_gap_pct = 0;
+        cfg.scrub_permille = 0;
+        cfg.stop_ack_delay_max = 0;
+        cfg.max_cycles = 40000;
+      end
+      "contention": begin
+        cfg.link_latency_min = 8;
+        cfg.link_latency_max = 24;
+        cfg.lock_permille = 500;
+        cfg.lock_mmio = 1'b0;
+        cfg.max_cycles = 150000;
+      end
+      "traffic_quiesce", "full_wb_stop": begin
+        cfg.lock_permille = 4;
+        cfg.dma_permille = 20;
+        cfg.active_clusters = 8;
+        cfg.max_cycles = 150000;
+      end
+      "abort_unlock": begin
+        cfg.max_cycles = 120000;
+      end
+      "posted_cpl_stop", "dma_fill_posted": begin
+        cfg.strict_posted = 1'b1;
+        cfg.max_cycles = 80000;
+      end
+      "link_fault", "reset_master", "reset_holder", "reset_other": begin
+        cfg.lock_permille = 20;
+        cfg.dma_permille = 10;
+        cfg.max_cycles = 200000;
+      end
+      default: cfg.max_cycles = 80000;
+    endcase
+    void'($value$plusargs("max_cycles=%d", cfg.max_cycles));
+    void'($value$plusargs("lock_permille=%d", cfg.lock_permille));
+    void'($value$plusargs("dma_permille=%d", cfg.dma_permille));
+    void'($value$plusargs("ready_pct=%d", cfg.ready_pct));
+    if ($test$plusargs("strict_posted")) cfg.strict_posted = 1'b1;
+    if ($value$plusargs("weight_mmio=%d", cfg.weight_mmio_read))
+      cfg.weight_mmio_write = cfg.weight_mmio_read;
+  endfunction
+endclass
