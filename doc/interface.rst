@@ -216,7 +216,7 @@ Response status
 status          meaning
 =============== =====================================================================
 RspOk           Done. ``result`` holds the old value of an atomic or locked
-                operation, right-aligned.
+                operation, right-aligned, with the bits above its size zero.
 RspError        The request is not valid, or is a cacheable locked request inside
                 one line (not a bus lock).
 RspFaultTrap    The tenant's policy traps this class of locked request. Nothing
@@ -286,7 +286,8 @@ The reference model checks the producer-consumer rule that follows: once a core
 has seen a completion, every posted write the device sent before it is visible.
 
 A DMA write becomes ``OpWriteUnique`` to memory and a DMA read ``OpReadShared``,
-with tags that the shim allocates. A DMA read's data returns on ``rp_out_cpl``
+with tags that the shim allocates. A root port keeps no copy of what it reads,
+so the home records no sharer for a read from a root port. A DMA read's data returns on ``rp_out_cpl``
 with the device's tag. An MMIO write from the fabric goes out on ``rp_out_p`` and
 is completed to its requester with ``RspOk`` once sent. An MMIO read goes out on
 ``rp_out_np`` with a shim-allocated tag, and the device's completion returns to
@@ -412,8 +413,9 @@ A normal lock runs in this order.
 1. The intake sends ``LockReq``.
 2. The arbiter picks it. The sequencer opens a new epoch and sends
    ``StopReq(E, holder)``. The holder's intake marks its entry selected in E.
-3. Each socket raises stop to its 24 agents and sends ``StopAck(E)`` once every
-   agent has drained and its executor is idle.
+3. Each socket raises stop to its 24 agents, at most 2 cycles after the
+   messenger delivers ``StopReq``, and sends ``StopAck(E)`` once every agent has
+   drained and its executor is idle.
 4. With every ``StopAck(E)`` in, the master sends ``Grant(E)`` to the holder's
    socket. This is the global stop point.
 5. The holder's executor reads, computes and writes, then sends ``Unlock(E)``
@@ -433,7 +435,11 @@ Arbitration
 
 The arbiter on the master holds one slot per requester and orders the slots by
 arrival. ``LockReq`` messages from different sockets that arrive in the same
-cycle are ordered by a socket priority that rotates by one after each grant. The
+cycle are ordered by a socket priority that rotates by one after each grant.
+After reset socket 0 ranks first, then 1, 2 and 3, and after each grant the
+first rank moves to the next socket number. Arrivals in the cycle of a grant are
+ranked by the rotated priority. A ``LockReq`` that arrives in the same cycle as
+a drop of its socket is kept. The
 next holder is the oldest slot whose tenant is eligible, and a grant is made only
 while no lock is held, so there is at most one holder. With every tenant eligible
 a request is granted within 64 tenures of its arrival. A tenant in deny mode with
@@ -501,8 +507,11 @@ longer than the link timeout, the sender replays every unacknowledged message in
 order, with ``replayed`` set. After a programmed number of replays without
 progress the link is down, which is treated like a restart of the peer.
 
-A broadcast enters every destination link in the same cycle. A link whose credits
-are exhausted delays only its own copy of the message.
+A broadcast (``StopReq``, ``Flush``, ``Abort`` and ``Resume``, the last being
+the broadcast that follows ``Unlock``) enters every destination link in the same
+cycle. A link whose credits are exhausted delays only its own copy of the
+message. Credits run out only while acknowledgements are lost or a peer is
+slow to deliver.
 
 A link resynchronises after a restart of either end, or after it went down, by
 the five rules in the lock protocol model notes (section Messenger rules). In
@@ -547,6 +556,11 @@ sent their held writes, because the flush after an abort reaches every socket.
 The master accepts a second ``InitAck`` from a socket during its init phase, and
 a running socket drops a ``Resume`` and counts it. A ``Grant`` or ``Deny`` that
 matches no waiting intake entry is dropped and counted.
+
+A reset of a copy drops every transfer that the copy has accepted and not yet
+passed on: posted writes in a hold buffer, MMIO requests taken on ``fr_tgt`` and
+not yet sent, and a request in a cluster port's stage. Their requesters get no
+completion from that copy.
 
 An access in the first cycle after reset is held at the port until the first
 ``Resume``, which is the only thing that opens the request channels.
