@@ -3,7 +3,7 @@
 BUILD ?= build
 export TMPDIR := /tmp
 
-.PHONY: all ci lint elab test model mutants synth clean
+.PHONY: all ci lint elab test model formal mutants synth clean
 
 all: lint elab test
 
@@ -25,6 +25,9 @@ test:
 
 model:
 	@bash model/run.sh $(BUILD)/model
+
+formal:
+	@bash formal/run.sh $(BUILD)/formal
 
 mutants:
 	@bash scripts/mutants.sh $(BUILD)/mutants

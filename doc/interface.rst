@@ -440,7 +440,8 @@ After reset socket 0 ranks first, then 1, 2 and 3, and after each grant the
 first rank moves to the next socket number. Arrivals in the cycle of a grant are
 ranked by the rotated priority. A ``LockReq`` that arrives in the same cycle as
 a drop of its socket is kept. The
-next holder is the oldest slot whose tenant is eligible, and a grant is made only
+next holder is the oldest slot whose tenant is eligible (a change of eligibility takes effect
+within two cycles), and a grant is made only
 while no lock is held, so there is at most one holder. With every tenant eligible
 a request is granted within 64 tenures of its arrival. A tenant in deny mode with
 an exhausted budget has its arriving ``LockReq`` answered with ``Deny``, which

@@ -1,0 +1,121 @@
+// Formal harness of the global sequencer.
+module pls_seq_fv
+  import pls_pkg::*;
+#(
+    parameter int unsigned NUM_SOCKETS = 2
+) (
+    input logic clk,
+
+    // FREE INPUTS
+    input logic         [MaxSockets-1:0] rx_valid,
+    input lock_msg_t    [MaxSockets-1:0] rx_msg,
+    input logic                          tx_ready,
+    input logic                          pick_valid,
+    input requester_t                    pick_requester,
+    input tenant_t                       pick_tenant,
+    input lock_class_e                   pick_class,
+    input logic                          abort_req,
+    input abort_cause_e                  abort_cause,
+    input socket_mask_t                  link_up,
+    input timer_t                        init_timeout
+);
+  // RESET
+  logic rst_n = 1'b0;
+  always_ff @(posedge clk) rst_n <= 1'b1;
+
+  // UNIT
+  logic              tx_valid;
+  msg_tx_t           tx_flit;
+  logic              take;
+  logic              drop_valid;
+  socket_t           drop_socket;
+  logic              grant_valid;
+  tenant_t           grant_tenant;
+  logic              tenure_valid;
+  tenant_t           tenure_tenant;
+  qcount_t           tenure_cycles;
+  seq_phase_e        phase;
+  epoch_t            epoch;
+  requester_t        holder;
+  logic       [15:0] stale_count;
+  logic       [15:0] unexpected_count;
+  logic              rx_illegal;
+
+  pls_quiesce_seq #(
+      .NUM_SOCKETS(NUM_SOCKETS)
+  ) u_seq (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .socket_id       ('0),
+      .master_socket   ('0),
+      .init_timeout    (init_timeout),
+      .rx_valid        (rx_valid),
+      .rx_msg          (rx_msg),
+      .tx_valid        (tx_valid),
+      .tx_ready        (tx_ready),
+      .tx_flit         (tx_flit),
+      .pick_valid      (pick_valid),
+      .pick_requester  (pick_requester),
+      .pick_tenant     (pick_tenant),
+      .pick_class      (pick_class),
+      .take            (take),
+      .drop_valid      (drop_valid),
+      .drop_socket     (drop_socket),
+      .grant_valid     (grant_valid),
+      .grant_tenant    (grant_tenant),
+      .tenure_valid    (tenure_valid),
+      .tenure_tenant   (tenure_tenant),
+      .tenure_cycles   (tenure_cycles),
+      .phase           (phase),
+      .epoch           (epoch),
+      .holder          (holder),
+      .abort_req       (abort_req),
+      .abort_cause     (abort_cause),
+      .link_up         (link_up),
+      .stale_count     (stale_count),
+      .unexpected_count(unexpected_count),
+      .rx_illegal      (rx_illegal)
+  );
+
+  // TENURE TRACKING
+  logic sent_stop;
+  logic sent_resume;
+  logic open;  // StopReq sent and its Resume not yet
+  logic taken;  // take seen and its StopReq not yet
+
+  assign sent_stop   = tx_valid && tx_ready && tx_flit.msg.mtype == MsgStopReq;
+  assign sent_resume = tx_valid && tx_ready && tx_flit.msg.mtype == MsgResume;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      open  <= 1'b0;
+      taken <= 1'b0;
+    end else begin
+      if (sent_stop) open <= 1'b1;
+      else if (sent_resume) open <= 1'b0;
+      if (take) taken <= 1'b1;
+      else if (sent_stop) taken <= 1'b0;
+    end
+  end
+
+  // ENVIRONMENT
+  always_comb begin
+    for (int s = 0; s < MaxSockets; s++) begin
+      if (rx_valid[s]) begin
+        assume (s < NUM_SOCKETS);
+        assume (rx_msg[s].src == socket_t'(s));
+      end
+    end
+    if (!rst_n) assume (rx_valid == '0);
+  end
+
+  // PROPERTIES
+  always_ff @(posedge clk) begin
+    if (rst_n) begin
+      if (take) assert (pick_valid);
+      if (take) assert (phase == PhaseIdle);
+      if (take) assert (!taken);
+      if (sent_stop) assert (!open);
+    end
+  end
+endmodule
