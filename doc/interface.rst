@@ -169,7 +169,8 @@ Fabric channels
 Addresses are 52-bit physical and lines are 64 bytes. A request names its source
 node and a 6-bit tag, and every request ends with exactly one completion: a
 ``fab_rsp_t`` whose ``dst`` and ``tag`` match, or for a read one ``fab_data_t`` of
-kind ``DataRead``. A requester never has two requests outstanding with one tag.
+kind ``DataRead``. A completion carries in ``src`` the node that completed
+the request. A requester never has two requests outstanding with one tag.
 A cluster uses one tag space across its request and writeback channels.
 
 A write carries its line in the request (``data`` and ``byte_en``), so there is

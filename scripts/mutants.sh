@@ -6,7 +6,7 @@
 # counts as neither.
 set -uo pipefail
 out=${1:-build/mutants}
-table=dv/mutants/mutants.tsv
+table=${MUTANT_TABLE:-dv/mutants/mutants.tsv}
 limit=${MUTANT_TIMEOUT:-1500}
 jobs=${MUTANT_JOBS:-4}
 export OBJCACHE=${OBJCACHE:-$(command -v ccache || true)}

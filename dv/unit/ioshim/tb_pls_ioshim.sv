@@ -588,6 +588,7 @@ module tb_pls_ioshim;
     if (!rq_by_key.exists(key))
       fail($sformatf("fb_tgt_rsp to %0h tag %0d matches no MMIO write", rsp.dst, rsp.tag));
     rq = rq_by_key[key];
+    if (rsp.src != ShimNode) fail($sformatf("fb_tgt_rsp src %0h is not the shim node", rsp.src));
     if (!rq_write[rq]) fail($sformatf("fb_tgt_rsp answers MMIO read %0d", rq));
     if (rq_other[rq]) begin
       if (rsp.status != RspError)
