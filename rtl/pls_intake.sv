@@ -446,8 +446,12 @@ module pls_intake
   assign rx_abort   = rx_valid_q && rx_type_q == MsgAbort;
 
   // Restart is a level while the master link is down, so an entry whose
-  // LockReq left during the outage is faulted as well.
-  assign restart    = (rx_valid_q && rx_type_q == MsgInit) || !master_up;
+  // LockReq left during the outage is faulted as well. The master's Init is
+  // taken from the delivery port rather than rx_valid_q. The messenger drops
+  // its queued LockReqs in the cycle before that delivery and keeps one handed
+  // over in the delivery cycle, so that entry must stay waiting.
+  assign restart    = (msg_rx.valid[master_socket] && msg_rx.msg[master_socket].mtype == MsgInit) ||
+      !master_up;
 
   // Abort matches by epoch alone, because only one entry of the socket can be
   // selected or granted in an epoch.
