@@ -1,13 +1,14 @@
 #!/usr/bin/env bash
 # Build the system testbench at 2 and 4 sockets and run a test list.
 # Usage: dv/run_tests.sh [test list]
-# Environment: BUILD_DIR (default build/tb), SOCKETS (default "2 4"), JOBS, TEST_TIMEOUT
+# Environment: BUILD_DIR (default build/tb), SOCKETS (default "2 4"), JOBS, TEST_JOBS, TEST_TIMEOUT
 set -u
 
 repo="$(cd "$(dirname "$0")/.." && pwd)"
 list="${1:-$repo/dv/tests/cases/system.list}"
 build="${BUILD_DIR:-$repo/build/tb}"
 jobs="${JOBS:-4}"
+test_jobs="${TEST_JOBS:-1}"
 timeout_s="${TEST_TIMEOUT:-120}"
 mkdir -p "$build"
 build="$(cd "$build" && pwd)"
@@ -33,8 +34,14 @@ build_one() {
       --Mdir "$out" -o tb_top) > "$out/build.log" 2>&1
 }
 
+# Both socket counts build at once.
+declare -A build_pid
 for sockets in ${SOCKETS:-2 4}; do
-  if build_one "$sockets"; then
+  build_one "$sockets" &
+  build_pid[$sockets]=$!
+done
+for sockets in ${SOCKETS:-2 4}; do
+  if wait "${build_pid[$sockets]}"; then
     built[$sockets]=1
   else
     built[$sockets]=0
@@ -43,33 +50,52 @@ for sockets in ${SOCKETS:-2 4}; do
 done
 
 # RUN
-while read -r name sockets seed extra; do
-  [[ -z "${name:-}" || "$name" == \#* ]] && continue
-  label="$name.s$sockets.seed$seed"
-  if [[ "${built[$sockets]:-0}" != 1 ]]; then
-    echo "FAIL $label: testbench did not build at $sockets sockets"
-    failed=$((failed + 1))
-    continue
-  fi
-  log="$build/$label.log"
+# Each test writes its verdict to a file, and the verdicts are printed in list order.
+run_one() {
+  local label="$1" sockets="$2" seed="$3" name="$4" extra="$5"
+  local log="$build/$label.log"
+  local status reason
   # shellcheck disable=SC2086
   timeout "$timeout_s" "$build/s$sockets/tb_top" +verilator+rand+reset+2 \
       +verilator+seed+"$seed" +seed="$seed" +test="$name" ${extra:-} > "$log" 2>&1
   status=$?
   if [[ $status -eq 124 ]]; then
     echo "FAIL $label: timed out after ${timeout_s}s"
-    failed=$((failed + 1))
   elif grep -q "^TEST PASSED" "$log" && ! grep -q "%Error\|ERROR:" "$log" && [[ $status -eq 0 ]]; then
     echo "PASS $label"
-    passed=$((passed + 1))
   else
     reason="$(grep -m1 "^TEST FAILED" "$log" | sed 's/^TEST FAILED [^:]*: //')"
     [[ -z "$reason" ]] && reason="$(grep -m1 "%Error\|ERROR:" "$log")"
     [[ -z "$reason" ]] && reason="exit status $status, no result line"
     echo "FAIL $label: $reason"
+  fi > "$build/$label.result"
+}
+
+labels=()
+while read -r name sockets seed extra; do
+  [[ -z "${name:-}" || "$name" == \#* ]] && continue
+  label="$name.s$sockets.seed$seed"
+  labels+=("$label")
+  if [[ "${built[$sockets]:-0}" != 1 ]]; then
+    echo "FAIL $label: testbench did not build at $sockets sockets" > "$build/$label.result"
+    continue
+  fi
+  while [[ $(jobs -rp | wc -l) -ge $test_jobs ]]; do
+    wait -n
+  done
+  run_one "$label" "$sockets" "$seed" "$name" "${extra:-}" &
+done < "$list"
+wait
+
+for label in "${labels[@]}"; do
+  result="$(cat "$build/$label.result")"
+  echo "$result"
+  if [[ "$result" == PASS* ]]; then
+    passed=$((passed + 1))
+  else
     failed=$((failed + 1))
   fi
-done < "$list"
+done
 
 echo "$passed passed, $failed failed"
 [[ $failed -eq 0 ]]

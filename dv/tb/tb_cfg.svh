@@ -138,6 +138,11 @@ class tb_cfg;
   int unsigned fault_occurrence = 1;
   bit fault_duplicate = 1'b0;
 
+  // acknowledgements lost on one link
+  bit ack_drop = 1'b0;
+  int unsigned ack_drop_source = 1;
+  int unsigned ack_drop_destination = 0;
+
   function new(int unsigned num_sockets, int unsigned master, string test_name);
     this.num_sockets = num_sockets;
     this.master = master;

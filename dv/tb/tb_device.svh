@@ -194,6 +194,12 @@ class tb_device;
     consumed++;
   endfunction
 
+  // A completion taken by the shim and not yet delivered may push older posted writes
+  function bit push_pending();
+    foreach (targets[i]) if (targets[i].completion_accepted) return 1'b1;
+    return 1'b0;
+  endfunction
+
   function void on_in_cpl_fire();
     int unsigned seq;
     void'(cpl_q.pop_front());

@@ -430,7 +430,8 @@ class tb_env;
       tb_device dev;
       dev = devices[s][r];
       if (v.fr_req_fire_q[r]) begin
-        check_hold(s, "DMA request");
+        if (!(v.fr_req_flit_q[r].op == OpWriteUnique && dev.push_pending()))
+          check_hold(s, "DMA request");
         dev.on_fabric_request(v.fr_req_flit_q[r]);
         route_request(s, v.fr_req_flit_q[r]);
       end
@@ -797,6 +798,12 @@ class tb_env;
     for (int c = 0; c < NumClusters; c++) begin
       tb_cluster cl;
       cl = clusters[s][c];
+
+      // request in the port stage
+      foreach (expect_fc_req[s][c].items[i])
+      lose_request(expect_fc_req[s][c].items[i].src, expect_fc_req[s][c].items[i].tag);
+      expect_fc_req[s][c].items.delete();
+
       foreach (cl.outstanding[t])
       if (cl.outstanding[t].kind == TxnLocked && cl.outstanding[t].accepted) begin
         cl.outstanding.delete(t);

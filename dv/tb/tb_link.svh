@@ -27,6 +27,11 @@ class tb_link;
   function void send(link_flit_t flit, longint now);
     longint when;
     when = now + latency();
+    if (cfg.ack_drop && source == cfg.ack_drop_source && destination == cfg.ack_drop_destination)
+    begin
+      flit.ack_valid = 1'b0;
+      if (!flit.msg_valid) return;
+    end
     if (cfg.fault_enable && !fault_done && source == cfg.fault_source &&
         destination == cfg.fault_destination && flit.msg_valid && !flit.replayed &&
         flit.msg.mtype == cfg.fault_type) begin

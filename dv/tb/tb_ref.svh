@@ -1,7 +1,9 @@
 // The master socket sends its own LockReq messages through a loopback that is not
 // seen at the ports, one per cycle, so only a window of arrival is known.
 localparam int unsigned LocalArrivalSlack = NumClusters + 16;
-localparam int unsigned StopSlack = 8;  // link delivery to the stop of the agents
+// One cycle for the receiver to sample link_rx, then at most 2 to the ports
+localparam int unsigned StopSlack = 3;
+localparam int unsigned GrantSlack = 8;  // arbiter grant to StopReq on the link
 localparam int unsigned FairnessTenures = 64;
 
 class tb_lock;
@@ -13,10 +15,13 @@ class tb_lock;
   lock_class_e lclass;
   bit expect_error = 1'b0;
   longint accept_cycle;
+  bit lockreq_sent = 1'b0;  // seen leaving on the link to the master
   bit arrived = 1'b0;
   longint arrival_min;
   longint arrival_max;
   int unsigned tenures_at_arrival;
+  int unsigned grants_at_arrival;
+  bit exact_arrival = 1'b0;
   bit granted = 1'b0;
   int epoch = -1;
   longint grant_cycle;
@@ -51,6 +56,8 @@ class tb_ref;
   tb_lock all_locks[$];
   tb_lock holder;  // lock whose executor is running
   int unsigned tenures = 0;
+  int unsigned grants_since_reset = 0;  // rotates the socket priority
+  longint last_stop_cycle = -1;
   int unsigned locks_ok = 0;
   int unsigned locks_faulted = 0;
 
@@ -67,11 +74,16 @@ class tb_ref;
   int link_epoch[MaxSockets];
   bit stop_sent[int][MaxSockets];
   bit resume_sent[int][MaxSockets];
+  longint resume_cycle[int][MaxSockets];
+  bit flush_sent[int][MaxSockets];
+  bit flush_acked[int][MaxSockets];
+  bit abort_acked[int][MaxSockets];
   bit stop_acked[int][MaxSockets];
   bit aborted[int];
   bit flushed[int];
   bit debt_owed[int];
   bit unlock_seen[int];
+  longint unlock_cycle[int];  // delivered at the master
   requester_t epoch_holder[int];
   int open_epoch = -1;
   longint stop_time[int];
@@ -446,6 +458,7 @@ class tb_ref;
                   rsp.result & mask,
                   lock.old_value & mask
                   ));
+      if (rsp.status == RspOk) check_result_width(index, lock, rsp);
       if (rsp.status == RspOk) locks_ok++;
       else locks_faulted++;
       return;
@@ -471,6 +484,7 @@ class tb_ref;
                 rsp.result & mask,
                 lock.old_value & mask
                 ));
+    check_result_width(index, lock, rsp);
     if (debt_owed.exists(lock.epoch) && !resume_sent_all(lock.epoch))
       env.error($sformatf("lock of requester %0d with order debt answered before Resume", index));
     foreach (lock.lines[i])
@@ -480,6 +494,18 @@ class tb_ref;
                   "MMIO write of line %h not confirmed by a zero-length read", lock.lines[i]));
     end
     locks_ok++;
+  endfunction
+
+  function void check_result_width(int index, tb_lock lock, fab_rsp_t rsp);
+    operand_t mask;
+    mask = tb_size_mask(lock.size_bytes);
+    if ((rsp.result & ~mask) != '0)
+      env.error($sformatf(
+                "lock of requester %0d returned %h, bits above %0d bytes not zero",
+                index,
+                rsp.result,
+                lock.size_bytes
+                ));
   endfunction
 
   function void check_device(tb_lock lock, line_addr_t line);
@@ -513,10 +539,10 @@ class tb_ref;
   endfunction
 
   // LINK MONITOR
+  // A peer numbers on across the reset of the other end, so its sending side stays in step.
   function void link_reset(int unsigned socket);
     for (int i = 0; i < MaxSockets; i++) begin
       tx_synced[socket][i] = 1'b0;
-      tx_synced[i][socket] = 1'b0;
       rx_synced[socket][i] = 1'b0;
       rx_synced[i][socket] = 1'b0;
     end
@@ -526,7 +552,9 @@ class tb_ref;
     if (!flit.msg_valid) return;
     if (flit.msg.src != socket_t'(source))
       env.error($sformatf("message from socket %0d names source %0d", source, flit.msg.src));
-    if (!tx_synced[source][destination]) begin
+    // A session starts at Init or InitAck, and an Init is taken whatever its number.
+    if (!tx_synced[source][destination] || flit.msg.mtype == MsgInit) begin
+      if (flit.msg.mtype != MsgInit && flit.msg.mtype != MsgInitAck) return;
       tx_synced[source][destination] = 1'b1;
       tx_next[source][destination]   = int'(flit.seq);
     end
@@ -548,7 +576,8 @@ class tb_ref;
 
   function void on_rx(int unsigned source, int unsigned destination, link_flit_t flit);
     if (!flit.msg_valid) return;
-    if (!rx_synced[source][destination]) begin
+    if (!rx_synced[source][destination] || flit.msg.mtype == MsgInit) begin
+      if (flit.msg.mtype != MsgInit && flit.msg.mtype != MsgInitAck) return;
       rx_synced[source][destination] = 1'b1;
       rx_next[source][destination]   = int'(flit.seq);
     end
@@ -592,6 +621,8 @@ class tb_ref;
             epoch_holder[epoch] = msg.requester;
             stop_time[epoch] = env.cycle;
             grant_event(epoch, msg.requester);
+            grants_since_reset++;
+            last_stop_cycle = env.cycle;
             socket_stopped[master()] = 1'b1;
             socket_stop_start[master()] = env.cycle + StopSlack;
             socket_fresh[master()] = 1'b0;
@@ -610,6 +641,7 @@ class tb_ref;
         end
         MsgFlush: begin
           flushed[epoch] = 1'b1;
+          flush_sent[epoch][destination] = 1'b1;
         end
         MsgAbort: begin
           if (open_epoch != epoch)
@@ -628,6 +660,7 @@ class tb_ref;
             env.error($sformatf("Resume %0d without the flush that its order debt needs", epoch));
           link_open[destination] = 1'b0;
           resume_sent[epoch][destination] = 1'b1;
+          resume_cycle[epoch][destination] = env.cycle;
           if (resume_sent_all(epoch)) begin
             resume_time[epoch] = env.cycle;
             if (open_epoch == epoch) open_epoch = -1;
@@ -638,6 +671,8 @@ class tb_ref;
       endcase
       if (msg.mtype == MsgStopReq && open_epoch != epoch) open_epoch = epoch;
     end else if (destination == master()) begin
+      if (msg.mtype == MsgLockReq && active.exists(int'(msg.requester)))
+        active[int'(msg.requester)].lockreq_sent = 1'b1;
       if (msg.mtype == MsgStopAck) socket_drained[source] = 1'b1;
       if (msg.mtype == MsgUnlock) begin
         unlock_seen[epoch] = 1'b1;
@@ -658,6 +693,9 @@ class tb_ref;
           stop_acked[epoch][source] = 1'b1;
           env.check_socket_stopped(source);
         end
+        MsgUnlock: unlock_cycle[epoch] = env.cycle;
+        MsgFlushAck: flush_acked[epoch][source] = 1'b1;
+        MsgAbortAck: abort_acked[epoch][source] = 1'b1;
         default: ;
       endcase
     end
@@ -674,9 +712,25 @@ class tb_ref;
           socket_flushing[destination] = 1'b0;
         end
         MsgFlush: socket_flushing[destination] = 1'b1;
+        MsgInit:  master_init_delivered(destination);
         default:  ;
       endcase
     end
+  endfunction
+
+  // A waiting request whose LockReq left before the master's Init is faulted, and
+  // one whose LockReq leaves later is queued at the restarted master.
+  function void master_init_delivered(int unsigned socket);
+    foreach (active[index]) begin
+      tb_lock lock;
+      lock = active[index];
+      if (lock.socket == socket && !lock.granted && lock.lockreq_sent) lock.lost = 1'b1;
+    end
+    socket_stopped[socket] = 1'b1;
+    socket_stop_start[socket] = env.cycle + StopSlack;
+    socket_fresh[socket] = 1'b1;
+    socket_drained[socket] = 1'b0;
+    socket_flushing[socket] = 1'b0;
   endfunction
 
   // ARBITRATION
@@ -698,6 +752,13 @@ class tb_ref;
     lock.arrival_min = env.cycle;
     lock.arrival_max = env.cycle;
     lock.tenures_at_arrival = tenures;
+    lock.grants_at_arrival = grants_since_reset;
+    lock.exact_arrival = 1'b1;
+  endfunction
+
+  // Rank of a socket under the rotating priority, 0 first
+  function int unsigned socket_rank(int unsigned socket, int unsigned grants);
+    return (socket + cfg.num_sockets - grants % cfg.num_sockets) % cfg.num_sockets;
   endfunction
 
   function void grant_event(int epoch, requester_t requester);
@@ -733,8 +794,27 @@ class tb_ref;
                   other,
                   waiting.arrival_max
                   ));
+
+      // Same-cycle arrivals, skipped when a grant falls too close to tell its order
+      if (waiting.exact_arrival && lock.exact_arrival &&
+          waiting.arrival_min == lock.arrival_min && waiting.socket != lock.socket &&
+          waiting.grants_at_arrival == lock.grants_at_arrival &&
+          !(last_stop_cycle >= lock.arrival_min - longint'(GrantSlack) &&
+            last_stop_cycle <= lock.arrival_min + longint'(GrantSlack)) &&
+          socket_rank(
+              waiting.socket, waiting.grants_at_arrival
+          ) < socket_rank(
+              lock.socket, lock.grants_at_arrival
+          ))
+        env.error($sformatf(
+                  "epoch %0d granted socket %0d ahead of socket %0d, which ranked first in cycle %0d",
+                  epoch,
+                  lock.socket,
+                  waiting.socket,
+                  lock.arrival_min
+                  ));
     end
-    if (holder != null && !holder.complete && !aborted.exists(holder.epoch))
+    if (holder != null && !holder.complete && !holder.lost && !aborted.exists(holder.epoch))
       env.error(
           $sformatf(
           "requester %0d granted while requester %0d still holds the lock", index, holder.requester
@@ -765,17 +845,22 @@ class tb_ref;
     rmw_open[socket] = 0;
     foreach (active[index]) if (active[index].socket == socket) active[index].lost = 1'b1;
     if (socket == master()) begin
-      foreach (active[index]) if (!active[index].granted) active[index].lost = 1'b1;
       if (holder != null) holder.lost = 1'b1;
+      grants_since_reset = 0;
       aborted.delete();
 
       // A restarted master numbers epochs afresh.
       stop_sent.delete();
       resume_sent.delete();
+      resume_cycle.delete();
+      flush_sent.delete();
+      flush_acked.delete();
+      abort_acked.delete();
       stop_acked.delete();
       flushed.delete();
       debt_owed.delete();
       unlock_seen.delete();
+      unlock_cycle.delete();
       epoch_holder.delete();
       open_epoch = -1;
       foreach (link_open[i]) link_open[i] = 1'b0;

@@ -495,6 +495,196 @@ class tb_test;
     env.set_traffic(1'b0);
   endtask
 
+  // The holder commits with debt while another socket restarts
+  task flush_restart();
+    tb_device device;
+    tb_cluster requester;
+    tb_lock lock;
+    int unsigned target;
+    int unsigned ok_before;
+    int epoch;
+    device = env.devices[cfg.master][0];
+    requester = env.clusters[cfg.master][9];
+    target = non_master(0);
+    cfg.device_latency_min = 60;
+    cfg.device_latency_max = 80;
+    env.wait_cycles(1200);
+    ok_before = env.model.locks_ok;
+    requester.push_locked(
+        locked(tb_mmio_addr(device.socket, 0, 1, 8), AttrMmio, AmoAdd, Size8, 128'h21, '0));
+    while (env.model.holder == null && !env.finished) env.wait_cycles(1);
+    lock = env.model.holder;
+    while (env.model.rmw_open[requester.socket] == 0 && !env.finished) env.wait_cycles(1);
+    for (int i = 0; i < 4; i++)
+      device.new_dma_write(tb_mem_addr(RegionCacheable, device.socket, DmaLineBase + i, 0), '1,
+                           device.random_line());
+
+    // The restart must reach the master before Unlock, so it starts with the write.
+    while (lock != null && !lock.write_issued && !env.finished) env.wait_cycles(1);
+    env.reset_socket(target, 8);
+    wait_locks(requester, 1, 30000);
+    env.wait_cycles(2000);
+
+    // Unlock travels in the loopback, so the commit shows only as the flush.
+    epoch = lock.epoch;
+    if (env.model.locks_ok != ok_before + 1)
+      env.error("the lock with its write issued before the abort was not answered RspOk");
+    if (!env.model.debt_owed.exists(epoch))
+      env.error($sformatf("lock of epoch %0d carried no order debt", epoch));
+    else if (!env.model.aborted.exists(epoch))
+      env.error($sformatf("restart of socket %0d did not abort epoch %0d", target, epoch));
+    else if (!env.model.flushed.exists(epoch))
+      env.error($sformatf("commit with debt during the abort of epoch %0d ran no flush", epoch));
+    else if (!(env.model.flush_sent.exists(epoch) && env.model.flush_sent[epoch][target]))
+      env.error($sformatf("Flush %0d never reached the restarted socket %0d", epoch, target));
+    else if (!(env.model.flush_acked.exists(epoch) && env.model.flush_acked[epoch][target]))
+      env.error($sformatf("restarted socket %0d never answered Flush %0d", target, epoch));
+    for (int d = 0; d < cfg.num_sockets; d++)
+      if (d != cfg.master && !(env.model.resume_sent.exists(
+              epoch
+          ) && env.model.resume_sent[epoch][d]))
+        env.error($sformatf("epoch %0d sent no Resume to socket %0d", epoch, d));
+  endtask
+
+  // One lost or repeated Flush, FlushAck, Abort or AbortAck
+  task fault_flush_abort();
+    int unsigned type_code;
+    tb_device device;
+    tb_cluster requester;
+    int unsigned done;
+    if (!$value$plusargs("fault_type=%d", type_code)) type_code = MsgFlush;
+    cfg.fault_enable = 1'b1;
+    cfg.fault_type = msg_type_e'(type_code);
+    cfg.fault_duplicate = $test$plusargs("fault_dup");
+    if (cfg.fault_type == MsgFlushAck || cfg.fault_type == MsgAbortAck) begin
+      cfg.fault_source = non_master(0);
+      cfg.fault_destination = cfg.master;
+    end else begin
+      cfg.fault_source = cfg.master;
+      cfg.fault_destination = non_master(0);
+    end
+    device = env.devices[non_master(0)][0];
+    requester = env.clusters[non_master(1)][9];
+    cfg.device_latency_min = 60;
+    cfg.device_latency_max = 80;
+    env.wait_cycles(1200);
+
+    // debt, so Flush and FlushAck
+    for (int round = 0; round < 2; round++) begin
+      requester.push_locked(
+          locked(tb_mmio_addr(device.socket, 0, 1, 8), AttrMmio, AmoAdd, Size8, 128'h31, '0));
+      while (env.model.holder == null && !env.finished) env.wait_cycles(1);
+      while (env.model.rmw_open[requester.socket] == 0 && !env.finished) env.wait_cycles(1);
+      for (int i = 0; i < 4; i++)
+      device.new_dma_write(tb_mem_addr(RegionCacheable, device.socket, DmaLineBase + i, 0), '1,
+                           device.random_line());
+      wait_locks(requester, round + 1, 30000);
+    end
+
+    // hold timeout, so Abort and AbortAck
+    cfg.rmw_write_latency = 4500;
+    requester.push_locked(
+        locked(
+        tb_mem_addr(RegionUncached, requester.socket, 7, 8), AttrUncached, AmoAdd, Size8, 128'h5, '0
+        ));
+    wait_locks(requester, 3, 40000);
+    cfg.rmw_write_latency = 0;
+    done = requester.locks_done;
+    requester.push_locked(
+        locked(
+        tb_mem_addr(RegionUncached, requester.socket, 7, 8), AttrUncached, AmoAdd, Size8, 128'h1, '0
+        ));
+    wait_locks(requester, done + 1, 30000);
+
+    if (env.model.flushed.num() == 0) env.error("no flush ran");
+    if (env.model.aborted.num() == 0) env.error("no hold timeout fired");
+    if (env.links[cfg.fault_source][cfg.fault_destination].dropped +
+        env.links[cfg.fault_source][cfg.fault_destination].duplicated == 0)
+      env.error($sformatf(
+                "no %s was sent from socket %0d to socket %0d to fault",
+                cfg.fault_type.name(),
+                cfg.fault_source,
+                cfg.fault_destination
+                ));
+  endtask
+
+  // Acknowledgements lost on one link until its window holds back a Resume
+  task resume_credits();
+    tb_cluster requester;
+    int unsigned starved;
+    int starved_epoch;
+    longint first_resume;
+    starved = non_master(0);
+    requester = env.clusters[starved][3];
+    starved_epoch = -1;
+    env.wait_cycles(1200);
+    cfg.ack_drop_source = starved;
+    cfg.ack_drop_destination = cfg.master;
+    cfg.ack_drop = 1'b1;
+    for (int i = 0; i < 6 && starved_epoch < 0; i++) begin
+      requester.push_locked(locked(
+                            tb_mem_addr(
+                                RegionUncached, starved, 3, 8 * i
+                            ),
+                            AttrUncached,
+                            AmoAdd,
+                            Size8,
+                            128'h40 + i,
+                            '0
+                            ));
+      while (requester.locks_done < i + 1 && !env.finished) begin
+        int epoch;
+        epoch = env.model.open_epoch;
+        env.wait_cycles(1);
+        if (starved_epoch < 0 && epoch >= 0 && env.model.unlock_cycle.exists(
+                epoch
+            ) && !(env.model.resume_sent.exists(
+                epoch
+            ) && env.model.resume_sent[epoch][starved]) &&
+                env.cycle - env.model.unlock_cycle[epoch] > 64) begin
+          starved_epoch = epoch;
+          cfg.ack_drop  = 1'b0;
+        end
+      end
+    end
+    cfg.ack_drop = 1'b0;
+    env.wait_cycles(3000);
+
+    if (starved_epoch < 0) begin
+      env.error($sformatf("Resume to socket %0d was never held back by credits", starved));
+      return;
+    end
+    if (!(env.model.resume_sent.exists(
+            starved_epoch
+        ) && env.model.resume_sent[starved_epoch][starved]))
+      env.error($sformatf(
+                "Resume %0d never reached socket %0d after acknowledgements resumed",
+                starved_epoch,
+                starved
+                ));
+    first_resume = -1;
+    for (int d = 0; d < cfg.num_sockets; d++) begin
+      if (d == cfg.master || d == starved) continue;
+      if (!(env.model.resume_cycle.exists(
+              starved_epoch
+          ) && env.model.resume_cycle[starved_epoch][d] != 0)) begin
+        env.error($sformatf("Resume %0d never left for socket %0d", starved_epoch, d));
+        continue;
+      end
+      if (env.model.resume_cycle[starved_epoch][d] - env.model.unlock_cycle[starved_epoch] > 64)
+        env.error($sformatf(
+                  "Resume %0d to socket %0d waited %0d cycles behind the starved link",
+                  starved_epoch,
+                  d,
+                  env.model.resume_cycle[starved_epoch][d] - env.model.unlock_cycle[starved_epoch]
+                  ));
+      if (first_resume < 0) first_resume = env.model.resume_cycle[starved_epoch][d];
+      else if (env.model.resume_cycle[starved_epoch][d] != first_resume)
+        env.error($sformatf(
+                  "Resume %0d left on the unstarved links in different cycles", starved_epoch));
+    end
+  endtask
+
   task run();
     configure();
     env.reset_all();
@@ -516,9 +706,15 @@ class tb_test;
       "reset_master": reset_one(0);
       "reset_holder": reset_one(1);
       "reset_other": reset_one(2);
+      "flush_restart": flush_restart();
+      "fault_flush_abort": fault_flush_abort();
+      "resume_credits": resume_credits();
       default: env.error($sformatf("unknown test %s", cfg.test_name));
     endcase
+    // Home scrubs are background traffic too. One that starts after the quiet
+    // point would still be moving snoop data when memory is compared.
     env.set_traffic(1'b0);
+    cfg.scrub_permille = 0;
     env.wait_quiet(40000);
     env.wait_cycles(200);
     env.final_check();
@@ -554,8 +750,16 @@ class tb_test;
         cfg.active_clusters = 8;
         cfg.max_cycles = 150000;
       end
-      "abort_unlock": begin
+      "abort_unlock", "fault_flush_abort": begin
         cfg.max_cycles = 120000;
+      end
+      "flush_restart": begin
+        cfg.max_cycles = 80000;
+      end
+      "resume_credits": begin
+        cfg.link_latency_min = 8;
+        cfg.link_latency_max = 16;
+        cfg.max_cycles = 80000;
       end
       "posted_cpl_stop", "dma_fill_posted": begin
         cfg.strict_posted = 1'b1;

@@ -132,6 +132,14 @@ module tb_pls_xmsg;
   bit init_expected[NumSockets][NumSockets];
   longint unsigned init_deadline[NumSockets][NumSockets];
   bit resync_wait[NumSockets][NumSockets];  // sender waits for the Init of its peer
+  int init_arrived[NumSockets][NumSockets];  // Init flits reaching a copy out of reset
+  int init_delivered[NumSockets][NumSockets];
+  longint unsigned lose_until[NumSockets][NumSockets];  // messages accepted before may be lost
+  bit init_wait_check = 1'b0;
+  bit force_init_dup = 1'b0;  // next Init sent is doubled
+  bit force_init_ack_drop = 1'b0;  // next InitAck sent is lost
+  int resyncs = 0;
+  longint unsigned init_ack_cycle[NumSockets][NumSockets];
   int deliveries = 0;
   int max_same_cycle_sources = 0;
   int replays_seen = 0;
@@ -291,7 +299,8 @@ module tb_pls_xmsg;
     accept_cycle[id] = cycle;
     for (int b = 0; b < int'(NumSockets); b++)
     if (tx.dst[b])
-      expect_q[source][b][producer].push_back('{id, b != source && resync_wait[source][b]});
+      expect_q[source][b][producer].push_back(
+          '{id, b != source && (resync_wait[source][b] || cycle < lose_until[source][b])});
   endfunction
 
   // DELIVERY
@@ -306,8 +315,16 @@ module tb_pls_xmsg;
            "message from socket %0d delivered at %0d with src %0d", source, receiver, msg.src));
     if (from_messenger(msg)) begin
       if (msg.mtype == MsgInit) begin
-        if (!init_expected[source][receiver])
-          fail($sformatf("Init from socket %0d at %0d not expected", source, receiver));
+        // A link that went down reports its peer restarted without any Init arriving
+        if (init_delivered[source][receiver] == init_arrived[source][receiver] &&
+            (cut[receiver][source] || !ls_link_up[receiver][source]))
+          init_arrived[source][receiver]++;
+        init_delivered[source][receiver]++;
+        if (init_delivered[source][receiver] > init_arrived[source][receiver])
+          fail($sformatf(
+               "Init from socket %0d delivered at %0d more often than it arrived", source, receiver
+               ));
+        else if (!init_expected[source][receiver]) resync(source, receiver);
         init_expected[source][receiver] = 1'b0;
         init_seen[source][receiver]++;
         resync_wait[receiver][source] = 1'b0;
@@ -372,6 +389,31 @@ module tb_pls_xmsg;
       add_report(receiver, source, msg.mtype, msg.epoch, cycle + ReportBound, 1'b1);
   endfunction
 
+  // A repeated Init restarts the link in both directions, so what either end held may be lost
+  function automatic void resync(int a, int b);
+    longint unsigned settle;
+    resyncs++;
+    settle = cycle + 4 * timers.link_timeout + 4 * (latency[a][b] + latency[b][a]) + 64;
+    for (int p = 0; p < int'(NumProducers); p++) begin
+      foreach (expect_q[a][b][p][i]) expect_q[a][b][p][i].may_lose = 1'b1;
+      foreach (expect_q[b][a][p][i]) expect_q[b][a][p][i].may_lose = 1'b1;
+    end
+    lose_until[a][b] = settle;
+    lose_until[b][a] = settle;
+    mon_lenient_until[a][b] = settle;
+    mon_lenient_until[b][a] = settle;
+    if (init_deadline[a][b] < settle) init_deadline[a][b] = settle;
+    if (init_deadline[b][a] < settle) init_deadline[b][a] = settle;
+    mon_ack_known[a][b] = 1'b0;
+    mon_ack_known[b][a] = 1'b0;
+    ack_owed[a][b] = 1'b0;
+    ack_owed[b][a] = 1'b0;
+    ack_last_known[a][b] = 1'b0;
+    ack_last_known[b][a] = 1'b0;
+    foreach (report_q[a][i]) report_q[a][i].required = 1'b0;
+    foreach (report_q[b][i]) report_q[b][i].required = 1'b0;
+  endfunction
+
   // Init and InitAck travel outside the credit window
   function automatic int unacked_messages(int a, int b, seq_t seq);
     int count;
@@ -413,6 +455,11 @@ module tb_pls_xmsg;
       ack_last_known[a][b] = 1'b1;
     end
     if (!flit.msg_valid) return;
+    if (flit.msg.mtype == MsgInitAck && b == int'(master_socket)) begin
+      if (init_wait_check && !exec_idle[a])
+        fail($sformatf("socket %0d answered the master's Init with its executor busy", a));
+      init_ack_cycle[a][b] = cycle;
+    end
     seq = flit.seq;
     id  = from_messenger(flit.msg) ? -1 : id_of(flit.msg);
     if (id >= 0) begin
@@ -475,7 +522,8 @@ module tb_pls_xmsg;
       fail($sformatf("resent seq %0d on link %0d to %0d not marked replayed", seq, a, b));
     if (mon_id[a][b][seq] != id)
       fail($sformatf("replay of seq %0d on link %0d to %0d carries another message", seq, a, b));
-    if (!allow_replay) fail($sformatf("replay on link %0d to %0d without any fault", a, b));
+    if (!allow_replay && cycle >= mon_lenient_until[a][b])
+      fail($sformatf("replay on link %0d to %0d without any fault", a, b));
     // A replay starts at the oldest message; later flits of the same run continue it
     if (mon_ack_known[a][b] && seq == mon_acked[a][b] &&
         !(mon_last_replayed[a][b] && mon_last_seq[a][b] == seq - 1'b1)) begin
@@ -498,6 +546,7 @@ module tb_pls_xmsg;
   // LINK MONITOR, RECEIVER SIDE
   function automatic void monitor_rx(int a, int b, link_flit_t flit);
     int id;
+    if (flit.msg_valid && flit.msg.mtype == MsgInit) init_arrived[a][b]++;
     if (flit.ack_valid) begin
       if (mon_known[b][a] && seq_t'(mon_next[b][a] - flit.ack) > seq_t'(ReplayDepth) &&
           cycle >= mon_lenient_until[b][a])
@@ -531,22 +580,24 @@ module tb_pls_xmsg;
     longint unsigned due;
     int id;
     if (cut[a][b]) return;
-
-    // A duplicated Init is a second restart of its sender, so faults spare Init and InitAck
-    if (flit.msg_valid && from_messenger(flit.msg)) begin
+    if (force_init_ack_drop && flit.msg_valid && flit.msg.mtype == MsgInitAck) begin
+      force_init_ack_drop = 1'b0;
+      return;
+    end
+    if (force_init_dup && flit.msg_valid && flit.msg.mtype == MsgInit) begin
+      force_init_dup = 1'b0;
       due = cycle + latency[a][b];
       if (due <= wire_last_due[a][b]) due = wire_last_due[a][b] + 1;
       wire_q[a][b].push_back('{flit, due});
-      wire_last_due[a][b] = due;
+      wire_q[a][b].push_back('{flit, due + 1});
+      wire_last_due[a][b] = due + 1;
       return;
     end
-    if (flit.msg_valid && !flit.replayed && !from_messenger(
-            flit.msg
-        ) && per_mille(
-            drop_permille
-        )) begin
-      id = id_of(flit.msg);
-      if (msg_of.exists(id)) dropped_first[id][b] = 1'b1;
+    if (flit.msg_valid && !flit.replayed && per_mille(drop_permille)) begin
+      if (!from_messenger(flit.msg)) begin
+        id = id_of(flit.msg);
+        if (msg_of.exists(id)) dropped_first[id][b] = 1'b1;
+      end
       return;
     end
     if (!flit.msg_valid && per_mille(ack_drop_permille)) return;
@@ -586,6 +637,8 @@ module tb_pls_xmsg;
       if (b == r) continue;
       init_expected[r][b] = 1'b1;
       init_deadline[r][b] = 0;
+      init_arrived[b][r] = 0;
+      init_delivered[b][r] = 0;
       resync_wait[b][r] = 1'b1;
       mon_known[r][b] = 1'b0;
       mon_known[b][r] = 1'b0;
@@ -805,6 +858,16 @@ module tb_pls_xmsg;
       if (++waited > DrainBound) fail($sformatf("%0d messages never delivered", outstanding()));
     end
     cycles(4 * timers.link_timeout);
+    for (int a = 0; a < int'(NumSockets); a++)
+      for (int b = 0; b < int'(NumSockets); b++)
+        if (init_delivered[a][b] != init_arrived[a][b])
+          fail($sformatf(
+               "%0d Init flits from socket %0d reached %0d, %0d delivered",
+               init_arrived[a][b],
+               a,
+               b,
+               init_delivered[a][b]
+               ));
   endtask
 
   task automatic reset_copy(int r, int unsigned length);
@@ -965,6 +1028,33 @@ module tb_pls_xmsg;
     init_deadline[receiver][source] = 0;
   endtask
 
+  // The master restarts while every other executor is busy
+  task automatic scenario_init_wait();
+    int unsigned hold;
+    int master;
+    master = int'(master_socket);
+    hold   = 2 * timers.link_timeout / 3;
+    wait_idle();
+    init_wait_check = 1'b1;
+    for (int b = 0; b < int'(NumSockets); b++) begin
+      if (b != master) exec_idle[b] = 1'b0;
+      init_ack_cycle[b][master] = 0;
+    end
+    reset_copy(master, 3);
+    cycles(hold);
+    for (int b = 0; b < int'(NumSockets); b++)
+      if (b != master && init_delivered[master][b] == 0)
+        fail($sformatf("Init of the master never reached socket %0d while its executor was busy", b
+             ));
+    for (int b = 0; b < int'(NumSockets); b++) exec_idle[b] = 1'b1;
+    cycles(4 * timers.ack_interval + 4 * 12 + 20);
+    for (int b = 0; b < int'(NumSockets); b++)
+      if (b != master && init_ack_cycle[b][master] == 0)
+        fail($sformatf("socket %0d never answered the master's Init once its executor was idle", b
+             ));
+    init_wait_check = 1'b0;
+  endtask
+
   // Every source sends a burst to one socket at once
   task automatic scenario_per_source();
     int target;
@@ -1014,6 +1104,10 @@ module tb_pls_xmsg;
         init_deadline[a][b] = 0;
         resync_wait[a][b] = 1'b0;
         init_seen[a][b] = 0;
+        init_arrived[a][b] = 0;
+        init_delivered[a][b] = 0;
+        lose_until[a][b] = 0;
+        init_ack_cycle[a][b] = 0;
         ack_owed[a][b] = 1'b0;
         ack_last_known[a][b] = 1'b0;
         mon_known[a][b] = 1'b0;
@@ -1043,6 +1137,7 @@ module tb_pls_xmsg;
         msg_pct = 3;
       end
       "credits", "link_down": msg_pct = 4;
+      "init_wait": timers.link_timeout = 20'd400;
       default: ;
     endcase
 
@@ -1057,6 +1152,8 @@ module tb_pls_xmsg;
     traffic_on = 1'b1;
     cycles(urange(600, 1200));
     victim = $urandom % NumSockets;
+    force_init_dup = test_name == "dup";
+    force_init_ack_drop = test_name == "loss";
     reset_copy(victim, urange(2, 5));
     cycles(urange(1500, 2500));
 
@@ -1064,6 +1161,8 @@ module tb_pls_xmsg;
       "deliver", "loss", "dup", "replay": begin
         cycles(6000);
         if (test_name == "replay" && replays_seen == 0) fail("no replay happened");
+        if ((test_name == "dup" || test_name == "loss") && resyncs == 0)
+          fail("no repeated Init reached a running peer");
       end
       "broadcast": begin
         traffic_on = 1'b0;
@@ -1085,13 +1184,17 @@ module tb_pls_xmsg;
         traffic_on = 1'b0;
         scenario_per_source();
       end
+      "init_wait": begin
+        traffic_on = 1'b0;
+        scenario_init_wait();
+      end
       default: fail({"unknown test ", test_name});
     endcase
 
     drain();
     $display(
-        "RESULT PASS: %0d cycles, %0d messages, %0d deliveries, %0d replays, %0d reports, %0d InitAck",
-        cycle, next_id, deliveries, replays_seen, reports_seen, init_acks_seen);
+        "RESULT PASS: %0d cycles, %0d messages, %0d deliveries, %0d replays, %0d reports, %0d InitAck, %0d repeated Init",
+        cycle, next_id, deliveries, replays_seen, reports_seen, init_acks_seen, resyncs);
     $finish;
   end
 
