@@ -47,20 +47,20 @@ it.
      - During the drain a completion pushes the write ahead of it. During the hold
        only the executor's MMIO completion passes, with debt, a flush before
        ``Resume`` and the core's result held until then.
-     - *planned*
+     - ``posted_cpl_stop``, ``locked_mmio_flush``
    * - DR5
      - A read forwarded before the stop needs a victim writeback to take its
        fill, the writeback is blocked, and the stop times out.
      - high
      - Writebacks have their own channel and flow until the port has drained.
-     - *planned*
+     - ``full_wb_stop``
    * - DR6
      - The hold watchdog fires as the holder commits. The abort faults the core's
        next locked request or sends a second response.
      - high
      - The holder answers once. Intake entries carry their epoch, ``AbortAck``
        says committed or not, and an ``Unlock`` during an abort is a commit.
-     - *planned*
+     - ``abort_unlock``
    * - DR7
      - A lost ``LockReq`` aborts an unrelated holder and leaves its requester
        waiting. A lost ``Resume`` aborts the next epoch or leaves a socket
@@ -68,7 +68,7 @@ it.
      - high
      - Links replay unacknowledged messages. A replay aborts only the epoch of the
        lost message, if still open.
-     - *planned*
+     - ``link_fault`` (each message type, dropped and duplicated), ``fault_flush_abort``
    * - DR8
      - A socket reset during another's hold leaves reset with its agents running
        and writes the locked line. Its shims' counters restart while old requests
@@ -77,13 +77,13 @@ it.
      - A copy leaves reset stopped and is released only by ``Resume`` or its local
        watchdog. The master aborts the open epoch. Shims track by tag and wait a
        settle time.
-     - *planned*
+     - ``reset_master``, ``reset_holder``, ``reset_other`` (known failure at 4 sockets, seed 32)
    * - DR9
      - A posted write never completes in the flush, or a ``FlushAck`` is lost, and
        the master never sends ``Resume``.
      - high
      - Flush watchdog with its own abort cause, and a stated order of all timers.
-     - *planned*
+     - ``fault_flush_abort`` (lost and duplicated ``FlushAck``); a flush write that never completes is *planned*
    * - DR10
      - With weighted budgets a tenant with many requesters and a small share waits
        far longer than 64 tenures, and a 5% relative tolerance is out of reach for
@@ -99,7 +99,7 @@ it.
      - Broadcasts enter every link in one cycle, acknowledgements are taken one
        per socket per cycle, and single-line and split-line locks are budgeted
        separately.
-     - *planned*
+     - ``latency``
    * - R1
      - A device streams posted writes while a core's MMIO read to it is
        outstanding. The held writes exhaust its posted credits, the read's
@@ -108,7 +108,7 @@ it.
      - A root port keeps forwarding posted writes while any non-executor read it
        passed is outstanding, and keeps accepting posted writes into a 16-entry
        hold buffer while stopped.
-     - *planned*
+     - ``dma_fill_posted``, ioshim unit tests ``drain_hold`` and ``drain_push``
    * - R2
      - A cluster that has drained evicts a line covered by a split lock. The
        executor's read snoops it, and either waits for a writeback that cannot
@@ -122,7 +122,7 @@ it.
        clears a read-to-clear register or pops a FIFO port.
      - high
      - The confirming access is a zero-length read with no byte enabled.
-     - *planned*
+     - ``confirm_rc``
    * - R4
      - A stopped home slice cannot back-invalidate a directory victim that a
        forwarded read needs, so the read never completes.
@@ -136,7 +136,7 @@ it.
      - high
      - ``AbortAck`` waits for every outstanding executor access, and an idle
        executor is part of each socket's ``StopAck`` condition.
-     - *planned*
+     - ``abort_unlock``, and the executor's checker (abort answered only with nothing outstanding)
    * - R6
      - A slice's copy is reset during a far-atomic chain. The home keeps the line
        held for a write-back that never comes, or drops the hold and loses an
