@@ -19,7 +19,8 @@ OPERATORS = [
     ("plus_to_minus", re.compile(r" \+ "), lambda m: " - "),
     ("minus_to_plus", re.compile(r" - "), lambda m: " + "),
     ("drop_not", re.compile(r"!(?=[a-z_(])"), lambda m: ""),
-    ("stuck_zero", re.compile(r"^(\s*(?:assign\s+)?[\w.\[\]]+\s*<?=\s*)(.+);$"), lambda m: f"{m.group(1)}'0;"),
+    # An enumeration constant is left alone: '0 does not convert to it
+    ("stuck_zero", re.compile(r"^(\s*(?:assign\s+)?[\w.\[\]]+\s*<?=\s*)(?!\s)(?![A-Z][a-z]\w*;)(.+);$"), lambda m: f"{m.group(1)}'0;"),
 ]
 
 CONTROL = re.compile(r"\b(if|case|state|valid|ready|stop|ack|idle|busy|full|empty|pending|phase)\w*")
@@ -73,7 +74,7 @@ def main():
         sys.exit(f"only {len(drawn)} lines drawn for {args.unit}")
 
     existing = [l for l in open(TABLE).read().split("\n") if l and not l.startswith("#")]
-    next_id = len(existing)
+    next_id = max((int(l.split("\t")[0][1:]) for l in existing), default=-1) + 1
     with open(TABLE, "a") as table:
         for path, number, kind, name, old, new in drawn:
             table.write(f"M{next_id:02d}\t{args.unit}\t{path}\t{number}\t{kind}\t{name}\t{old.strip()}\t{new.strip()}\t{args.test}\n")
