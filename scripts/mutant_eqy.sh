@@ -1,0 +1,25 @@
+#!/usr/bin/env bash
+# Prove one surviving mutant equivalent to the design with eqy, on the module
+# that holds its line (a module with plain ports).
+# Usage: scripts/mutant_eqy.sh ID TOP [BUILD_DIR]
+set -euo pipefail
+id=$1
+top=$2
+out=${3:-build/mutants_eqy}/$id
+row=$(grep -P "^$id\t" dv/mutants/mutants.tsv)
+IFS=$'\t' read -r _ _ file line _ _ old new _ <<< "$row"
+rm -rf "$out"
+mkdir -p "$out"
+out=$(cd "$out" && pwd)
+cp -r rtl "$out/rtl"
+target=$out/rtl/$(basename "$file")
+indent=$(sed -n "${line}p" "$target" | sed -E 's/^([[:space:]]*).*/\1/')
+NEW="$indent$new" LINE=$line perl -i -pe 'if ($. == $ENV{LINE}) { $_ = "$ENV{NEW}\n" }' "$target"
+sed -e "s|GOLD|$PWD/rtl|" -e "s|GATE|$out/rtl|" -e "s|TOP|$top|g" dv/mutants/eqy/unit.eqy.in > "$out/$id.eqy"
+cd "$out"
+if TMPDIR=/tmp eqy -f "$id.eqy" > eqy.log 2>&1 && grep -q "Successfully proved designs equivalent" eqy.log; then
+  echo "PASS $id equivalent in $top"
+else
+  echo "FAIL $id not proved equivalent in $top, see $out/eqy.log"
+  exit 1
+fi
