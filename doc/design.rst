@@ -129,3 +129,59 @@ An ``Abort`` that reaches an idle executor is remembered until the next
 without touching the fabric. A start offered after the master's ``Init`` is
 refused the same way, because the ``Grant`` it came from was lost with the
 master.
+
+Messenger
+---------
+
+``pls_xmsg`` arbitrates the five producers round robin and takes one message
+per cycle into every destination at once: the loopback, or a 4-deep transmit
+queue per peer in front of that peer's window. A producer is accepted only when
+every destination queue has room, so a link whose credits are exhausted delays
+only its own copy. ``pls_xmsg_tx`` holds the 8-entry replay buffer in flops, with
+a send time per entry for the link timeout, and builds acknowledgement-only
+flits after the quiet interval or a duplicate. ``pls_xmsg_rx`` delivers in order
+and drops duplicates and gaps. Both halves carry the resynchronisation rules of
+the messenger model. The answer to the master's ``Init`` waits until the
+executor has no fabric access outstanding. In this design the 8 entries include
+``Init`` and ``InitAck``, so the data window is 7 while an ``InitAck`` is
+unacknowledged.
+
+Arbiter
+-------
+
+``pls_arb`` keeps valid, tenant and class per slot in flops and orders the slots
+with the upper triangle of an age matrix (2,016 flops at 64 slots). Same-cycle
+arrivals are ranked by the rotating socket priority as they are written. The
+pick takes two cycles: the eligibility vector is registered, then the candidate
+mask, the 64-way oldest reduction and the encode fill the pick register. After a
+``take`` the pick is invalid for one cycle, and a pick whose slot is being
+dropped is killed. Denied requests wait in a 64-bit vector indexed by requester,
+because ``msg_rx`` has no ready and the message output can stall. The slot count
+is a parameter, which the formal proofs use.
+
+Sequencer and local stop controller
+-----------------------------------
+
+``pls_quiesce_seq`` turns incoming messages into flags and acknowledgement
+masks. Each cycle one action reads them and puts one message into a 2-entry
+``pls_fifo``, so a broadcast and the message after it leave back to back. It
+keeps the epoch, the phase published to the recovery unit, the quiesced-cycle
+count of each tenure, its own init timeout and counters of stale and unexpected
+messages. ``pls_quiesce_local`` raises all 24 stops in one cycle and collects
+the acknowledgements through a two-stage AND tree. An acknowledgement counts only
+if stop was high in its cycle and the one before, so a stop that falls for one
+cycle cannot read a stale one. StopAck also waits for an idle executor, and
+AbortAck for the executor's answer to that ``Abort``.
+
+Recovery
+--------
+
+``pls_ras`` times the sequencer's phases against the stop, hold, flush and
+abort-ack limits and requests an abort combinationally in the cycle a limit is
+passed, so the request always refers to the phase and epoch the sequencer shows
+in that cycle. A replay report of the open epoch requests an abort with the
+link-loss cause. The local watchdog releases the agents once the socket has been
+stopped for the local limit and the executor has no access outstanding. The
+error log keeps the first error in full and counts the rest. When several errors
+arrive in one cycle the first is chosen in this order: abort, torn write, local
+watchdog, replay, stuck agent.

@@ -27,7 +27,7 @@ pls_ioshim  order, drain_hold, drain_push, hold_debt, link_order, mmio,
 pls_arb     order, same_cycle, deny, eligible, drop_init, fairness,
             non_master, back_to_back
 pls_xmsg    deliver, loss, dup, replay, credits, broadcast, idle_ack,
-            link_down, per_source
+            link_down, per_source, init_wait
 =========== ===================================================================
 
 System tests
@@ -65,6 +65,14 @@ confirm_rc         The confirming read of an MMIO lock leaves a read-to-clear
                    register alone (R3).
 dma_fill_posted    A DMA stream fills the posted buffer while a core's MMIO read
                    is outstanding at ``StopReq`` (R1).
+flush_restart      A holder commits with debt while another socket restarts. The
+                   flush after the abort reaches the restarted socket (protocol
+                   model counterexample 1).
+fault_flush_abort  Drop and duplicate ``Flush``, ``FlushAck``, ``Abort`` and
+                   ``AbortAck`` (DR7, DR9).
+resume_credits     Acknowledgements from one socket are withheld until its
+                   window fills. The other links' ``Resume`` leaves at once and
+                   the starved copy arrives once acknowledgements flow.
 ================== ==============================================================
 
 Invariants
@@ -83,9 +91,9 @@ Each counterexample of the lock protocol model notes becomes a directed test.
 === ================================================== ==========================
 #   counterexample                                     test
 === ================================================== ==========================
-1   Flush after an abort reaches a restarted socket    planned (system)
-2   Sequence numbers alias when control messages are   pls_xmsg dup (Init and
-    counted                                            InitAck faults)
+1   Flush after an abort reaches a restarted socket    flush_restart
+2   Sequence numbers alias when control messages are   pls_xmsg dup and loss
+    counted                                            (Init and InitAck faults)
 3   A restarting end loses its own ``Init``            planned (pls_xmsg)
 4   A stale ``Init`` brings up a restarted end         planned (pls_xmsg)
 5   The replay buffer fills with ``InitAck`` messages  planned (pls_xmsg)
