@@ -78,6 +78,7 @@ class tb_ref;
   bit flush_sent[int][MaxSockets];
   bit flush_acked[int][MaxSockets];
   bit abort_acked[int][MaxSockets];
+  longint abort_time[int];  // first Abort on any link
   bit stop_acked[int][MaxSockets];
   bit aborted[int];
   bit flushed[int];
@@ -88,6 +89,8 @@ class tb_ref;
   int open_epoch = -1;
   longint stop_time[int];
   longint resume_time[int];
+
+  longint restart_cycle[MaxSockets];  // reset, or Init delivered at the master
 
   // SOCKET STOP WINDOWS
   bit socket_stopped[MaxSockets];
@@ -117,6 +120,7 @@ class tb_ref;
       rmw_open[i] = 0;
       socket_drained[i] = 1'b0;
       socket_flushing[i] = 1'b0;
+      restart_cycle[i] = -1;
     end
   endfunction
 
@@ -647,8 +651,10 @@ class tb_ref;
           if (open_epoch != epoch)
             env.error($sformatf("Abort of epoch %0d, which is not open", epoch));
           aborted[epoch] = 1'b1;
+          if (!abort_time.exists(epoch)) abort_time[epoch] = env.cycle;
         end
         MsgResume: begin
+          if (aborted.exists(epoch) && open_epoch == epoch) check_abort_acked(epoch, destination);
           if (link_open[destination] && link_epoch[destination] != epoch)
             env.error($sformatf(
                       "Resume %0d to socket %0d closes epoch %0d",
@@ -696,6 +702,7 @@ class tb_ref;
         MsgUnlock: unlock_cycle[epoch] = env.cycle;
         MsgFlushAck: flush_acked[epoch][source] = 1'b1;
         MsgAbortAck: abort_acked[epoch][source] = 1'b1;
+        MsgInit: restart_cycle[source] = env.cycle;
         default: ;
       endcase
     end
@@ -715,6 +722,22 @@ class tb_ref;
         MsgInit:  master_init_delivered(destination);
         default:  ;
       endcase
+    end
+  endfunction
+
+  // Only peers are checked because the master's own AbortAck stays in its loopback.
+  // Resume may leave without an AbortAck once the abort-ack timeout has expired, or
+  // from a peer that restarted during the abort.
+  function void check_abort_acked(int epoch, int unsigned destination);
+    if (env.cycle - abort_time[epoch] >= longint'(TimerCfgDefault.abort_ack_timeout)) return;
+    for (int d = 0; d < cfg.num_sockets; d++) begin
+      if (d == master()) continue;
+      if (abort_acked.exists(epoch) && abort_acked[epoch][d]) continue;
+      if (restart_cycle[d] >= abort_time[epoch]) continue;
+      env.error(
+          $sformatf(
+          "Resume %0d to socket %0d before AbortAck %0d of socket %0d", epoch, destination, epoch, d
+          ));
     end
   endfunction
 
@@ -843,6 +866,7 @@ class tb_ref;
     socket_drained[socket] = 1'b0;
     socket_flushing[socket] = 1'b0;
     rmw_open[socket] = 0;
+    restart_cycle[socket] = env.cycle;
     foreach (active[index]) if (active[index].socket == socket) active[index].lost = 1'b1;
     if (socket == master()) begin
       if (holder != null) holder.lost = 1'b1;
@@ -856,6 +880,7 @@ class tb_ref;
       flush_sent.delete();
       flush_acked.delete();
       abort_acked.delete();
+      abort_time.delete();
       stop_acked.delete();
       flushed.delete();
       debt_owed.delete();

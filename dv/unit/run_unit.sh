@@ -17,7 +17,7 @@ time_limit=${UNIT_TIME_LIMIT:-300}
 case $unit in
   ioshim) tests="order drain_hold drain_push hold_debt link_order mmio reset_settle" ;;
   arb) tests="order same_cycle deny eligible drop_init fairness non_master back_to_back" ;;
-  xmsg) tests="deliver loss dup replay credits broadcast idle_ack link_down per_source init_wait" ;;
+  xmsg) tests="deliver loss dup replay credits broadcast idle_ack link_down per_source init_wait both_restart" ;;
   *) echo "FAIL $unit: unknown unit"; echo "0 passed, 1 failed"; exit 1 ;;
 esac
 seeds=${UNIT_SEEDS:-"1 2"}

@@ -138,6 +138,8 @@ module tb_pls_xmsg;
   bit init_wait_check = 1'b0;
   bit force_init_dup = 1'b0;  // next Init sent is doubled
   bit force_init_ack_drop = 1'b0;  // next InitAck sent is lost
+  int init_drop_source = -1;  // next Init on this link is lost
+  int init_drop_destination = -1;
   int resyncs = 0;
   longint unsigned init_ack_cycle[NumSockets][NumSockets];
   int deliveries = 0;
@@ -584,6 +586,12 @@ module tb_pls_xmsg;
       force_init_ack_drop = 1'b0;
       return;
     end
+    if (a == init_drop_source && b == init_drop_destination && flit.msg_valid &&
+        flit.msg.mtype == MsgInit) begin
+      init_drop_source = -1;
+      init_drop_destination = -1;
+      return;
+    end
     if (force_init_dup && flit.msg_valid && flit.msg.mtype == MsgInit) begin
       force_init_dup = 1'b0;
       due = cycle + latency[a][b];
@@ -883,6 +891,21 @@ module tb_pls_xmsg;
     rst_n[r] = 1'b1;
   endtask
 
+  task automatic reset_pair(int first, int second, int unsigned length);
+    if (trace_on) $display("cycle %0d reset of sockets %0d and %0d", cycle, first, second);
+    @(negedge clk);
+    rst_n[first]  = 1'b0;
+    rst_n[second] = 1'b0;
+    cycles(length);
+    for (int p = 0; p < int'(NumProducers); p++) begin
+      if (producer_q[first][p].size() == 0) queue_message(first, p, random_dst(first));
+      if (producer_q[second][p].size() == 0) queue_message(second, p, random_dst(second));
+    end
+    cycles(1);
+    rst_n[first]  = 1'b1;
+    rst_n[second] = 1'b1;
+  endtask
+
   task automatic wait_delivered(int id, int receiver, int unsigned bound);
     int unsigned waited;
     waited = 0;
@@ -1055,6 +1078,71 @@ module tb_pls_xmsg;
     init_wait_check = 1'b0;
   endtask
 
+  // Both ends of one link restart together while traffic flows
+  task automatic scenario_both_restart();
+    int first;
+    int second;
+    int unsigned bound;
+    int unsigned waited;
+    int first_ids[$];
+    int second_ids[$];
+    allow_replay = 1'b1;
+    timers.link_timeout = 20'd700;
+    for (int round = 0; round < 6; round++) begin
+      first  = $urandom % NumSockets;
+      second = (first + 1 + $urandom % (NumSockets - 1)) % NumSockets;
+      cycles(urange(200, 400));
+
+      // Variants: plain, slow link with a full window, first Init lost
+      case (round % 3)
+        1: begin
+          latency[first][second] = 300;
+          @(negedge clk);
+          for (int i = 0; i < int'(ReplayDepth); i++)
+          queue_message(first, ProducerIntake, socket_mask_t'(1 << second));
+          cycles(40);
+        end
+        2: begin
+          init_drop_source = first;
+          init_drop_destination = second;
+        end
+        default: ;
+      endcase
+      reset_pair(first, second, urange(2, 5));
+
+      // Link up in both directions
+      bound = 4 * timers.link_timeout + 4 * (latency[first][second] + latency[second][first]) + 200;
+      waited = 0;
+      while (!(ls_link_up[first][second] && ls_link_up[second][first] &&
+               !init_expected[first][second] && !init_expected[second][first])) begin
+        cycles(1);
+        if (++waited > bound)
+          fail($sformatf(
+               "link between %0d and %0d never came up after both restarted", first, second));
+      end
+      latency[first][second] = urange(2, 12);
+
+      // Later messages arrive once and in order
+      @(negedge clk);
+      first_ids.delete();
+      second_ids.delete();
+      for (int i = 0; i < 2 * int'(ReplayDepth); i++) begin
+        first_ids.push_back(next_id);
+        queue_message(first, ProducerRmw, socket_mask_t'(1 << second));
+        second_ids.push_back(next_id);
+        queue_message(second, ProducerRmw, socket_mask_t'(1 << first));
+      end
+      foreach (first_ids[i]) wait_delivered(first_ids[i], second, DrainBound);
+      foreach (second_ids[i]) wait_delivered(second_ids[i], first, DrainBound);
+      for (int i = 1; i < first_ids.size(); i++)
+      if (deliver_cycle[first_ids[i]] <= deliver_cycle[first_ids[i-1]] ||
+            deliver_cycle[second_ids[i]] <= deliver_cycle[second_ids[i-1]])
+        fail($sformatf(
+             "messages between %0d and %0d delivered out of order after the restart", first, second
+             ));
+    end
+  endtask
+
   // Every source sends a burst to one socket at once
   task automatic scenario_per_source();
     int target;
@@ -1188,6 +1276,7 @@ module tb_pls_xmsg;
         traffic_on = 1'b0;
         scenario_init_wait();
       end
+      "both_restart": scenario_both_restart();
       default: fail({"unknown test ", test_name});
     endcase
 
