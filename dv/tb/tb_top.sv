@@ -182,6 +182,7 @@ module tb_top;
     end
 
     tb_port_checks u_port_checks (.sif(sif));
+    tb_abort_order u_abort_order (.sif(sif));
 
     // inputs idle from time zero, before the first step
     initial begin
