@@ -726,10 +726,10 @@ class tb_ref;
   endfunction
 
   // Only peers are checked because the master's own AbortAck stays in its loopback.
-  // Resume may leave without an AbortAck once the abort-ack timeout has expired, or
-  // from a peer that restarted during the abort.
+  // A peer that restarted during the abort may leave its AbortAck out. The
+  // abort-ack timeout is no excuse here, because no model in this testbench holds
+  // an executor access anywhere near that long, so a timeout means a lost answer.
   function void check_abort_acked(int epoch, int unsigned destination);
-    if (env.cycle - abort_time[epoch] >= longint'(TimerCfgDefault.abort_ack_timeout)) return;
     for (int d = 0; d < cfg.num_sockets; d++) begin
       if (d == master()) continue;
       if (abort_acked.exists(epoch) && abort_acked[epoch][d]) continue;
