@@ -15,7 +15,15 @@ cp -r rtl "$out/rtl"
 target=$out/rtl/$(basename "$file")
 indent=$(sed -n "${line}p" "$target" | sed -E 's/^([[:space:]]*).*/\1/')
 NEW="$indent$new" LINE=$line perl -i -pe 'if ($. == $ENV{LINE}) { $_ = "$ENV{NEW}\n" }' "$target"
-sed -e "s|GOLD|$PWD/rtl|" -e "s|GATE|$out/rtl|" -e "s|TOP|$top|g" dv/mutants/eqy/unit.eqy.in > "$out/$id.eqy"
+# Wrappers give a unit with interface ports the plain ports that eqy needs
+cp -r rtl "$out/gold"
+for wrapper in dv/mutants/eqy/*.sv; do
+  cp "$wrapper" "$out/gold/"
+  cp "$wrapper" "$out/rtl/"
+  basename "$wrapper" >> "$out/gold/pls.f"
+  basename "$wrapper" >> "$out/rtl/pls.f"
+done
+sed -e "s|GOLD|$out/gold|" -e "s|GATE|$out/rtl|" -e "s|TOP|$top|g" dv/mutants/eqy/unit.eqy.in > "$out/$id.eqy"
 cd "$out"
 if TMPDIR=/tmp eqy -f "$id.eqy" > eqy.log 2>&1 && grep -q "Successfully proved designs equivalent" eqy.log; then
   echo "PASS $id equivalent in $top"
