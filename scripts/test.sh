@@ -34,7 +34,7 @@ run alu bash dv/unit/alu/run.sh "$build/unit/alu"
 for unit in ioshim arb xmsg; do
   run "unit_$unit" bash dv/unit/run_unit.sh "$unit" "$build/unit/$unit"
 done
-run system env BUILD_DIR="$build/tb" bash dv/run_tests.sh
+run system env BUILD_DIR="$build/tb" TEST_JOBS="${TEST_JOBS:-$(nproc)}" bash dv/run_tests.sh
 
 passed=0
 failed=0
