@@ -57,8 +57,9 @@ Not yet present: the far-atomics engine (`pls_far`), the tenant regulator
 (`pls_reg`) and the register file (`pls_csr`). Until they land, the block behaves
 as a build with `FAR_ENABLE` and `REG_ENABLE` at 0: every far atomic is answered
 with an unsupported-operation error and every tenant is eligible. Every APB access
-completes with `PSLVERR`, every lock policy is allow, and the timers run at their
-defaults.
+completes with `PSLVERR`, every lock policy is allow, the timers run at their
+defaults, and the interrupt follows the first logged error until the copy is
+reset.
 
 ## Building and testing
 
@@ -68,8 +69,8 @@ The test command is `make ci` (CI runs it through `.ci/run`). It runs:
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the default build and the builds with far atomics and regulator left out. Waivers are in `rtl/lint.vlt`, each with its reason. |
 | `make elab` | Yosys reads each build with `read_slang` and fails on a latch, a combinational loop, a multiply driven net or an undriven net. |
-| `make test` | Unit tests and the system tests at two and four sockets on fixed seeds. Prints `N passed, N failed`. |
-| `make mutants` | Applies each one-line RTL fault of the mutant table to a copy of the RTL and runs its test. |
+| `make test` | Unit tests and the system tests at two and four sockets on fixed seeds. Prints `N passed, N failed`. A test named in `dv/tests/cases/known_failures.txt` that fails is reported as a known failure and does not count as failed. |
+| `make mutants` | Applies each one-line RTL fault of the mutant table (`dv/mutants/mutants.tsv`, deliberate test bugs) to a copy of the RTL and runs its test. Waived rows are listed and not run. |
 
 Outside CI, `make model` runs the rumur models (Debian package `rumur`) and
 `make formal` runs the SymbiYosys proofs. The lock protocol model covers three
@@ -88,11 +89,11 @@ Tools: Verilator 5.052, slang, Yosys 0.69 with `read_slang`, SymbiYosys, rumur, 
 
 | figure | value | target | measured by |
 |---|---|---|---|
-| use case 1, uncacheable single-line lock, link 100 cycles, home 16 cycles | LAT1 cycles | 720 cycles | `make test` (`latency` at 4 sockets) |
-| use case 1, uncacheable split-line lock | LAT2 cycles | 720 cycles | `make test` (`latency` at 4 sockets) |
-| single-line lock with the line homed on another socket (reported only) | LAT3 cycles | none | `make test` (`latency` at 4 sockets) |
-| split-line lock with the lines homed on another socket (reported only) | LAT4 cycles | none | `make test` (`latency` at 4 sockets) |
-| unit and system tests | TESTS | all pass | `make test` |
+| use case 1, uncacheable single-line lock, link 100 cycles, home 16 cycles | 688 cycles | 720 cycles | `make test` (`latency` at 4 sockets) |
+| use case 1, uncacheable split-line lock | 712 cycles | 720 cycles | `make test` (`latency` at 4 sockets) |
+| single-line lock with the line homed on another socket (reported only) | 1,088 cycles | none | `make test` (`latency` at 4 sockets) |
+| split-line lock with the lines homed on another socket (reported only) | 1,312 cycles | none | `make test` (`latency` at 4 sockets) |
+| unit and system tests | 96 passed, 0 failed, 2 known failures | all pass | `make test` |
 | mutants killed | MUTS | 30 drawn, every one killed, proved equivalent or waived | `make mutants` |
 | arbiter grant bound and single holder | 3 proofs, unbounded (abc pdr) | proved | `make formal` |
 | lock protocol and messenger models | 6 configurations, no error, each under 5 minutes | pass | `make model` |
@@ -110,7 +111,7 @@ Features not yet built:
 
 Failing tests, listed in `dv/tests/cases/known_failures.txt`, which do not fail CI:
 
-- `traffic_quiesce` at 4 sockets, seed 41, with strict posted ordering and the master on socket 3: a lock's order debt is answered before `Resume` without a flush, and a later stop ends in an abort. The cause has not been found.
+- `traffic_quiesce` at 4 sockets, seed 41, with strict posted ordering and the master on socket 3: a lock's order debt is answered before `Resume` without a flush, and a later abort ends without the `AbortAck` of socket 1, so `Resume` follows the abort-ack timeout. The cause has not been found.
 - `reset_other` at 4 sockets, seed 32: after socket 2 is reset in mid-traffic, three DMA requests of that socket enter the fabric after its `StopAck` and before `Resume`. They are not pushes. The cause has not been found.
 
 Weaknesses found by probes and reasoning:
