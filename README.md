@@ -94,7 +94,8 @@ Tools: Verilator 5.052, slang, Yosys 0.69 with `read_slang`, SymbiYosys, rumur, 
 | single-line lock with the line homed on another socket (reported only) | 1,088 cycles | none | `make test` (`latency` at 4 sockets) |
 | split-line lock with the lines homed on another socket (reported only) | 1,312 cycles | none | `make test` (`latency` at 4 sockets) |
 | unit and system tests | 96 passed, 0 failed, 2 known failures | all pass | `make test` |
-| mutants killed | MUTS | 30 drawn, every one killed, proved equivalent or waived | `make mutants` |
+| mutants of the lock-path share (18 of the 30) | 14 killed, 4 waived | every one killed or proved equivalent, at most two waived | `make mutants` |
+| whole CI run (`make ci`) on an 8-core machine | 19 minutes, 112 passed, 0 failed | 10 minutes | `.ci/run` |
 | arbiter grant bound and single holder | 3 proofs, unbounded (abc pdr) | proved | `make formal` |
 | lock protocol and messenger models | 6 configurations, no error, each under 5 minutes | pass | `make model` |
 
@@ -125,4 +126,4 @@ Weaknesses found by probes and reasoning:
 - The root-port unit tests cannot tell "a completion pushes older writes" apart from "posted writes keep flowing while a core read is outstanding", and the messenger tests check "acknowledge only after delivery" weakly. A planted fault in each went unnoticed.
 - The intake's stale-message and policy counters, the executor's stray-completion counter and the sequencer's counters have no reader until the register file lands.
 - Four of the 18 mutants drawn so far are waived, two more than the limit of two. Two (M12, M15) change counters that reach no port until the register file lands, and the eqy runs meant to prove them equivalent did not finish (the whole top, and a flat-port wrapper of the executor split into 45,136 partitions). M06 needs a messenger test in which a link that went down is waiting for its own `InitAck` when the peer restarts, and M13 was argued harmless but not proved. The reasons are in the mutant table.
-- CI takes far longer than its ten-minute aim, mostly in Verilator builds of the system testbench at two and four sockets and in the mutant runs.
+- CI takes about 19 minutes against its ten-minute aim, mostly in Verilator builds of the system testbench at two and four sockets and in the mutant runs.
