@@ -11,10 +11,7 @@ IFS=$'\t' read -r _ _ file line _ _ old new _ <<< "$row"
 rm -rf "$out"
 mkdir -p "$out"
 out=$(cd "$out" && pwd)
-cp -r rtl "$out/rtl"
-target=$out/rtl/$(basename "$file")
-indent=$(sed -n "${line}p" "$target" | sed -E 's/^([[:space:]]*).*/\1/')
-NEW="$indent$new" LINE=$line perl -i -pe 'if ($. == $ENV{LINE}) { $_ = "$ENV{NEW}\n" }' "$target"
+bash scripts/mutant_apply.sh "$out" "$file" "$line" "$old" "$new"
 # Wrappers give a unit with interface ports the plain ports that eqy needs
 cp -r rtl "$out/gold"
 for wrapper in dv/mutants/eqy/*.sv; do

@@ -17,17 +17,10 @@ run_one() {
   local dir=$out/$id
   rm -rf "$dir"
   mkdir -p "$dir"
-  cp -r rtl "$dir/rtl"
-  local target
-  target=$dir/rtl/$(basename "$file")
-  local current indent
-  current=$(sed -n "${line}p" "$target" | sed -E 's/^[[:space:]]+//; s/[[:space:]]*\/\/.*$//; s/[[:space:]]+$//')
-  if [ "$current" != "$old" ]; then
-    echo "FAIL $id: line $line of $file no longer reads '$old'" > "$dir/result"
+  if ! bash scripts/mutant_apply.sh "$dir" "$file" "$line" "$old" "$new" > "$dir/apply.log"; then
+    echo "FAIL $id: $(cat "$dir/apply.log")" > "$dir/result"
     return
   fi
-  indent=$(sed -n "${line}p" "$target" | sed -E 's/^([[:space:]]*).*/\1/')
-  NEW="$indent$new" LINE=$line perl -i -pe 'if ($. == $ENV{LINE}) { $_ = "$ENV{NEW}\n" }' "$target"
 
   local runner=${test%%:*}
   local name=${test#*:}
