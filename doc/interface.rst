@@ -603,24 +603,106 @@ executor is idle.
 Far atomics
 -----------
 
-Far atomics (``OpAtomic``) reach a home slice and are executed there. The
-operations are ``AmoAdd``, ``AmoAnd``, ``AmoOr``, ``AmoXor``, ``AmoSmin``,
+Far atomics (``OpAtomic``) reach a home slice, which delivers them on
+``hs_far_req`` to the far-atomics engine of that slice (agent 25 + slice). The
+engine is a target. It is never stopped, and every atomic it accepts is answered
+exactly once on ``hs_far_rsp``, whether or not its socket is stopped.
+
+Operations
+~~~~~~~~~~
+
+The operations are ``AmoAdd``, ``AmoAnd``, ``AmoOr``, ``AmoXor``, ``AmoSmin``,
 ``AmoSmax``, ``AmoUmin``, ``AmoUmax``, ``AmoSwap`` and ``AmoCas`` at 1, 2, 4 and
-8 bytes, and ``AmoCas`` at 16 bytes, all naturally aligned. Atomics to one line
-take effect in their order of arrival at the slice. Atomics to different lines
-are unordered. The result is the old value.
+8 bytes, and ``AmoCas`` at 16 bytes. The operand bytes are ``addr`` to
+``addr + 2**size - 1`` of the line, little-endian. ``operand`` and ``compare``
+are right-aligned and only their low ``2**size`` bytes are used.
+
+* ``AmoAdd`` wraps at the size. Signed minimum and maximum use the sign bit of
+  the size.
+* ``AmoSwap`` stores ``operand``. ``AmoCas`` stores ``operand`` only if the old
+  value equals ``compare``, and otherwise writes nothing.
+* The response carries ``RspOk`` and the old value in ``result``, right-aligned,
+  with the bits above the size zero.
+
+=========================================================== ==================
+request                                                     response status
+=========================================================== ==================
+``op`` other than ``OpAtomic``, ``amo`` above ``AmoCas``,    ``RspError``
+``size`` above ``Size16``, or ``addr`` not a multiple of
+``2**size``
+16-byte operation other than ``AmoCas``                     ``RspUnsupported``
+any atomic in a build with ``FAR_ENABLE`` at 0              ``RspUnsupported``
+line read returned with ``poison``                          ``RspFaultPoison``
+=========================================================== ==================
+
+An atomic answered ``RspError`` or ``RspUnsupported`` touches no memory, has
+``result`` 0, and takes no place in the order of its line. A response carries
+``dst`` and ``tag`` of the request and ``src`` the engine's node.
+
+Order
+~~~~~
+
+Atomics to one line take effect in the order in which the engine accepted them
+on ``hs_far_req``. Each one sees the line as left by the one accepted before it.
+Atomics to different lines are unordered, and their responses may leave in any
+order. The final content of a line is that of applying its atomics in acceptance
+order to the line as the home returned it.
+
+Home-slice channels
+~~~~~~~~~~~~~~~~~~~
+
+=================== ==== =============== ==================================================
+channel             dir  flit            use
+=================== ==== =============== ==================================================
+``hs_far_req``      in   ``fab_req_t``   Atomics. The engine takes at most one per cycle and
+                                         holds ``ready`` low only while it has no free
+                                         tracker entry or its pipeline is full.
+``hs_far_rsp``      out  ``fab_rsp_t``   Results, one per accepted atomic.
+``hs_far_rd``       out  ``far_rd_t``    Read of a whole line, with an engine-chosen ``id``.
+                                         From this read until the write-back of the line the
+                                         home holds every other access to it.
+``hs_far_rdata``    in   ``far_rdata_t`` The line for a read, with its ``id``. Returns may
+                                         come in any order across reads, at most one per
+                                         cycle.
+``hs_far_wb``       out  ``far_wb_t``    The whole line written back, with ``poison``. It
+                                         ends the hold of the line.
+``hs_line_wanted``  in   ``line_addr_t`` Valid only. Another access waits at the home for a
+                                         line that the engine holds.
+=================== ==== =============== ==================================================
+
+The home accepts one read and one write-back per cycle. Between its read and
+its write-back a line belongs to one chain in the engine. An atomic that
+arrives for a line with an open chain joins it and causes no read. The engine
+closes a chain when no accepted atomic to the line is waiting, or after
+``hs_line_wanted`` names the line, and then writes the line back exactly once.
+An atomic accepted after the close starts a new chain, whose read may leave
+before the write-back of the old chain. The home serves such a read after that
+write-back, as it would any other waiting access. After ``hs_line_wanted`` the
+engine sends the write-back of the line within 16 cycles of executing the last
+atomic that had joined the chain by then, so a waiting access is never starved
+by a stream of atomics.
+
+A read that returns ``poison`` fails every atomic of its chain with
+``RspFaultPoison`` and ``result`` 0, and the line is written back unchanged with
+``poison`` set.
+
+Throughput
+~~~~~~~~~~
+
+With the home answering reads in fixed latency and taking one read and one
+write-back per cycle, each engine accepts one atomic per cycle on distinct lines,
+and a stream of back-to-back ``AmoAdd`` to one line one every 2 cycles.
+
+Reset
+~~~~~
 
 A reset of a copy clears its engines' chains. The home slice records the
 requester and tag of every atomic it delivers, and when the copy is reset it
 answers each atomic that has no result yet with ``RspFaultPoison``, writes poison
 to every line it holds for an engine write-back, and releases those lines. An
 atomic that was answered before the reset and whose line was not yet written back
-is lost with the line's poison, so its requester's later read sees poison rather
-than stale data.
-
-The far-atomics engine is not yet part of the block. Every far atomic is answered
-``RspUnsupported`` as in a build with ``FAR_ENABLE`` at 0, the home-slice read and
-write-back channels stay idle, and memory is not touched.
+is lost with the line's poison, so a later read of the line sees poison rather
+than stale data. The engine accepts no atomic while its copy is in reset.
 
 Where requests meet
 -------------------
