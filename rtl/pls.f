@@ -9,6 +9,7 @@ pls_holder_if.sv
 pls_linkstat_if.sv
 pls_watch_if.sv
 pls_localwd_if.sv
+pls_event_if.sv
 pls_fifo.sv
 pls_cshim.sv
 pls_ioshim_tgt.sv

@@ -1,0 +1,53 @@
+// Event pulses of the lock path, counted by the register file.
+interface pls_event_if;
+  import pls_pkg::*;
+
+  // INTAKE
+  logic         trap_valid;        // locked request trapped by its tenant's policy
+  tenant_t      trap_tenant;
+  logic         count_valid;       // locked request counted by its tenant's policy
+  tenant_t      count_tenant;
+  logic         deny_valid;        // Deny turned into a fault response
+  tenant_t      deny_tenant;
+  logic         intake_stale;      // Grant or Deny that matched no waiting entry
+
+  // EXECUTOR
+  logic   [1:0] rmw_stray;         // stray completions this cycle, response and data
+
+  // SEQUENCER AND LOCAL STOP CONTROLLER
+  logic         seq_stale;         // message of an epoch that is not open
+  logic         seq_unexpected;    // open epoch, wrong phase or sender
+  logic         local_stale;
+  logic         local_unexpected;
+  logic         abort_valid;       // the master sent Abort
+  abort_cause_e abort_cause;
+
+  modport intake(
+      output trap_valid,
+      output trap_tenant,
+      output count_valid,
+      output count_tenant,
+      output deny_valid,
+      output deny_tenant,
+      output intake_stale
+  );
+  modport rmw(output rmw_stray);
+  modport seq(output seq_stale, output seq_unexpected, output abort_valid, output abort_cause);
+  modport local_ctrl(output local_stale, output local_unexpected);
+  modport csr(
+      input trap_valid,
+      input trap_tenant,
+      input count_valid,
+      input count_tenant,
+      input deny_valid,
+      input deny_tenant,
+      input intake_stale,
+      input rmw_stray,
+      input seq_stale,
+      input seq_unexpected,
+      input local_stale,
+      input local_unexpected,
+      input abort_valid,
+      input abort_cause
+  );
+endinterface
