@@ -22,6 +22,10 @@ interface pls_event_if;
   logic         abort_valid;       // the master sent Abort
   abort_cause_e abort_cause;
 
+  // RECOVERY
+  logic         error_valid;       // one error detected, first or later
+  err_entry_t   error_entry;
+
   modport intake(
       output trap_valid,
       output trap_tenant,
@@ -34,6 +38,7 @@ interface pls_event_if;
   modport rmw(output rmw_stray);
   modport seq(output seq_stale, output seq_unexpected, output abort_valid, output abort_cause);
   modport local_ctrl(output local_stale, output local_unexpected);
+  modport ras(output error_valid, output error_entry);
   modport csr(
       input trap_valid,
       input trap_tenant,
@@ -48,6 +53,8 @@ interface pls_event_if;
       input local_stale,
       input local_unexpected,
       input abort_valid,
-      input abort_cause
+      input abort_cause,
+      input error_valid,
+      input error_entry
   );
 endinterface
