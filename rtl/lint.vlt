@@ -17,8 +17,9 @@ lint_off -rule UNUSEDSIGNAL -file "*/pls_top.sv" -match "*hs_far_r*"
 lint_off -rule UNUSEDSIGNAL -file "*/pls_top.sv" -match "*hs_far_wb_ready_i*"
 lint_off -rule UNUSEDSIGNAL -file "*/pls_top.sv" -match "*hs_line_wanted*"
 
-// The error log has no reader until the register file is part of the block.
-lint_off -rule PINCONNECTEMPTY -file "*/pls_top.sv" -match "*err_*"
+// The event pulses are counted, and the error log is kept, by the register
+// file, which is not yet part of the block.
+lint_off -rule UNUSEDSIGNAL -file "*/pls_event_if.sv"
 
 // Until the register file is part of the block every APB access is refused
 // without looking at its address, data or direction.

@@ -14,7 +14,8 @@ module pls_intake
     pls_chan_if.tx         msg_tx,    // msg_tx_t, LockReq
     pls_msg_rx_if.consumer msg_rx,    // Deny, StopReq, Grant, Abort, Init
     pls_linkstat_if.mon    linkstat,
-    pls_exec_if.intake     exec
+    pls_exec_if.intake     exec,
+    pls_event_if.intake    events
 );
 
   // TYPES
@@ -46,13 +47,9 @@ module pls_intake
 
   localparam int unsigned PayloadW = $bits(payload_t);
   localparam int unsigned SpanW = 4;  // bytes past the first, up to 15
-  localparam int unsigned PolicyCountW = 32;
-  localparam int unsigned StaleCountW = 16;
   localparam int unsigned FifoPtrW = ClusterW + 1;
 
   typedef logic [NumClusters-1:0] cluster_mask_t;
-  typedef logic [PolicyCountW-1:0] policy_count_t;
-  typedef logic [StaleCountW-1:0] stale_count_t;
   typedef logic [FifoPtrW-1:0] fifo_ptr_t;
 
   function automatic cluster_mask_t lowest_one(cluster_mask_t request);
@@ -285,41 +282,31 @@ module pls_intake
       .read_data (ram_read_data)
   );
 
-  // POLICY COUNTERS
-  // One saturating incrementer is shared by the 64 counters. A read port for
-  // the register file is a mux on policy_count_q by tenant.
-  logic          count_valid_q;
-  tenant_t       count_tenant_q;
-  policy_count_t policy_count_q [NumTenants];
-  policy_count_t count_old;
-  policy_count_t count_new;
+  // POLICY EVENTS
+  logic    count_valid_q;
+  logic    trap_valid_q;
+  tenant_t policy_tenant_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       count_valid_q <= 1'b0;
+      trap_valid_q  <= 1'b0;
     end else begin
       count_valid_q <= s1_valid_q && s1_count;
+      trap_valid_q  <= s1_valid_q && s1_status == RspFaultTrap;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (s1_valid_q && s1_count) begin
-      count_tenant_q <= s1_payload_q.tenant;
+    if (s1_valid_q) begin
+      policy_tenant_q <= s1_payload_q.tenant;
     end
   end
 
-  assign count_old = policy_count_q[count_tenant_q];
-  assign count_new = (&count_old) ? count_old : count_old + policy_count_t'(1);
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      for (int t = 0; t < NumTenants; t++) begin
-        policy_count_q[t] <= '0;
-      end
-    end else if (count_valid_q) begin
-      policy_count_q[count_tenant_q] <= count_new;
-    end
-  end
+  assign events.count_valid  = count_valid_q;
+  assign events.count_tenant = policy_tenant_q;
+  assign events.trap_valid   = trap_valid_q;
+  assign events.trap_tenant  = policy_tenant_q;
 
   // LOCKREQ QUEUE
   // Holds the clusters whose LockReq is still to be sent, in acceptance order.
@@ -485,15 +472,28 @@ module pls_intake
     end
   end
 
-  stale_count_t stale_count_q;
+  // DROP AND DENY EVENTS
+  logic    stale_q;
+  logic    deny_valid_q;
+  tenant_t deny_tenant_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      stale_count_q <= '0;
-    end else if (stale_drop && !(&stale_count_q)) begin
-      stale_count_q <= stale_count_q + stale_count_t'(1);
+      stale_q      <= 1'b0;
+      deny_valid_q <= 1'b0;
+    end else begin
+      stale_q      <= stale_drop;
+      deny_valid_q <= |(deny_hit & ~abort_hit);
     end
   end
+
+  always_ff @(posedge clk) begin
+    deny_tenant_q <= tenant_q[rx_cluster];
+  end
+
+  assign events.intake_stale = stale_q;
+  assign events.deny_valid   = deny_valid_q;
+  assign events.deny_tenant  = deny_tenant_q;
 
   // EXECUTOR LAUNCH
   // The payload read takes the launch cycle. The op is driven from the RAM

@@ -19,15 +19,13 @@ module pls_quiesce
     pls_linkstat_if.mon linkstat,
     pls_stop_if.ctrl agent_stop[NumStopAgents],
     pls_holder_if.local_ctrl holder,
-    pls_localwd_if.local_ctrl localwd
+    pls_localwd_if.local_ctrl localwd,
+    pls_event_if.seq seq_events,
+    pls_event_if.local_ctrl local_events
 );
 
-  logic    [15:0] seq_stale_count;
-  logic    [15:0] seq_unexpected_count;
-  logic           seq_illegal;
-  logic    [15:0] local_stale_count;
-  logic    [15:0] local_unexpected_count;
-  logic           local_illegal;
+  logic seq_illegal;
+  logic local_illegal;
 
   // SEQUENCER
   msg_tx_t        seq_tx_flit;
@@ -64,8 +62,10 @@ module pls_quiesce
       .abort_req       (watch.abort_req),
       .abort_cause     (watch.abort_cause),
       .link_up         (linkstat.link_up),
-      .stale_count     (seq_stale_count),
-      .unexpected_count(seq_unexpected_count),
+      .stale           (seq_events.seq_stale),
+      .unexpected      (seq_events.seq_unexpected),
+      .abort_sent      (seq_events.abort_valid),
+      .abort_sent_cause(seq_events.abort_cause),
       .rx_illegal      (seq_illegal)
   );
 
@@ -105,18 +105,17 @@ module pls_quiesce
       .release_agents  (localwd.release_agents),
       .stopped         (localwd.stopped),
       .agent_ack       (localwd.agent_ack),
-      .stale_count     (local_stale_count),
-      .unexpected_count(local_unexpected_count),
+      .stale_event     (local_events.local_stale),
+      .unexpected_event(local_events.local_unexpected),
       .rx_illegal      (local_illegal)
   );
 
   assign local_msg_tx.flit = local_tx_flit;
 
-  // The counters wait for the register file and the flags are read by the
-  // bound checker. The other timers run in the recovery unit.
+  // The flags are read by the bound checker. The other timers run in the
+  // recovery unit.
   logic unused;
-  assign unused = ^{seq_stale_count, seq_unexpected_count, seq_illegal, local_stale_count,
-                    local_unexpected_count, local_illegal, timers};
+  assign unused = ^{seq_illegal, local_illegal, timers};
 
   // The executor may hand over a result held for a Resume that will not come
   assign holder.watchdog_release = localwd.release_agents;

@@ -32,9 +32,9 @@ module pls_quiesce_local
     output logic [NumStopAgents-1:0] agent_ack,
 
     // DROPPED MESSAGES
-    output logic [15:0] stale_count,       // epoch of another stop, saturating
-    output logic [15:0] unexpected_count,  // not expected in this state, saturating
-    output logic        rx_illegal         // a drop that the protocol never produces
+    output logic stale_event,       // epoch of another stop
+    output logic unexpected_event,  // not expected in this state
+    output logic rx_illegal         // a drop that the protocol never produces
 );
 
   localparam int unsigned AckGroups = 4;
@@ -321,25 +321,21 @@ module pls_quiesce_local
   assign tx_valid = rst_n && tx_valid_q;
   assign tx_flit  = tx_flit_q;
 
-  // COUNTERS
-  logic [15:0] stale_q;
-  logic [15:0] unexpected_q;
+  // EVENTS
+  logic stale_q;
+  logic unexpected_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      stale_q <= '0;
-      unexpected_q <= '0;
+      stale_q <= 1'b0;
+      unexpected_q <= 1'b0;
     end else begin
-      if (stale && stale_q != '1) begin
-        stale_q <= stale_q + 16'd1;
-      end
-      if (unexpected && unexpected_q != '1) begin
-        unexpected_q <= unexpected_q + 16'd1;
-      end
+      stale_q <= stale;
+      unexpected_q <= unexpected;
     end
   end
 
-  assign stale_count = stale_q;
-  assign unexpected_count = unexpected_q;
+  assign stale_event = stale_q;
+  assign unexpected_event = unexpected_q;
 
 endmodule

@@ -41,10 +41,12 @@ module pls_quiesce_seq
     input  abort_cause_e abort_cause,
     input  socket_mask_t link_up,
 
-    // DROPPED MESSAGES
-    output logic [15:0] stale_count,       // epoch not open, saturating
-    output logic [15:0] unexpected_count,  // open epoch, wrong phase or sender, saturating
-    output logic        rx_illegal         // a drop that the protocol never produces
+    // EVENTS
+    output logic [2:0] stale,        // dropped, epoch not open
+    output logic [2:0] unexpected,   // dropped, open epoch, wrong phase or sender
+    output logic       abort_sent,
+    output abort_cause_e abort_sent_cause,
+    output logic       rx_illegal    // a drop that the protocol never produces
 );
 
   localparam socket_mask_t AllSockets = socket_mask_t'((1 << NUM_SOCKETS) - 1);
@@ -486,11 +488,13 @@ module pls_quiesce_seq
     end
   end
 
-  // COUNTERS
-  logic [15:0] stale_q;
-  logic [15:0] unexpected_q;
-  logic [ 2:0] stale_now;
-  logic [ 2:0] unexpected_now;
+  // EVENTS
+  logic [2:0] stale_now;
+  logic [2:0] unexpected_now;
+  logic [2:0] stale_q;
+  logic [2:0] unexpected_q;
+  logic       abort_sent_q;
+  abort_cause_e abort_cause_q;
 
   always_comb begin
     stale_now = '0;
@@ -505,20 +509,20 @@ module pls_quiesce_seq
     if (!rst_n) begin
       stale_q <= '0;
       unexpected_q <= '0;
+      abort_sent_q <= 1'b0;
+      abort_cause_q <= CauseNone;
     end else begin
-      stale_q <= saturate(stale_q, stale_now);
-      unexpected_q <= saturate(unexpected_q, unexpected_now);
+      stale_q <= stale_now;
+      unexpected_q <= unexpected_now;
+      abort_sent_q <= action == ActAbortAll;
+      abort_cause_q <= cause_q;
     end
   end
 
-  function automatic logic [15:0] saturate(logic [15:0] count, logic [2:0] add);
-    logic [16:0] sum;
-    sum = {1'b0, count} + 17'(add);
-    return sum[16] ? '1 : sum[15:0];
-  endfunction
-
-  assign stale_count = stale_q;
-  assign unexpected_count = unexpected_q;
+  assign stale = stale_q;
+  assign unexpected = unexpected_q;
+  assign abort_sent = abort_sent_q;
+  assign abort_sent_cause = abort_cause_q;
 
   // PUBLISHED STATE
   assign phase = phase_q;

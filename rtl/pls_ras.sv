@@ -1,4 +1,4 @@
-// Recovery unit with the sequencer watchdogs, the local watchdog and the first-error log.
+// Recovery unit with the sequencer watchdogs, the local watchdog and error detection.
 module pls_ras
   import pls_pkg::*;
 (
@@ -13,14 +13,10 @@ module pls_ras
     pls_linkstat_if.mon    linkstat,
     pls_holder_if.mon      holder,
     pls_msg_rx_if.consumer msg_rx,
+    pls_event_if.ras       events,
 
-    // ERROR LOG
-    output logic              err_valid,  // first error captured
-    output err_entry_t        err_first,
-    output logic       [15:0] err_count   // errors after the first, saturating
+    output logic err_valid  // an error was detected since reset
 );
-
-  localparam int unsigned ErrCountW = 16;
 
   // Error sources in log priority order
   localparam int unsigned EvAbort = 0;  // one per source socket
@@ -31,7 +27,6 @@ module pls_ras
   localparam int unsigned NumEvents = EvStuck + MaxSockets;
   localparam int unsigned EventCountW = $clog2(NumEvents + 1);
 
-  typedef logic [ErrCountW-1:0] err_count_t;
   typedef logic [EventCountW-1:0] event_count_t;
 
   function automatic logic has_epoch(msg_type_e mtype);
@@ -208,15 +203,10 @@ module pls_ras
   end
 
   // ERROR EVENTS
-  logic                        err_valid_q;
-  err_entry_t                  err_first_q;
-  err_count_t                  err_count_q;
-
-  logic       [ NumEvents-1:0] event_valid;
-  logic       [MaxSockets-1:0] stuck_fits;  // names the agent of the logged abort
+  logic       [NumEvents-1:0] event_valid;
 
   // One candidate entry per source
-  err_entry_t [ NumEvents-1:0] event_entry;
+  err_entry_t [NumEvents-1:0] event_entry;
 
   always_comb begin
     for (int unsigned e = 0; e < NumEvents; e++) begin
@@ -237,8 +227,6 @@ module pls_ras
       event_entry[EvStuck+s].socket = msg_rx.msg[s].src;
       event_entry[EvStuck+s].agent_valid = 1'b1;
       event_entry[EvStuck+s].agent = msg_rx.msg[s].stuck_agent;
-      stuck_fits[s] = err_valid_q && !err_first_q.agent_valid &&
-          err_first_q.epoch == msg_rx.msg[s].epoch;
     end
 
     event_valid[EvTorn] = holder.torn_valid;
@@ -262,34 +250,23 @@ module pls_ras
     event_entry[EvReplay].socket = linkstat.replay_socket;
   end
 
-  // FIRST ENTRY, AGENT FILL AND COUNT
-  // A stuck AbortAck that fits the logged entry fills its agent instead of
-  // counting. Only the first of several that fit in one cycle does.
-  logic         log_first;
-  err_entry_t   first_entry;
-  logic         fill_agent;
-  socket_t      fill_socket;
-  agent_t       fill_agent_number;
+  // REPORT
+  // The highest-priority error of a cycle is reported in full and the others
+  // only by number. A stuck agent is reported as a fill of its abort's entry.
+  logic         pick_valid;
+  err_entry_t   pick_entry;
+  logic         pick_stuck;
   event_count_t counted;
 
   always_comb begin
-    log_first   = 1'b0;
-    first_entry = '0;
+    pick_valid = 1'b0;
+    pick_entry = '0;
+    pick_stuck = 1'b0;
     for (int e = NumEvents - 1; e >= 0; e--) begin
       if (event_valid[e]) begin
-        log_first   = !err_valid_q;
-        first_entry = event_entry[e];
-      end
-    end
-
-    fill_agent        = 1'b0;
-    fill_socket       = '0;
-    fill_agent_number = '0;
-    for (int s = MaxSockets - 1; s >= 0; s--) begin
-      if (event_valid[EvStuck+s] && stuck_fits[s]) begin
-        fill_agent        = 1'b1;
-        fill_socket       = msg_rx.msg[s].src;
-        fill_agent_number = msg_rx.msg[s].stuck_agent;
+        pick_valid = 1'b1;
+        pick_entry = event_entry[e];
+        pick_stuck = e >= int'(EvStuck);
       end
     end
 
@@ -297,34 +274,39 @@ module pls_ras
     for (int unsigned e = 0; e < NumEvents; e++) begin
       counted += event_count_t'(event_valid[e]);
     end
-    counted -= event_count_t'(log_first) + event_count_t'(fill_agent);
   end
 
-  logic [ErrCountW:0] count_sum;
-
-  assign count_sum = {1'b0, err_count_q} + (ErrCountW + 1)'(counted);
+  logic         report_valid_q;
+  err_entry_t   report_entry_q;
+  logic         report_fill_q;
+  event_count_t report_more_q;
+  logic         err_valid_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      err_valid_q <= 1'b0;
-      err_first_q <= '0;
-      err_count_q <= '0;
+      report_valid_q <= 1'b0;
+      report_fill_q  <= 1'b0;
+      report_more_q  <= '0;
+      err_valid_q    <= 1'b0;
     end else begin
-      if (log_first) begin
-        err_valid_q <= 1'b1;
-        err_first_q <= first_entry;
-      end else if (fill_agent) begin
-        err_first_q.socket      <= fill_socket;
-        err_first_q.agent_valid <= 1'b1;
-        err_first_q.agent       <= fill_agent_number;
-      end
-      err_count_q <= count_sum[ErrCountW] ? '1 : count_sum[ErrCountW-1:0];
+      report_valid_q <= pick_valid;
+      report_fill_q  <= pick_valid && pick_stuck;
+      report_more_q  <= pick_valid ? counted - event_count_t'(1) : '0;
+      err_valid_q    <= err_valid_q || pick_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pick_valid) begin
+      report_entry_q <= pick_entry;
     end
   end
 
   // OUTPUTS
-  assign err_valid = err_valid_q;
-  assign err_first = err_first_q;
-  assign err_count = err_count_q;
+  assign events.error_valid = report_valid_q;
+  assign events.error_entry = report_entry_q;
+  assign events.error_fill  = report_fill_q;
+  assign events.error_more  = 4'(report_more_q);
+  assign err_valid          = err_valid_q;
 
 endmodule

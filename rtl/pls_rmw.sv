@@ -11,6 +11,7 @@ module pls_rmw
     pls_msg_rx_if.consumer msg_rx,  // Abort, Resume, Init
     pls_chan_if.tx         msg_tx,  // msg_tx_t, Unlock
     pls_holder_if.rmw      holder,
+    pls_event_if.rmw       events,
 
     // FABRIC REQUESTER PORT
     pls_chan_if.tx fb_req,  // fab_req_t
@@ -31,7 +32,6 @@ module pls_rmw
   localparam int unsigned SlotW = 3;
   localparam int unsigned NumSlots = 1 << SlotW;
   localparam int unsigned GenW = TagW - SlotW;
-  localparam int unsigned StrayCountW = 16;
 
   typedef logic [SlotW-1:0] slot_t;
   typedef logic [GenW-1:0] gen_t;
@@ -127,7 +127,7 @@ module pls_rmw
   logic write_q;
   logic unlock_sent_q;
   rsp_status_e status_q;
-  logic [StrayCountW-1:0] stray_count_q;
+  logic [1:0] stray_q;
 
   // Operation, loaded at start
   cluster_t cluster_q;
@@ -256,7 +256,7 @@ module pls_rmw
 
   // COMPLETIONS
   // Anything whose tag is not outstanding in the current generation is a
-  // completion of an access from before a reset, and is only counted.
+  // completion of an access from before a reset, and is only reported.
   slot_t rsp_slot;
   slot_t din_slot;
   logic rsp_hit;
@@ -569,7 +569,7 @@ module pls_rmw
       write_q <= 1'b0;
       unlock_sent_q <= 1'b0;
       status_q <= RspOk;
-      stray_count_q <= '0;
+      stray_q <= '0;
     end else begin
       state_q <= state_d;
       outstanding_q <= outstanding_d;
@@ -577,7 +577,7 @@ module pls_rmw
       second_q <= second_d;
       poison_todo_q <= poison_todo_d;
       status_q <= result_status;
-      stray_count_q <= stray_count_q + StrayCountW'(rsp_stray) + StrayCountW'(din_stray);
+      stray_q <= {din_stray, rsp_stray};
 
       if (start_fire) begin
         gen_q <= gen_q + gen_t'(1);
@@ -740,6 +740,8 @@ module pls_rmw
       imm_committed_q <= op_seen_q && master_msg.epoch == epoch_q && unlock_sent_q;
     end
   end
+
+  assign events.rmw_stray = stray_q;
 
   // HOLDER STATE
   assign holder.access_idle = outstanding_q == '0 && !req_valid_q;

@@ -162,6 +162,7 @@ module pls_top
   pls_holder_if holder ();
   pls_watch_if watch ();
   pls_localwd_if localwd ();
+  pls_event_if events ();
   pls_stop_if agent_stop[NumStopAgents] ();
   pls_chan_if #(.T(fab_req_t)) lock_req[NumClusters] ();
   pls_chan_if #(.T(fab_rsp_t)) lock_rsp[NumClusters] ();
@@ -394,7 +395,8 @@ module pls_top
       .msg_tx       (msg_tx[ProducerIntake]),
       .msg_rx       (msg_rx),
       .linkstat     (linkstat),
-      .exec         (exec)
+      .exec         (exec),
+      .events       (events)
   );
 
   // MESSENGER
@@ -448,7 +450,9 @@ module pls_top
       .linkstat     (linkstat),
       .agent_stop   (agent_stop),
       .holder       (holder),
-      .localwd      (localwd)
+      .localwd      (localwd),
+      .seq_events   (events),
+      .local_events (events)
   );
 
   // LOCKED OPERATION EXECUTOR
@@ -475,6 +479,7 @@ module pls_top
       .msg_rx       (msg_rx),
       .msg_tx       (msg_tx[ProducerRmw]),
       .holder       (holder),
+      .events       (events),
       .fb_req       (rmw_req),
       .fb_rsp       (rmw_rsp),
       .fb_din       (rmw_din)
@@ -492,9 +497,8 @@ module pls_top
       .linkstat     (linkstat),
       .holder       (holder),
       .msg_rx       (msg_rx),
-      .err_valid    (err_valid),
-      .err_first    (),
-      .err_count    ()
+      .events       (events),
+      .err_valid    (err_valid)
   );
 
 endmodule

@@ -16,9 +16,11 @@ module pls_ras_chk
     input logic stopped,
     input logic release_agents,
 
-    input logic              err_valid,
-    input err_entry_t        err_first,
-    input logic       [15:0] err_count
+    input logic       err_valid,
+    input logic       error_valid,
+    input logic [3:0] error_more,
+    input logic       error_fill,
+    input err_entry_t error_entry
 );
 
   default clocking cb @(posedge clk);
@@ -96,30 +98,21 @@ module pls_ras_chk
   a_release_when_stopped :
   assert property (release_agents |-> stopped && stopped_cycles_q >= timers.local_timeout);
 
-  // ERROR LOG
+  // ERROR REPORTS
   a_err_sticky :
   assert property (err_valid |=> err_valid);
 
-  a_err_count_needs_first :
-  assert property (!err_valid |-> err_count == '0);
+  a_err_follows_report :
+  assert property (error_valid |=> err_valid);
 
-  a_err_count_monotonic :
-  assert property (err_valid |=> err_count >= $past(err_count));
+  a_err_needs_report :
+  assert property ($rose(err_valid) |-> error_valid);
 
-  // Once logged, only the socket and agent of a logged entry without an agent change
-  a_err_first_kept :
-  assert property (err_valid && err_first.agent_valid |=> $stable(err_first));
+  a_more_needs_report :
+  assert property (!error_valid |-> error_more == '0 && !error_fill);
 
-  a_err_agent_fill :
-  assert property (err_valid && !err_first.agent_valid |=> err_first.cause == $past(
-      err_first.cause
-  ) && err_first.epoch == $past(
-      err_first.epoch
-  ) && err_first.requester == $past(
-      err_first.requester
-  ) && err_first.addr == $past(
-      err_first.addr
-  ));
+  a_fill_names_agent :
+  assert property (error_fill |-> error_entry.agent_valid);
 
   // COVERAGE
   c_stop_timeout :
@@ -140,11 +133,11 @@ module pls_ras_chk
   c_local_release :
   cover property (release_agents);
 
-  c_agent_filled :
-  cover property (err_valid && $rose(err_first.agent_valid));
+  c_agent_fill :
+  cover property (error_fill);
 
-  c_count_saturated :
-  cover property (err_count == '1);
+  c_several_errors :
+  cover property (error_more != '0);
 
 endmodule
 
@@ -161,6 +154,8 @@ bind pls_ras pls_ras_chk u_chk (
     .stopped       (localwd.stopped),
     .release_agents(localwd.release_agents),
     .err_valid     (err_valid),
-    .err_first     (err_first),
-    .err_count     (err_count)
+    .error_valid   (events.error_valid),
+    .error_more    (events.error_more),
+    .error_fill    (events.error_fill),
+    .error_entry   (events.error_entry)
 );
