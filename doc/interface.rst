@@ -219,7 +219,8 @@ status          meaning
 RspOk           Done. ``result`` holds the old value of an atomic or locked
                 operation, right-aligned, with the bits above its size zero.
 RspError        The request is not valid, or is a cacheable locked request inside
-                one line (not a bus lock).
+                one line (not a bus lock), or an MMIO access of the locked
+                operation timed out.
 RspFaultTrap    The tenant's policy traps this class of locked request. Nothing
                 left the socket.
 RspFaultAbort   The lock was aborted before its write. Memory is unchanged.
@@ -379,6 +380,35 @@ No other agent's request enters the fabric between the last ``StopAck`` and
 ``Unlock``, so no write to either line can fall between the operation's read and
 its write.
 
+MMIO lines
+~~~~~~~~~~
+
+A device acts on a read when it executes it (a read-to-clear register or a FIFO
+pop, for example), so issuing an MMIO read is the commit point of the operation.
+The executor therefore orders the reads of a split lock with an MMIO line:
+
+* The other line is read first, and the MMIO read is issued only after that read
+  has returned without poison. If both lines are MMIO, the line of ``addr`` is
+  read first. A poisoned first read ends the operation with ``RspFaultPoison``
+  and no MMIO read is issued.
+* Once an MMIO read has been issued, the operation runs to its end whatever
+  arrives from the master. Both writes complete in address order, nothing is
+  poisoned, ``Unlock`` is sent and the core gets its result. See Abort for what
+  the master does meanwhile.
+
+Every MMIO access of the executor (read, write and confirming read) has its own
+limit, ``access_timeout``, counted from the cycle in which the fabric takes the
+request. When it expires the access is abandoned and the operation ends:
+
+* No further access of the operation is issued. An expired read writes nothing,
+  and after an expired write or confirming read the other line of a split lock
+  is not written if it is still due.
+* The core gets ``RspError`` with ``result`` 0, ``Unlock`` is sent as usual, and
+  the error is logged with cause ``CauseAccessTimeout`` and the address of the
+  line.
+* A completion that arrives after the expiry is a stray completion and is
+  dropped and counted.
+
 Lock protocol
 -------------
 
@@ -392,14 +422,14 @@ message       from                  to                    fields used
 LockReq       requester's socket    master                requester, tenant, lclass
 Deny          master                requester's socket    requester
 StopReq       master                every socket          epoch, requester (holder),
-                                                          tenant
+                                                          tenant, local_limit
 StopAck       every socket          master                epoch
 Grant         master                holder's socket       epoch, requester
-Unlock        holder's socket       master                epoch, debt
+Unlock        holder's socket       master                epoch, requester, debt
 Flush         master                every socket          epoch
 FlushAck      every socket          master                epoch
 Abort         master                every socket          epoch, cause, requester
-AbortAck      every socket          master                epoch, committed,
+AbortAck      every socket          master                epoch, committed, debt,
                                                           stuck_valid, stuck_agent
 Resume        master                every socket, or one  epoch
                                     restarted socket
@@ -465,11 +495,22 @@ Abort
 
 The master sends ``Abort(E, cause)`` in place of ``Grant``, ``Unlock`` or
 ``FlushAck`` when a watchdog fires, when a message of the open epoch was lost and
-replayed, or when a peer restarts. Each socket keeps its agents stopped, waits
-until its executor has no access outstanding, and answers ``AbortAck(E)`` with the
-lowest-numbered agent that never acknowledged the stop, if any. After every
-``AbortAck(E)``, or after the abort-ack timeout, the master sends ``Resume(E)``.
-Every stop therefore ends in ``Resume``.
+replayed, or when a peer restarts. Each socket keeps its agents stopped and waits
+until its executor has settled: it has no access outstanding, and an operation
+past its commit point has ended. It then answers ``AbortAck(E)`` with:
+
+* ``committed`` set if its executor sent ``Unlock(E)``,
+* ``debt`` set if its executor took a completion with ``debt`` in the
+  operation of E, or one of its root ports holds order debt,
+* the lowest-numbered agent that never acknowledged the stop, if any.
+
+After every ``AbortAck(E)`` the master sends ``Resume(E)``, unless a flush is
+owed. A flush is owed when an ``AbortAck(E)`` carries ``debt``, or when an
+``Unlock(E)`` with ``debt`` reached the master during the abort. The master then
+runs the flush phase of E (``Flush(E)``, every ``FlushAck(E)``, under the flush
+watchdog) and sends ``Resume(E)`` after it. After the abort-ack timeout the
+master sends ``Resume(E)`` at once, without a flush. Every stop therefore ends
+in ``Resume``.
 
 The holder's socket owns the outcome and answers the core exactly once:
 
@@ -477,19 +518,26 @@ The holder's socket owns the outcome and answers the core exactly once:
 when Abort(E) reaches the holder core's response        committed   memory
 ================================ ====================== =========== =================
 selected, Grant not yet arrived  RspFaultAbort          no          unchanged
-reads issued, no write issued    RspFaultAbort          no          unchanged
+reads issued, no MMIO read       RspFaultAbort          no          unchanged
+issued, no write issued
+an MMIO read issued              RspOk after the        yes         written
+                                 confirming read ends
+                                 (``RspError`` on an
+                                 access timeout)
 single write issued              RspOk after it ends    yes         written
-split lock, first write issued   RspFaultPoison         no          first line
-or done, second not issued                                          written, then
-                                                                    cacheable lines
+split lock without an MMIO line, RspFaultPoison         no          first line
+first write issued or done,                                         written, then
+second not issued                                                   cacheable lines
                                                                     of the pair
                                                                     poisoned
 Unlock already sent              none (already sent)    yes         written
 ================================ ====================== =========== =================
 
+In every committed case the executor sends ``Unlock(E)`` before its
+``AbortAck(E)``, and with debt it keeps the core's result until ``Resume(E)``.
 An ``Unlock(E)`` that reaches the master during the abort of E counts as the
-commit of E, debt included, so a flush runs before ``Resume``. An ``Abort`` never
-touches an intake entry selected or granted in another epoch.
+commit of E, debt included. An ``Abort`` never touches an intake entry selected
+or granted in another epoch.
 
 Messenger
 ~~~~~~~~~
@@ -556,8 +604,22 @@ A socket that is still stopping in an epoch, or stopped since its own reset,
 accepts ``Flush`` of that epoch and answers ``FlushAck`` once its root ports have
 sent their held writes, because the flush after an abort reaches every socket.
 The master accepts a second ``InitAck`` from a socket during its init phase, and
-a running socket drops a ``Resume`` and counts it. A ``Grant`` or ``Deny`` that
-matches no waiting intake entry is dropped and counted.
+a running socket drops a ``Resume`` and counts it.
+
+A request that the intake has already answered is never executed later. This
+matters after the link to the master went down: a ``LockReq`` that the messenger
+took in the cycle of the drop, or just after it, is sent once the link is back,
+although the intake has already answered its request with ``RspFaultAbort``. The
+master may then stop the system for it. The intake handles the messages that
+name such a request as follows:
+
+* A ``StopReq`` or ``Deny`` that finds no waiting entry of its requester is
+  dropped and counted. A waiting entry of a later request of the same cluster
+  takes the ``StopReq`` as its own.
+* A ``Grant(E)`` that finds no entry of its requester selected in E is counted
+  and answered at once with ``Unlock(E)`` with ``debt`` clear. Nothing is
+  executed and no core gets a response, and the epoch ends in ``Resume`` as
+  usual.
 
 A reset of a copy drops every transfer that the copy has accepted and not yet
 passed on: posted writes in a hold buffer, MMIO requests taken on ``fr_tgt`` and
@@ -573,9 +635,18 @@ Recovery and timers
 The master runs a stop watchdog (``StopReq`` to the last ``StopAck``), a hold
 watchdog (``Grant`` to ``Unlock``), a flush watchdog (``Flush`` to the last
 ``FlushAck``) and an abort-ack timeout. Every socket runs a local watchdog that
-releases its own agents if no ``Resume`` arrives, and logs it. The error log keeps
-the first error in full (cause, epoch, socket, agent, requester, address) and a
-count of later ones, and raises the interrupt.
+releases its own agents if no ``Resume`` arrives, and logs it. The executor
+bounds each MMIO access by ``access_timeout``.
+
+The master latches its stop, hold, flush and abort-ack limits in the cycle in
+which it queues ``StopReq``, and uses the latched values until the next
+``StopReq``, so a register write takes effect from the next epoch. ``StopReq``
+carries in ``local_limit`` the sum of the four latched limits and three times
+the master's ``link_timeout``, saturated at 2\ :sup:`20` - 1. Because
+``link_timeout`` exceeds two link latencies, this sum meets the rule for
+``local_timeout`` below. Each socket arms its local watchdog
+with the larger of the ``local_limit`` of the last ``StopReq`` it took and its
+own ``local_timeout``. Until its first ``StopReq`` after a reset it uses its own.
 
 ================== ========= =========================================================
 timer              default   rule
@@ -586,19 +657,50 @@ link_timeout       512       Above two link latencies plus ``ack_interval``.
 stop_timeout       4,096     Above ``link_timeout`` plus one link latency.
 hold_timeout       4,096     As above.
 flush_timeout      4,096     As above.
-abort_ack_timeout  4,096     As above.
-local_timeout      32,768    Above the sum of the four limits above plus six link
-                             latencies.
+access_timeout     1,024     Above the longest MMIO access, device included.
+abort_ack_timeout  4,096     Above ``link_timeout`` plus one link latency, and above
+                             three access timeouts (the MMIO read, write and
+                             confirming read of a committed operation) plus two
+                             link latencies.
+local_timeout      32,768    Above the sum of the stop, hold, flush and abort-ack
+                             limits plus six link latencies.
 init_timeout       4,096     Master waits this long for ``InitAck`` after its reset.
 settle_time        1,024     Above the longest completion latency in the fabric.
 link_down_replays  8         Replays without progress before a link is down.
 ================== ========= =========================================================
 
-The defaults assume a link latency of at most 200 cycles one way. The abort-ack
-and init timeouts must also exceed the longest fabric access, MMIO included, so
-that ``Resume`` never leaves while an aborted executor still has a write
-outstanding. The local watchdog releases a socket's agents only while its own
-executor is idle.
+The defaults assume a link latency of at most 200 cycles one way. The init
+timeout must also exceed the longest fabric access, so that ``Resume`` never
+leaves while an executor still has a write outstanding. The local watchdog
+releases a socket's agents only while its own executor is idle.
+
+Errors
+~~~~~~
+
+Every error is detected by the recovery unit of one socket and reported to that
+copy's register file, which keeps the first error in full (cause, epoch, socket,
+agent, requester, address) and a count of later ones, and raises the interrupt.
+Until the register file is present the interrupt follows the first error until
+the copy is reset.
+
+===================== ======================== ====================================
+error                 cause                    detected by
+===================== ======================== ====================================
+``Abort`` received    its cause                every socket
+``AbortAck`` naming a none, with the agent     master, which fills the agent into
+stuck agent                                    the logged ``Abort`` of that epoch
+                                               if it has none
+split write torn by   cause of the ``Abort``   holder's socket, with the address
+an abort                                       of the first line
+local watchdog        ``CauseLocalWatchdog``   the released socket, with its
+release                                        lowest unacknowledged agent
+replay                ``CauseLinkLoss``        sending and receiving socket
+MMIO access expired   ``CauseAccessTimeout``   holder's socket, with the address
+                                               of the line
+===================== ======================== ====================================
+
+Several errors detected in one cycle are reported as the first of them in the
+order of the table and a count of the others.
 
 Far atomics
 -----------
