@@ -3,6 +3,9 @@
 BUILD ?= build
 export TMPDIR := /tmp
 
+# Files written by scripts/regmap.py from doc/registers.toml
+REGMAP_OUTPUTS = include/pls_regs.h doc/registers.rst rtl/pls_csr_map_pkg.sv dv/tb/tb_regs.svh
+
 .PHONY: all ci lint elab test model formal mutants synth clean
 
 all: lint elab test
@@ -11,6 +14,11 @@ ci:
 	@BUILD=$(BUILD) bash scripts/ci.sh
 
 lint:
+	@python3 scripts/regmap.py --out $(BUILD)/regmap
+	@for f in $(REGMAP_OUTPUTS); do \
+	  cmp -s $$f $(BUILD)/regmap/$$f || { echo "lint: $$f differs from doc/registers.toml, run scripts/regmap.py"; exit 1; }; \
+	done
+	@echo "regmap: generated files match"
 	@bash scripts/lint.sh default
 	@bash scripts/lint.sh far_off FAR_ENABLE=0
 	@bash scripts/lint.sh reg_off REG_ENABLE=0

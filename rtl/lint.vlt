@@ -28,3 +28,8 @@ lint_off -rule UNUSEDSIGNAL -file "*/pls_top.sv" -match "*'p*_i'*"
 // tenure charges have no reader.
 lint_off -rule UNUSEDSIGNAL -file "*/pls_budget_if.sv" -match "*'grant_*"
 lint_off -rule UNUSEDSIGNAL -file "*/pls_budget_if.sv" -match "*'tenure_*"
+
+// The register map's offsets and field positions are generated for every
+// register, and the register file reads some of them only through its own
+// decode.
+lint_off -rule UNUSEDPARAM -file "*/pls_csr_map_pkg.sv"

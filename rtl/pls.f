@@ -1,4 +1,5 @@
 pls_pkg.sv
+pls_csr_map_pkg.sv
 pls_chan_if.sv
 pls_stop_if.sv
 pls_msg_rx_if.sv
