@@ -17,17 +17,13 @@ lint_off -rule UNUSEDSIGNAL -file "*/pls_top.sv" -match "*hs_far_r*"
 lint_off -rule UNUSEDSIGNAL -file "*/pls_top.sv" -match "*hs_far_wb_ready_i*"
 lint_off -rule UNUSEDSIGNAL -file "*/pls_top.sv" -match "*hs_line_wanted*"
 
-// The error log has no reader until the register file is part of the block.
+// The recovery unit's own error log has no reader, because the register file
+// keeps the log that software sees and raises the interrupt.
 lint_off -rule PINCONNECTEMPTY -file "*/pls_top.sv" -match "*err_*"
+lint_off -rule UNUSEDSIGNAL -file "*/pls_top.sv" -match "*'err_valid'*"
 
-// Until the register file is part of the block every APB access is refused
-// without looking at its address, data or direction.
-lint_off -rule UNUSEDSIGNAL -file "*/pls_top.sv" -match "*'p*_i'*"
-
-// The regulator is not yet part of the block, so the sequencer's grant and
-// tenure charges have no reader.
-lint_off -rule UNUSEDSIGNAL -file "*/pls_budget_if.sv" -match "*'grant_*"
-lint_off -rule UNUSEDSIGNAL -file "*/pls_budget_if.sv" -match "*'tenure_*"
+// PPROT is ignored by the register file.
+lint_off -rule UNUSEDSIGNAL -file "*/pls_top.sv" -match "*'pprot_i'*"
 
 // The register map's offsets and field positions are generated for every
 // register, and the register file reads some of them only through its own

@@ -1,5 +1,6 @@
 pls_pkg.sv
 pls_csr_map_pkg.sv
+pls_reg_pkg.sv
 pls_chan_if.sv
 pls_stop_if.sv
 pls_msg_rx_if.sv
@@ -11,6 +12,7 @@ pls_linkstat_if.sv
 pls_watch_if.sv
 pls_localwd_if.sv
 pls_event_if.sv
+pls_regcfg_if.sv
 pls_fifo.sv
 pls_cshim.sv
 pls_ioshim_tgt.sv
@@ -29,4 +31,7 @@ pls_ras.sv
 pls_ram_1r1w.sv
 pls_alu.sv
 pls_far_reject.sv
+pls_reg.sv
+pls_csr_tally.sv
+pls_csr.sv
 pls_top.sv

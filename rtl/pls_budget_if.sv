@@ -20,6 +20,13 @@ interface pls_budget_if;
       input tenure_cycles
   );
   modport arb(input eligible, input deny);
+  modport csr(
+      input grant_valid,
+      input grant_tenant,
+      input tenure_valid,
+      input tenure_tenant,
+      input tenure_cycles
+  );
   modport seq(
       output grant_valid,
       output grant_tenant,

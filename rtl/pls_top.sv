@@ -162,6 +162,7 @@ module pls_top
   pls_holder_if holder ();
   pls_watch_if watch ();
   pls_localwd_if localwd ();
+  pls_event_if events ();
   pls_stop_if agent_stop[NumStopAgents] ();
   pls_chan_if #(.T(fab_req_t)) lock_req[NumClusters] ();
   pls_chan_if #(.T(fab_rsp_t)) lock_rsp[NumClusters] ();
@@ -170,17 +171,27 @@ module pls_top
   logic err_valid;
   tenant_policy_t [NumTenants-1:0] policy;
 
-  // The first logged error raises the interrupt until the copy is reset.
-  assign irq_o = err_valid;
-
   // CONFIGURATION DEFAULTS
-  // The register file is not yet part of the block, so every APB access
-  // completes at once with an error and the defaults below apply.
-  assign timers = TimerCfgDefault;
-  assign policy = '{default: '{default: PolicyAllow}};
-  assign prdata_o = '0;
-  assign pready_o = 1'b1;
-  assign pslverr_o = psel_i & penable_i;
+  // The lock path does not drive its event pulses yet, so the register file
+  // counts none of them and its error log stays empty.
+  assign events.trap_valid = 1'b0;
+  assign events.trap_tenant = '0;
+  assign events.count_valid = 1'b0;
+  assign events.count_tenant = '0;
+  assign events.deny_valid = 1'b0;
+  assign events.deny_tenant = '0;
+  assign events.intake_stale = 1'b0;
+  assign events.rmw_stray = '0;
+  assign events.seq_stale = '0;
+  assign events.seq_unexpected = '0;
+  assign events.local_stale = 1'b0;
+  assign events.local_unexpected = 1'b0;
+  assign events.abort_valid = 1'b0;
+  assign events.abort_cause = CauseNone;
+  assign events.error_valid = 1'b0;
+  assign events.error_entry = '0;
+  assign events.error_more = '0;
+  assign events.error_fill = 1'b0;
 
   // CLUSTER SHIMS
   for (genvar c = 0; c < NumClusters; c++) begin : g_cluster
@@ -376,12 +387,6 @@ module pls_top
     assign hs_far_wb_o[h] = '0;
   end
 
-  // TENANT BUDGETS
-  // The regulator is not yet part of the block, so every tenant is eligible
-  // as in a build without it.
-  assign budget.eligible = '1;
-  assign budget.deny = '0;
-
   // LOCK INTAKE
   pls_intake u_intake (
       .clk          (clk),
@@ -478,6 +483,51 @@ module pls_top
       .fb_req       (rmw_req),
       .fb_rsp       (rmw_rsp),
       .fb_din       (rmw_din)
+  );
+
+  // REGISTERS
+  pls_regcfg_if regcfg ();
+  logic        [NumHomeSlices-1:0] far_rsp_taken;
+  rsp_status_e [NumHomeSlices-1:0] far_rsp_status;
+
+  assign far_rsp_taken = hs_far_rsp_valid_o & hs_far_rsp_ready_i;
+
+  always_comb begin
+    for (int unsigned h = 0; h < NumHomeSlices; h++) begin
+      far_rsp_status[h] = hs_far_rsp_o[h].status;
+    end
+  end
+
+  pls_csr u_csr (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .psel          (psel_i),
+      .penable       (penable_i),
+      .pwrite        (pwrite_i),
+      .paddr         (paddr_i),
+      .pwdata        (pwdata_i),
+      .pstrb         (pstrb_i),
+      .prdata        (prdata_o),
+      .pready        (pready_o),
+      .pslverr       (pslverr_o),
+      .timers        (timers),
+      .policy        (policy),
+      .regcfg        (regcfg),
+      .events        (events),
+      .budget        (budget),
+      .linkstat      (linkstat),
+      .far_rsp_taken (far_rsp_taken),
+      .far_rsp_status(far_rsp_status),
+      .irq           (irq_o)
+  );
+
+  pls_reg #(
+      .ENABLE(REG_ENABLE)
+  ) u_reg (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .budget(budget),
+      .regcfg(regcfg)
   );
 
   // RECOVERY

@@ -134,7 +134,7 @@ def sv_package(spec, regs):
         name = camel(reg["name"])
         out.append(f"  localparam logic [RegAddrW-1:0] {name}Offset = {width}'h{reg['offset']:03X};")
         if reg["count"] > 1:
-            out.append(f"  localparam int unsigned {name}Count = {reg['count']};")
+            out.append(f"  localparam int unsigned {name}Entries = {reg['count']};")
             out.append(f"  localparam int unsigned {name}Stride = {reg['stride']};")
         if len(reg["fields"]) > 1 or reg["fields"][0]["lsb"] != 0:
             for field in reg["fields"]:

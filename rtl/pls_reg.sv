@@ -1,0 +1,264 @@
+// Per-tenant token buckets on granted locks and quiesced cycles.
+module pls_reg
+  import pls_pkg::*;
+  import pls_reg_pkg::*;
+  import pls_csr_map_pkg::*;
+#(
+    parameter bit ENABLE = 1'b1
+) (
+    input logic clk,
+    input logic rst_n,
+
+    pls_budget_if.regulator budget,
+    pls_regcfg_if.regulator regcfg
+);
+
+  if (ENABLE) begin : g_regulator
+    // Two guard bits hold a level plus a refill and minus a charge
+    typedef logic signed [LevelW+1:0] wide_t;
+
+    localparam level_t LevelMax = {1'b0, {(LevelW - 1) {1'b1}}};
+    localparam level_t LevelMin = {1'b1, {(LevelW - 1) {1'b0}}};
+    localparam level_t LockCharge = level_t'(1) <<< LevelFracW;
+
+    function automatic level_t saturate(wide_t value);
+      if (value > wide_t'(LevelMax)) begin
+        return LevelMax;
+      end
+      if (value < wide_t'(LevelMin)) begin
+        return LevelMin;
+      end
+      return level_t'(value);
+    endfunction
+
+    function automatic logic mode_on(bucket_mode_e mode);
+      return mode == ModeThrottle || mode == ModeDeny;
+    endfunction
+
+    // STATE
+    bucket_cfg_t [NumBuckets-1:0][NumTenants-1:0] cfg_q;
+    level_t      [NumBuckets-1:0][NumTenants-1:0] level_q;
+
+    // SETTINGS
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        cfg_q <= '0;
+      end else if (regcfg.write_valid) begin
+        unique case (regcfg.write_field)
+          FieldLockRate: cfg_q[BucketLock][regcfg.write_tenant].rate <= rate_t'(regcfg.write_data);
+          FieldLockDepth:
+          cfg_q[BucketLock][regcfg.write_tenant].depth <= depth_t'(regcfg.write_data);
+          FieldQuiesceRate: begin
+            cfg_q[BucketQuiesce][regcfg.write_tenant].rate <= rate_t'(regcfg.write_data);
+          end
+          FieldQuiesceDepth: begin
+            cfg_q[BucketQuiesce][regcfg.write_tenant].depth <= depth_t'(regcfg.write_data);
+          end
+          FieldMode: begin
+            cfg_q[BucketLock][regcfg.write_tenant].mode <=
+                bucket_mode_e'(regcfg.write_data[BucketModeLockLsb+:BucketModeLockW]);
+            cfg_q[BucketQuiesce][regcfg.write_tenant].mode <=
+                bucket_mode_e'(regcfg.write_data[BucketModeQuiesceLsb+:BucketModeQuiesceW]);
+          end
+          default: ;
+        endcase
+      end
+    end
+
+    // CHARGES
+    // Registered here to keep the sequencer's paths short. A bucket that is
+    // off is never charged.
+    logic    grant_valid_q;
+    tenant_t grant_tenant_q;
+    logic    tenure_valid_q;
+    tenant_t tenure_tenant_q;
+    qcount_t tenure_cycles_q;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        grant_valid_q   <= 1'b0;
+        grant_tenant_q  <= '0;
+        tenure_valid_q  <= 1'b0;
+        tenure_tenant_q <= '0;
+        tenure_cycles_q <= '0;
+      end else begin
+        grant_valid_q   <= budget.grant_valid;
+        grant_tenant_q  <= budget.grant_tenant;
+        tenure_valid_q  <= budget.tenure_valid;
+        tenure_tenant_q <= budget.tenure_tenant;
+        tenure_cycles_q <= budget.tenure_cycles;
+      end
+    end
+
+    logic    [NumBuckets-1:0] charge_on;
+    tenant_t [NumBuckets-1:0] charge_tenant;
+    level_t  [NumBuckets-1:0] charge_amount;
+
+    assign charge_tenant[BucketLock] = grant_tenant_q;
+    assign charge_amount[BucketLock] = LockCharge;
+    assign charge_on[BucketLock] = grant_valid_q && mode_on(cfg_q[BucketLock][grant_tenant_q].mode);
+
+    assign charge_tenant[BucketQuiesce] = tenure_tenant_q;
+    assign charge_amount[BucketQuiesce] = level_t'(tenure_cycles_q) <<< LevelFracW;
+    assign charge_on[BucketQuiesce] = tenure_valid_q && mode_on(
+        cfg_q[BucketQuiesce][tenure_tenant_q].mode
+    );
+
+    // SWEEP
+    // Sample one tenant, compute its refill a cycle later, and add it in the
+    // third cycle. A charge that lands in between only lowers the level, so the
+    // refill computed from the sample never lifts the level past the depth.
+    tenant_t                  sweep_q;
+    logic                     sample_valid_q;
+    tenant_t                  sample_tenant_q;
+    level_t  [NumBuckets-1:0] sample_level_q;
+    rate_t   [NumBuckets-1:0] sample_rate_q;
+    depth_t  [NumBuckets-1:0] sample_depth_q;
+    logic                     refill_valid_q;
+    tenant_t                  refill_tenant_q;
+    level_t  [NumBuckets-1:0] refill_q;
+
+    level_t  [NumBuckets-1:0] refill;
+
+    always_comb begin
+      for (int unsigned b = 0; b < NumBuckets; b++) begin
+        wide_t headroom;
+        headroom = (wide_t'(sample_depth_q[b]) <<< LevelFracW) - wide_t'(sample_level_q[b]);
+        refill[b] = (headroom < wide_t'(sample_rate_q[b])) ? level_t'(headroom) :
+            level_t'(sample_rate_q[b]);
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        sweep_q         <= '0;
+        sample_valid_q  <= 1'b0;
+        sample_tenant_q <= '0;
+        sample_level_q  <= '0;
+        sample_rate_q   <= '0;
+        sample_depth_q  <= '0;
+        refill_valid_q  <= 1'b0;
+        refill_tenant_q <= '0;
+        refill_q        <= '0;
+      end else begin
+        sweep_q         <= sweep_q + 1'b1;
+        sample_valid_q  <= 1'b1;
+        sample_tenant_q <= sweep_q;
+        for (int unsigned b = 0; b < NumBuckets; b++) begin
+          sample_level_q[b] <= level_q[b][sweep_q];
+          sample_rate_q[b]  <= cfg_q[b][sweep_q].rate;
+          sample_depth_q[b] <= cfg_q[b][sweep_q].depth;
+        end
+        refill_valid_q  <= sample_valid_q;
+        refill_tenant_q <= sample_tenant_q;
+        refill_q        <= refill;
+      end
+    end
+
+    // LEVEL UPDATE
+    // A charge to the tenant being refilled joins the refill's adder, so the
+    // two never write one level in the same cycle.
+    logic   [NumBuckets-1:0] charge_joins;
+    level_t [NumBuckets-1:0] refill_level;
+    level_t [NumBuckets-1:0] charge_level;
+
+    always_comb begin
+      for (int unsigned b = 0; b < NumBuckets; b++) begin
+        wide_t joined;
+        charge_joins[b] = charge_on[b] && refill_valid_q && charge_tenant[b] == refill_tenant_q;
+        joined = charge_joins[b] ? wide_t'(charge_amount[b]) : '0;
+        refill_level[b] =
+            saturate(wide_t'(level_q[b][refill_tenant_q]) + wide_t'(refill_q[b]) - joined);
+        charge_level[b] =
+            saturate(wide_t'(level_q[b][charge_tenant[b]]) - wide_t'(charge_amount[b]));
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        level_q <= '0;
+      end else begin
+        for (int unsigned b = 0; b < NumBuckets; b++) begin
+          if (refill_valid_q) begin
+            level_q[b][refill_tenant_q] <= refill_level[b];
+          end
+          if (charge_on[b] && !charge_joins[b]) begin
+            level_q[b][charge_tenant[b]] <= charge_level[b];
+          end
+        end
+      end
+    end
+
+    // ELIGIBILITY
+    logic [NumTenants-1:0] eligible_q;
+    logic [NumTenants-1:0] deny_q;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        eligible_q <= '1;
+        deny_q     <= '0;
+      end else begin
+        for (int unsigned t = 0; t < NumTenants; t++) begin
+          logic throttled;
+          logic denied;
+          throttled = 1'b0;
+          denied    = 1'b0;
+          for (int unsigned b = 0; b < NumBuckets; b++) begin
+            if (level_q[b][t] <= 0) begin
+              throttled |= cfg_q[b][t].mode == ModeThrottle;
+              denied |= cfg_q[b][t].mode == ModeDeny;
+            end
+          end
+          eligible_q[t] <= !throttled;
+          deny_q[t]     <= denied;
+        end
+      end
+    end
+
+    assign budget.eligible = eligible_q;
+    assign budget.deny = deny_q;
+
+    // WINDOW VIEW
+    bucket_cfg_t [NumBuckets-1:0] view_cfg_q;
+    level_t      [NumBuckets-1:0] view_level_q;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        view_cfg_q   <= '0;
+        view_level_q <= '0;
+      end else begin
+        for (int unsigned b = 0; b < NumBuckets; b++) begin
+          view_cfg_q[b]   <= cfg_q[b][regcfg.view_tenant];
+          view_level_q[b] <= level_q[b][regcfg.view_tenant];
+        end
+      end
+    end
+
+    assign regcfg.view_cfg   = view_cfg_q;
+    assign regcfg.view_level = view_level_q;
+
+  end else begin : g_bypass
+    logic unused_inputs;
+
+    assign unused_inputs = ^{
+        clk,
+        rst_n,
+        budget.grant_valid,
+        budget.grant_tenant,
+        budget.tenure_valid,
+        budget.tenure_tenant,
+        budget.tenure_cycles,
+        regcfg.write_valid,
+        regcfg.write_tenant,
+        regcfg.write_field,
+        regcfg.write_data,
+        regcfg.view_tenant
+    };
+
+    assign budget.eligible = '1;
+    assign budget.deny = '0;
+    assign regcfg.view_cfg = '0;
+    assign regcfg.view_level = '0;
+  end
+
+endmodule
