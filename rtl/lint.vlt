@@ -17,15 +17,15 @@ lint_off -rule UNUSEDSIGNAL -file "*/pls_top.sv" -match "*hs_far_r*"
 lint_off -rule UNUSEDSIGNAL -file "*/pls_top.sv" -match "*hs_far_wb_ready_i*"
 lint_off -rule UNUSEDSIGNAL -file "*/pls_top.sv" -match "*hs_line_wanted*"
 
-// The event pulses are counted, and the error log is kept, by the register
-// file, which is not yet part of the block.
-lint_off -rule UNUSEDSIGNAL -file "*/pls_event_if.sv"
 
-// Until the register file is part of the block every APB access is refused
-// without looking at its address, data or direction.
-lint_off -rule UNUSEDSIGNAL -file "*/pls_top.sv" -match "*'p*_i'*"
+// The recovery unit's sticky error flag has no reader, because the register
+// file keeps the log that software sees and raises the interrupt.
+lint_off -rule UNUSEDSIGNAL -file "*/pls_top.sv" -match "*'err_valid'*"
 
-// The regulator is not yet part of the block, so the sequencer's grant and
-// tenure charges have no reader.
-lint_off -rule UNUSEDSIGNAL -file "*/pls_budget_if.sv" -match "*'grant_*"
-lint_off -rule UNUSEDSIGNAL -file "*/pls_budget_if.sv" -match "*'tenure_*"
+// PPROT is ignored by the register file.
+lint_off -rule UNUSEDSIGNAL -file "*/pls_top.sv" -match "*'pprot_i'*"
+
+// The register map's offsets and field positions are generated for every
+// register, and the register file reads some of them only through its own
+// decode.
+lint_off -rule UNUSEDPARAM -file "*/pls_csr_map_pkg.sv"

@@ -171,18 +171,6 @@ module pls_top
   logic err_valid;
   tenant_policy_t [NumTenants-1:0] policy;
 
-  // The first logged error raises the interrupt until the copy is reset.
-  assign irq_o = err_valid;
-
-  // CONFIGURATION DEFAULTS
-  // The register file is not yet part of the block, so every APB access
-  // completes at once with an error and the defaults below apply.
-  assign timers = TimerCfgDefault;
-  assign policy = '{default: '{default: PolicyAllow}};
-  assign prdata_o = '0;
-  assign pready_o = 1'b1;
-  assign pslverr_o = psel_i & penable_i;
-
   // CLUSTER SHIMS
   for (genvar c = 0; c < NumClusters; c++) begin : g_cluster
     pls_chan_if #(.T(fab_req_t)) cl_req ();
@@ -377,12 +365,6 @@ module pls_top
     assign hs_far_wb_o[h] = '0;
   end
 
-  // TENANT BUDGETS
-  // The regulator is not yet part of the block, so every tenant is eligible
-  // as in a build without it.
-  assign budget.eligible = '1;
-  assign budget.deny = '0;
-
   // LOCK INTAKE
   pls_intake u_intake (
       .clk          (clk),
@@ -483,6 +465,51 @@ module pls_top
       .fb_req       (rmw_req),
       .fb_rsp       (rmw_rsp),
       .fb_din       (rmw_din)
+  );
+
+  // REGISTERS
+  pls_regcfg_if regcfg ();
+  logic        [NumHomeSlices-1:0] far_rsp_taken;
+  rsp_status_e [NumHomeSlices-1:0] far_rsp_status;
+
+  assign far_rsp_taken = hs_far_rsp_valid_o & hs_far_rsp_ready_i;
+
+  always_comb begin
+    for (int unsigned h = 0; h < NumHomeSlices; h++) begin
+      far_rsp_status[h] = hs_far_rsp_o[h].status;
+    end
+  end
+
+  pls_csr u_csr (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .psel          (psel_i),
+      .penable       (penable_i),
+      .pwrite        (pwrite_i),
+      .paddr         (paddr_i),
+      .pwdata        (pwdata_i),
+      .pstrb         (pstrb_i),
+      .prdata        (prdata_o),
+      .pready        (pready_o),
+      .pslverr       (pslverr_o),
+      .timers        (timers),
+      .policy        (policy),
+      .regcfg        (regcfg),
+      .events        (events),
+      .budget        (budget),
+      .linkstat      (linkstat),
+      .far_rsp_taken (far_rsp_taken),
+      .far_rsp_status(far_rsp_status),
+      .irq           (irq_o)
+  );
+
+  pls_reg #(
+      .ENABLE(REG_ENABLE)
+  ) u_reg (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .budget(budget),
+      .regcfg(regcfg)
   );
 
   // RECOVERY
