@@ -9,10 +9,12 @@ lint_off -rule UNUSEDPARAM -file "*/pls_pkg.sv"
 lint_off -rule UNUSEDSIGNAL -file "*/pls_pkg.sv" -match "*'node'*"
 lint_off -rule UNUSEDSIGNAL -file "*/pls_pkg.sv" -match "*'agent'*"
 
-// The far-atomics engine and the regulator are not yet part of the block, so
-// both settings of FAR_ENABLE and REG_ENABLE build the left-out behaviour, and
-// the engine's home read and write-back inputs have no reader.
+// The regulator is not yet part of the block, so both settings of REG_ENABLE
+// build the left-out behaviour.
 lint_off -rule UNUSEDPARAM -file "*/pls_top.sv" -match "*_ENABLE*"
+
+// With FAR_ENABLE at 0 the far-atomics engine's home read and write-back
+// inputs have no reader.
 lint_off -rule UNUSEDSIGNAL -file "*/pls_top.sv" -match "*hs_far_r*"
 lint_off -rule UNUSEDSIGNAL -file "*/pls_top.sv" -match "*hs_far_wb_ready_i*"
 lint_off -rule UNUSEDSIGNAL -file "*/pls_top.sv" -match "*hs_line_wanted*"

@@ -28,4 +28,10 @@ pls_ras.sv
 pls_ram_1r1w.sv
 pls_alu.sv
 pls_far_reject.sv
+pls_far_pkg.sv
+pls_far_if.sv
+pls_far_track.sv
+pls_far_exec.sv
+pls_far_rsp.sv
+pls_far.sv
 pls_top.sv

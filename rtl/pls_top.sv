@@ -359,21 +359,49 @@ module pls_top
     assign agent_stop[AgentHomeBase+h].ack = hs_stop_ack_i[h];
     assign agent_stop[AgentHomeBase+h].flush_done = 1'b1;
 
-    // The far-atomics engine is not yet part of the block, so every far
-    // atomic is answered as if the engine were left out of the build.
-    pls_far_reject u_far_reject (
-        .clk    (clk),
-        .rst_n  (rst_n),
-        .node   (node_of(socket_id_i, AgentFarBase + h)),
-        .far_req(far_req),
-        .far_rsp(far_rsp)
-    );
+    if (FAR_ENABLE) begin : g_far
+      pls_chan_if #(.T(far_rd_t)) far_rd ();
+      pls_chan_if #(.T(far_rdata_t)) far_rdata ();
+      pls_chan_if #(.T(far_wb_t)) far_wb ();
 
-    assign hs_far_rd_valid_o[h] = 1'b0;
-    assign hs_far_rd_o[h] = '0;
-    assign hs_far_rdata_ready_o[h] = 1'b1;
-    assign hs_far_wb_valid_o[h] = 1'b0;
-    assign hs_far_wb_o[h] = '0;
+      assign hs_far_rd_valid_o[h] = far_rd.valid;
+      assign hs_far_rd_o[h] = far_rd.flit;
+      assign far_rd.ready = hs_far_rd_ready_i[h];
+      assign far_rdata.valid = hs_far_rdata_valid_i[h];
+      assign far_rdata.flit = hs_far_rdata_i[h];
+      assign hs_far_rdata_ready_o[h] = far_rdata.ready;
+      assign hs_far_wb_valid_o[h] = far_wb.valid;
+      assign hs_far_wb_o[h] = far_wb.flit;
+      assign far_wb.ready = hs_far_wb_ready_i[h];
+
+      pls_far u_far (
+          .clk              (clk),
+          .rst_n            (rst_n),
+          .node             (node_of(socket_id_i, AgentFarBase + h)),
+          .far_req          (far_req),
+          .far_rsp          (far_rsp),
+          .far_rd           (far_rd),
+          .far_rdata        (far_rdata),
+          .far_wb           (far_wb),
+          .line_wanted_valid(hs_line_wanted_valid_i[h]),
+          .line_wanted      (hs_line_wanted_i[h])
+      );
+    end else begin : g_far_off
+      // Every far atomic is answered unsupported and the home is never read
+      pls_far_reject u_far_reject (
+          .clk    (clk),
+          .rst_n  (rst_n),
+          .node   (node_of(socket_id_i, AgentFarBase + h)),
+          .far_req(far_req),
+          .far_rsp(far_rsp)
+      );
+
+      assign hs_far_rd_valid_o[h] = 1'b0;
+      assign hs_far_rd_o[h] = '0;
+      assign hs_far_rdata_ready_o[h] = 1'b1;
+      assign hs_far_wb_valid_o[h] = 1'b0;
+      assign hs_far_wb_o[h] = '0;
+    end
   end
 
   // TENANT BUDGETS
