@@ -1,6 +1,7 @@
 pls_pkg.sv
 pls_csr_map_pkg.sv
 pls_reg_pkg.sv
+pls_far_pkg.sv
 pls_chan_if.sv
 pls_stop_if.sv
 pls_msg_rx_if.sv
@@ -13,6 +14,7 @@ pls_watch_if.sv
 pls_localwd_if.sv
 pls_event_if.sv
 pls_regcfg_if.sv
+pls_far_if.sv
 pls_fifo.sv
 pls_cshim.sv
 pls_ioshim_tgt.sv
@@ -34,4 +36,8 @@ pls_far_reject.sv
 pls_reg.sv
 pls_csr_tally.sv
 pls_csr.sv
+pls_far_track.sv
+pls_far_exec.sv
+pls_far_rsp.sv
+pls_far.sv
 pls_top.sv
