@@ -240,20 +240,47 @@ locked requests (``OpLocked``) are taken by the lock intake and never reach
 response is never dropped. Snoops, snoop responses, snoop data, completions and
 read data always flow.
 
-Stop has three stages seen at a cluster port.
+A cluster port stages no request. A request on ``cl_req`` is offered on
+``fc_req``, or to the intake if it is locked, in the same cycle, and
+``cl_req_ready`` follows the ready of the side it is offered to, so a request
+moves on ``cl_req`` and on ``fc_req`` in the same cycle. Writebacks pass from
+``cl_wb`` to ``fc_wb`` the same way. The cluster must hold valid and keep its
+flit stable until the transfer, as on every channel.
 
-* From the cycle in which the port sees stop, ``cl_req_ready`` is low. Locked
-  requests are held too. A request accepted just before passes through a
-  one-entry stage and may enter the fabric in the next cycle, and the drain waits
+The port is *open* in a cycle in which stop is low and the port has seen stop
+low since its reset. It offers a request only in an open cycle, or when it
+offered the same request in the cycle before and that offer was not taken. An
+offer, once made, is therefore held until taken, even after stop rises.
+
+Stop runs as follows at a cluster port. Stop is raised at most 2 cycles after
+the socket's messenger delivers ``StopReq`` (see the lock protocol) and falls
+when it delivers ``Resume``.
+
+* From the first cycle in which the port sees stop, no new request is offered:
+  ``fc_req_valid`` and ``cl_req_ready`` stay low except for an offer made in an
+  earlier cycle. Locked requests are held too. A locked request already offered
+  to the intake may be taken after the port has acknowledged, and nothing waits
   for it.
-* Writebacks keep flowing on ``cl_wb`` until the port has drained: every request
-  and writeback that it forwarded has completed. From then until ``Resume``,
-  ``cl_wb_ready`` is low as well.
+* The requests have drained in a cycle in which the settle time (below) has
+  passed, every request that the port forwarded on ``fc_req`` has completed in
+  an earlier cycle, and no offer on ``fc_req`` made in an earlier cycle is still
+  open. Writebacks keep flowing until the writeback channel closes. It closes in
+  the first cycle in which the port sees stop and saw it in the cycle before, the
+  requests have drained, and no ``fc_wb`` offer made in an earlier cycle is still
+  open. From that cycle until ``Resume``, ``fc_wb_valid`` and ``cl_wb_ready`` are
+  low, and a writeback presented from that cycle on waits at the port. A cluster
+  that offers a writeback in every cycle therefore cannot hold the channel open.
+* The port acknowledges stop in the first cycle, from the close on, in which
+  every writeback that it forwarded has also completed in an earlier cycle. Its
+  socket's ``StopAck`` follows the acknowledgements of all its agents.
 * At ``Resume`` both request channels open again.
 
+A completion is the response or ``DataRead`` flit with the request's tag, as
+described under fabric channels.
+
 A copy leaves reset with both request channels of every cluster port closed, and
-they open at the first ``Resume``. A port that leaves reset counts itself drained
-only after a settle time (``settle_time``, default 1,024 cycles) so that
+they open at the first ``Resume``. A port that leaves reset counts its requests
+drained only after a settle time (``settle_time``, default 1,024 cycles) so that
 completions of requests forwarded before the reset have arrived. Completions for
 requests that the port did not forward since its reset are passed to the cluster
 and otherwise ignored.
@@ -561,8 +588,10 @@ matches no waiting intake entry is dropped and counted.
 
 A reset of a copy drops every transfer that the copy has accepted and not yet
 passed on: posted writes in a hold buffer, MMIO requests taken on ``fr_tgt`` and
-not yet sent, and a request in a cluster port's stage. Their requesters get no
-completion from that copy.
+not yet sent. Their requesters get no completion from that copy. A request or
+writeback offered at a cluster port is not lost: its offer on ``fc_req`` or
+``fc_wb`` is withdrawn while the copy is in reset, the cluster still holds it,
+and it is offered again once the port opens at the first ``Resume``.
 
 An access in the first cycle after reset is held at the port until the first
 ``Resume``, which is the only thing that opens the request channels.
