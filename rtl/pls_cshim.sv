@@ -36,6 +36,7 @@ module pls_cshim
   logic   released_q;  // stop seen low since reset
   timer_t settle_q;
   logic   settled;
+  logic   settled_next;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -52,6 +53,7 @@ module pls_cshim
   end
 
   assign settled         = settle_q == '0;
+  assign settled_next    = settled || settle_q == timer_t'(1);
 
   // ALWAYS-OPEN CHANNELS
   assign fb_snprsp.valid = rst_n && cl_snprsp.valid;
@@ -71,52 +73,45 @@ module pls_cshim
   assign fb_din.ready    = rst_n && cl_din.ready;
 
   // NEW REQUESTS
-  // A request is taken into a one-entry stage and offered from there, so that
-  // stop can close cl_req at once while an offer already made to the fabric or
-  // the intake is held until taken.
-  logic     ack_q;
-  logic     req_open;
-  logic     stage_valid_q;
-  fab_req_t stage_q;
-  logic     stage_locked;
-  logic     stage_taken;
-  logic     req_take;
+  // No request is staged. The cluster holds its flit, and an offer made while
+  // the port was open stays open after stop until the fabric or the intake
+  // takes it, because a valid may not fall before its transfer.
+  logic req_open;
+  logic req_gate;
+  logic req_locked;
+  logic offer_q;  // an offer of an earlier cycle is still open
+  logic fb_req_held;  // next cycle carries an open offer to the fabric
 
-  assign req_open       = rst_n && released_q && !stop.stop;
-  assign stage_locked   = stage_q.op == OpLocked;
+  assign req_open       = released_q && !stop.stop;
+  assign req_gate       = rst_n && (req_open || offer_q);
+  assign req_locked     = cl_req.flit.op == OpLocked;
 
-  assign fb_req.valid   = rst_n && stage_valid_q && !stage_locked;
-  assign fb_req.flit    = stage_q;
-  assign lock_req.valid = rst_n && stage_valid_q && stage_locked;
-  assign lock_req.flit  = stage_q;
+  assign fb_req.valid   = req_gate && cl_req.valid && !req_locked;
+  assign fb_req.flit    = cl_req.flit;
+  assign lock_req.valid = req_gate && cl_req.valid && req_locked;
+  assign lock_req.flit  = cl_req.flit;
+  assign cl_req.ready   = req_gate && (req_locked ? lock_req.ready : fb_req.ready);
 
-  assign stage_taken    = (fb_req.valid && fb_req.ready) || (lock_req.valid && lock_req.ready);
-  assign cl_req.ready   = req_open && (!stage_valid_q || stage_taken);
-  assign req_take       = cl_req.valid && cl_req.ready;
+  assign fb_req_held    = fb_req.valid && !fb_req.ready;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      stage_valid_q <= 1'b0;
-    end else if (req_take || stage_taken) begin
-      stage_valid_q <= req_take;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (req_take) begin
-      stage_q <= cl_req.flit;
+      offer_q <= 1'b0;
+    end else begin
+      offer_q <= fb_req_held || (lock_req.valid && !lock_req.ready);
     end
   end
 
   // WRITEBACKS
-  // Closed while stopped and acknowledged. The acknowledgement waits for a
-  // cycle with no writeback offered, so an offer is never withdrawn.
+  logic wb_closed_q;  // closed after the drain, until stop falls
   logic wb_open;
+  logic fb_wb_held;  // next cycle carries an open writeback offer
 
-  assign wb_open     = rst_n && released_q && !(stop.stop && ack_q);
+  assign wb_open     = rst_n && released_q && !(stop.stop && wb_closed_q);
   assign fb_wb.valid = wb_open && cl_wb.valid;
   assign fb_wb.flit  = cl_wb.flit;
   assign cl_wb.ready = wb_open && fb_wb.ready;
+  assign fb_wb_held  = fb_wb.valid && !fb_wb.ready;
 
   // RESPONSE MERGE
   // Round robin between fabric completions and intake responses. A grant is
@@ -156,18 +151,25 @@ module pls_cshim
   end
 
   // OUTSTANDING TAGS
-  logic [NumTags-1:0] outstanding_q;
-  logic [NumTags-1:0] tag_set;
+  // Requests and writebacks are tracked apart, because only the requests hold
+  // off the writeback close.
+  logic [NumTags-1:0] req_out_q;
+  logic [NumTags-1:0] wb_out_q;
+  logic [NumTags-1:0] req_set;
+  logic [NumTags-1:0] wb_set;
   logic [NumTags-1:0] tag_clear;
+  logic [NumTags-1:0] req_out_next;
+  logic [NumTags-1:0] wb_out_next;
 
   always_comb begin
-    tag_set   = '0;
+    req_set   = '0;
+    wb_set    = '0;
     tag_clear = '0;
     if (fb_req.valid && fb_req.ready) begin
-      tag_set[fb_req.flit.tag] = 1'b1;
+      req_set[fb_req.flit.tag] = 1'b1;
     end
     if (fb_wb.valid && fb_wb.ready) begin
-      tag_set[fb_wb.flit.tag] = 1'b1;
+      wb_set[fb_wb.flit.tag] = 1'b1;
     end
     if (fb_rsp.valid && fb_rsp.ready) begin
       tag_clear[fb_rsp.flit.tag] = 1'b1;
@@ -179,24 +181,40 @@ module pls_cshim
 
   // A tag issued in the cycle of a completion with the same tag belongs to a
   // newer request, so the set wins.
+  assign req_out_next = (req_out_q & ~tag_clear) | req_set;
+  assign wb_out_next  = (wb_out_q & ~tag_clear) | wb_set;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      outstanding_q <= '0;
+      req_out_q <= '0;
+      wb_out_q  <= '0;
     end else begin
-      outstanding_q <= (outstanding_q & ~tag_clear) | tag_set;
+      req_out_q <= req_out_next;
+      wb_out_q  <= wb_out_next;
     end
   end
 
-  // STOP ACKNOWLEDGE
-  logic drained;
+  // DRAIN, CLOSE AND ACKNOWLEDGE
+  // Evaluated on the state of the next cycle. The requests have drained once
+  // the settle time is over, no forwarded request is open and no offer to the
+  // fabric is held. The writeback channel then closes in the first cycle that
+  // carries no writeback offer from an earlier cycle, so a cluster that evicts
+  // every cycle cannot hold it open. The acknowledgement waits for the
+  // forwarded writebacks as well.
+  logic drained_next;
+  logic close_next;
+  logic ack_q;
 
-  assign drained = settled && (outstanding_q == '0) && !stage_valid_q && !fb_wb.valid;
+  assign drained_next = settled_next && (req_out_next == '0) && !fb_req_held;
+  assign close_next   = wb_closed_q || (drained_next && !fb_wb_held);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      ack_q <= 1'b0;
+      wb_closed_q <= 1'b0;
+      ack_q       <= 1'b0;
     end else begin
-      ack_q <= stop.stop && (ack_q || drained);
+      wb_closed_q <= stop.stop && close_next;
+      ack_q       <= stop.stop && (ack_q || (close_next && wb_out_next == '0));
     end
   end
 

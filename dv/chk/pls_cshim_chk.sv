@@ -58,8 +58,10 @@ module pls_cshim_chk
     input logic flush_done,
 
     input logic               settled,
-    input logic               stage_valid,
-    input logic [NumTags-1:0] outstanding
+    input logic               offer_open,
+    input logic               wb_closed,
+    input logic [NumTags-1:0] req_outstanding,
+    input logic [NumTags-1:0] wb_outstanding
 );
 
   logic req_fire;
@@ -73,6 +75,9 @@ module pls_cshim_chk
   assign lock_fire   = lock_req_valid && lock_req_ready;
   assign cl_req_fire = cl_req_valid && cl_req_ready;
   assign cl_rsp_fire = cl_rsp_valid && cl_rsp_ready;
+
+  logic [NumTags-1:0] outstanding;
+  assign outstanding = req_outstanding | wb_outstanding;
 
   // HANDSHAKES OFFERED BY THE SHIM
   a_fb_req_held :
@@ -185,9 +190,46 @@ module pls_cshim_chk
   a_one_request_offer :
   assert property (@(posedge clk) disable iff (!rst_n) !(fb_req_valid && lock_req_valid));
 
+  // PASS-THROUGH
+  // No request is staged, so every request transfer is a cluster transfer in
+  // the same cycle with the same flit.
+  a_req_passed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fb_req_valid |-> cl_req_valid && fb_req_flit == cl_req_flit);
+
+  a_lock_passed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lock_req_valid |-> cl_req_valid && lock_req_flit == cl_req_flit);
+
+  a_req_fire_pairs :
+  assert property (@(posedge clk) disable iff (!rst_n) cl_req_fire == (req_fire || lock_fire));
+
+  a_wb_passed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fb_wb_valid |-> cl_wb_valid && fb_wb_flit == cl_wb_flit);
+
+  a_wb_fire_pairs :
+  assert property (@(posedge clk) disable iff (!rst_n) (cl_wb_valid && cl_wb_ready) == wb_fire);
+
   // STOP
+  // While stopped, an offer to the fabric or the intake is only the
+  // continuation of an offer made in an earlier cycle.
+  a_no_new_request_offer :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      stop && (fb_req_valid || lock_req_valid) |->
+      $past(
+      rst_n && ((fb_req_valid && !fb_req_ready) || (lock_req_valid && !lock_req_ready))
+  ));
+
   a_no_request_after_stop :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(stop) && stop |-> !cl_req_fire);
+  assert property (@(posedge clk) disable iff (!rst_n) stop && cl_req_fire |-> $past(
+      rst_n && ((fb_req_valid && !fb_req_ready) || (lock_req_valid && !lock_req_ready))
+  ));
+
+  a_offer_flag :
+  assert property (@(posedge clk) disable iff (!rst_n) offer_open == $past(
+      rst_n && ((fb_req_valid && !fb_req_ready) || (lock_req_valid && !lock_req_ready))
+  ));
 
   a_ack_needs_stop :
   assert property (@(posedge clk) disable iff (!rst_n) ack |-> $past(stop));
@@ -198,14 +240,39 @@ module pls_cshim_chk
   a_ack_drops :
   assert property (@(posedge clk) disable iff (!rst_n) !stop |=> !ack);
 
+  // An offer held open to the fabric counts as outstanding, and one held open
+  // to the intake does not.
   a_ack_drained :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ack |-> settled && outstanding == '0 && !stage_valid);
+      ack |-> settled && outstanding == '0 && !fb_req_valid && wb_closed);
 
   a_quiet_after_ack :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ack && stop |-> !req_fire && !wb_fire && !lock_fire && !cl_req_fire &&
-      !(cl_wb_valid && cl_wb_ready));
+      ack && stop |-> !req_fire && !wb_fire && !(cl_req_fire && !lock_fire));
+
+  // WRITEBACK CLOSE
+  a_wb_closed_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wb_closed && stop |-> !fb_wb_valid && !cl_wb_ready);
+
+  a_wb_close_after_drain :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wb_closed && stop |-> settled && req_outstanding == '0 && !fb_req_valid);
+
+  // The channel closes in the first stopped cycle after the drain that carries
+  // no writeback offer of an earlier cycle, whatever the cluster offers anew.
+  a_wb_close_not_held_off :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n && stop
+  ) && stop && settled && req_outstanding == '0 && !$past(
+      rst_n && fb_req_valid && !fb_req_ready
+  ) && !$past(
+      rst_n && fb_wb_valid && !fb_wb_ready
+  ) |-> wb_closed);
+
+  a_wb_offer_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fb_wb_valid && !fb_wb_ready && stop |=> !wb_closed);
 
   // Snoop traffic and completions are never gated
   a_snprsp_flows :
@@ -262,8 +329,12 @@ module pls_cshim_chk
   // COVERAGE
   c_ack :
   cover property (@(posedge clk) disable iff (!rst_n) $rose(ack));
-  c_staged_at_stop :
-  cover property (@(posedge clk) disable iff (!rst_n) $rose(stop) && stage_valid);
+  c_offer_at_stop :
+  cover property (@(posedge clk) disable iff (!rst_n) $rose(stop) && offer_open && fb_req_valid);
+  c_lock_offer_after_ack :
+  cover property (@(posedge clk) disable iff (!rst_n) ack && lock_fire);
+  c_wb_offer_at_close :
+  cover property (@(posedge clk) disable iff (!rst_n) $rose(wb_closed) && cl_wb_valid);
   c_wb_while_draining :
   cover property (@(posedge clk) disable iff (!rst_n) stop && !ack && wb_fire);
   c_rsp_contended :
@@ -326,6 +397,8 @@ bind pls_cshim pls_cshim_chk u_chk (
     .ack            (stop.ack),
     .flush_done     (stop.flush_done),
     .settled        (settled),
-    .stage_valid    (stage_valid_q),
-    .outstanding    (outstanding_q)
+    .offer_open     (offer_q),
+    .wb_closed      (wb_closed_q),
+    .req_outstanding(req_out_q),
+    .wb_outstanding (wb_out_q)
 );
