@@ -343,7 +343,10 @@ Stop at a root port runs as follows.
   other than one from an executor (agent 24), is still outstanding, posted writes
   keep being forwarded. A device may run out of posted credits otherwise, and the
   completion that the drain waits for would then be stuck behind its posted
-  writes. A completion that is ordered behind a held posted write pushes that
+  writes. This holds only until the port has drained. A read that reaches the
+  port afterwards, from a socket that is still draining, no longer releases
+  posted writes, and its completion pushes the older ones as described below,
+  within the 16-entry hold buffer. A completion that is ordered behind a held posted write pushes that
   write into the fabric and is delivered after the write has completed. The port
   has drained when every inbound transaction it forwarded and every outbound
   non-posted request not from an executor have completed.
@@ -545,10 +548,14 @@ slow to deliver.
 A link resynchronises after a restart of either end, or after it went down, by
 the five rules in the lock protocol model notes (section Messenger rules). In
 short, ``Init`` is sequence number 0 after a reset and never 0 after a link went
-down, ``Init`` and ``InitAck`` travel outside the credit window, every ``Init``
-is accepted whatever its number and counts as a restart of its sender, and
-``InitAck`` names the ``Init`` it answers in its ``ack`` field. A duplicated or
-replayed ``Init`` therefore reaches the peer as a second restart. The answer to
+down, every ``Init`` is accepted whatever its number and counts as a restart of
+its sender, and ``InitAck`` names the ``Init`` it answers in its ``ack`` field.
+A duplicated or replayed ``Init`` therefore reaches the peer as a second
+restart. ``Init`` and ``InitAck`` take entries of the replay buffer, but never
+together with lock messages: a link sends no lock message while its own
+``InitAck`` is unacknowledged, so the data window is 8 whenever lock messages
+flow. This wait also keeps a copy that restarts twice before its first ``Init``
+is answered from receiving what was sent to its earlier copy. The answer to
 the master's ``Init`` waits until the socket's executor has no access
 outstanding.
 

@@ -356,6 +356,12 @@ module pls_ioshim
   // Stopped, a write moves only to clear the way for a draining completion,
   // to keep posted credits flowing while a device read is outstanding, or in
   // a flush of the writes older than the last completion that passed them.
+  // Once the port has acknowledged, an outstanding device read no longer
+  // releases writes, because its socket may be the last one still draining
+  // and nothing but pushes and flushes may enter the fabric after the ack. A
+  // restarted socket meets this often, since reads from running sockets reach
+  // it while its hold buffer fills during the settle time.
+  logic ack_q;
   logic cpl_waiting;
   logic posted_allowed;
   logic posted_ready;
@@ -375,7 +381,7 @@ module pls_ioshim
     end else if (cpl_waiting) begin
       posted_allowed = older(hold_order, cpl_order);
     end else begin
-      posted_allowed = device_reads_busy ||
+      posted_allowed = (device_reads_busy && !ack_q) ||
           (stop.flush && debt_q && older(hold_order, debt_order_q));
     end
   end
@@ -561,7 +567,6 @@ module pls_ioshim
   end
 
   // STOP ACKNOWLEDGE AND FLUSH
-  logic ack_q;
   logic flush_done_q;
   logic drained;
   logic hold_owed;  // held write older than the last debt

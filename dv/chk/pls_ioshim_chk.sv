@@ -200,7 +200,7 @@ module pls_ioshim_chk
 
   a_posted_while_stopped :
   assert property (@(posedge clk) disable iff (!rst_n)
-      posted_go && stop |-> device_reads_busy || cpl_waiting || (flush && debt));
+      posted_go && stop |-> (device_reads_busy && !ack) || cpl_waiting || (flush && debt));
 
   a_tags_after_settle :
   assert property (@(posedge clk) disable iff (!rst_n)
