@@ -1,8 +1,8 @@
 -- SIZES
 const
   SM: 8;                              -- sequence number modulus, twice the messages outstanding
-  WIN: 2;                             -- replay window and credit
-  TXQ: 4;                             -- replay window, an InitAck and waiting messages
+  WIN: 2;                             -- replay buffer, Init and InitAck included
+  TXQ: 4;                             -- replay buffer and waiting messages
   WCAP: 5;                            -- flits on one wire
   LDR: 2;                             -- replays without progress before the link is down
 
@@ -59,7 +59,7 @@ type
     rgid: gen_t;                      -- ghost
     initackowed: boolean;
     initnext: seq_t;                  -- sequence number after the Init being answered
-    restarted: boolean;
+    restarted: 0..2;                  -- restarts of this end
     stalls: 0..LDR;                   -- replays without progress
   end;
 
@@ -91,13 +91,31 @@ begin
 end;
 
 -- SENDING HALF
--- Init and InitAck are sent outside the credit window, so a peer that is
--- coming up is never starved of them by messages it will not acknowledge.
+-- Init and InitAck share the replay buffer with data but never hold it at the
+-- same time. No data leaves while an InitAck is unacknowledged, because the
+-- peer's acknowledgement is what shows that the copy which took the InitAck is
+-- the one whose Init it answered.
+function ackwait(x: end_t): boolean;
+begin
+  return exists i: 0..TXQ-1 do i < e[x].n & e[x].q[i].mt = InitAck end;
+end;
+
+-- Entries of the replay buffer: what was sent, and Init or InitAck not yet sent
+function bufcount(x: end_t): 0..TXQ;
+var k: 0..TXQ;
+begin
+  k := e[x].nsent;
+  for i: 0..TXQ-1 do
+    if i >= e[x].nsent & i < e[x].n & e[x].q[i].mt != Data then k := k + 1; end;
+  end;
+  return k;
+end;
+
 function cansend(x: end_t): boolean;
 begin
   if e[x].nsent >= e[x].n | wire[x].n >= WCAP then return false; end;
   if e[x].q[e[x].nsent].mt != Data then return true; end;
-  return e[x].mode = TxUp & e[x].nsent < WIN;
+  return e[x].mode = TxUp & e[x].nsent < WIN & !ackwait(x);
 end;
 
 procedure txpump(x: end_t);
@@ -275,7 +293,7 @@ begin
     e[x].expect := 0;
     e[x].ackowed := false;
     e[x].initackowed := false;
-    e[x].restarted := false;
+    e[x].restarted := 0;
     e[x].stalls := 0;
   end;
   for x: end_t do
@@ -298,7 +316,7 @@ ruleset x: end_t do
 
   -- The consumer answers an Init once its executor is idle.
   rule "consumer answers InitAck"
-    e[x].initackowed & e[x].n < TXQ
+    e[x].initackowed & bufcount(x) < WIN
   ==>
   begin
     e[x].initackowed := false;
@@ -407,9 +425,11 @@ ruleset x: end_t do
       e[d].initnext := seqadd(fl.seq, 1);
 
     elsif fl.m.mt = InitAck & !fl.replayed &
-          (e[d].mode != TxInit | fl.m.answers = seqadd(e[d].base, 1)) then
+          (e[d].mode != TxInit | (e[d].nsent > 0 & fl.m.answers = seqadd(e[d].base, 1))) then
       -- A fresh InitAck is taken at any sequence number and restarts the
-      -- receiving half.  A replayed one only counts in sequence.
+      -- receiving half.  A replayed one only counts in sequence.  An end that
+      -- has not yet sent its Init takes none, because the answer can only be
+      -- to an Init of an earlier copy.
       e[d].up := true;
       e[d].expect := seqadd(fl.seq, 1);
       e[d].rsess := fl.m.sess;
@@ -472,14 +492,12 @@ ruleset x: end_t do
     wire[x].n := wire[x].n + 1;
   end;
 
-  -- A second restart of one copy before the first Init is answered is left
-  -- out, see the model notes.
   rule "copy restarts"
-    restarts < MAXR & !e[x].restarted
+    restarts < MAXR & e[x].restarted < MAXRE & x < RESTARTERS
   ==>
   begin
     restarts := restarts + 1;
-    e[x].restarted := true;
+    e[x].restarted := e[x].restarted + 1;
     restart(x);
   end;
 end;
@@ -489,6 +507,16 @@ rule "finished"
 ==>
 begin
 end;
+
+-- The hardware buffer has WIN entries for data, Init and InitAck together.
+invariant "replay buffer within its entries"
+  forall x: end_t do bufcount(x) <= WIN end;
+
+invariant "data never shares the replay buffer with Init or InitAck"
+  forall x: end_t do
+    !((exists i: 0..TXQ-1 do i < e[x].nsent & e[x].q[i].mt = Data end) &
+      (exists i: 0..TXQ-1 do i < e[x].n & e[x].q[i].mt != Data end))
+  end;
 
 liveness "every message of the current sessions delivered"
   settled();

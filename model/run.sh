@@ -14,8 +14,9 @@ lock_base    pls_lock  Q0=1 Q1=1 Q2=1 MAXF=0 MAXW=0 MAXR=0 MAXD=1
 lock_loss    pls_lock  Q0=1 Q1=1 Q2=1 MAXF=1 MAXW=0 MAXR=0 MAXD=0
 lock_timer   pls_lock  Q0=1 Q1=1 Q2=1 MAXF=0 MAXW=1 MAXR=0 MAXD=0
 lock_restart pls_lock  Q0=1 Q1=1 Q2=1 MAXF=0 MAXW=0 MAXR=1 MAXD=0
-link_faults  pls_link  MAXMSG=2 MAXF=2 MAXR=0
-link_restart pls_link  MAXMSG=2 MAXF=1 MAXR=1
+link_faults   pls_link  MAXMSG=2 MAXF=2 MAXR=0 MAXRE=0 RESTARTERS=2
+link_restart  pls_link  MAXMSG=2 MAXF=1 MAXR=1 MAXRE=1 RESTARTERS=2
+link_restart2 pls_link  MAXMSG=2 MAXF=0 MAXR=2 MAXRE=2 RESTARTERS=1
 '
 
 failed=0

@@ -71,6 +71,7 @@ module pls_xmsg_tx
   logic init_owed_q;
   logic answer_owed_q;
   seq_t answer_of_q;  // sequence number after the Init being answered
+  logic answer_open_q;  // an InitAck of ours is not yet acknowledged
 
   lock_msg_t entry_q[ReplayDepth];
   seq_t base_q;  // oldest unacknowledged message
@@ -102,6 +103,7 @@ module pls_xmsg_tx
   logic init_owed_d;
   logic answer_owed_d;
   seq_t answer_of_d;
+  logic answer_open_d;
   seq_t base_d;
   seq_t next_d;
   buffer_count_t count_d;
@@ -189,7 +191,12 @@ module pls_xmsg_tx
   assign go_down = timer_fire && rounds_q >= link_down_replays;
   assign start_round = timer_fire && !go_down;
 
-  assign data_open = mode_q == ModeUp && !init_owed_q && !answer_owed_q &&
+  // No data leaves while an InitAck of ours is unacknowledged. The peer's
+  // acknowledgement shows that the copy which took the InitAck is the one whose
+  // Init it answered, so nothing meant for an earlier copy of a peer that
+  // restarted twice can reach a later one. Data and messenger messages
+  // therefore never share the replay buffer, and the data window stays 8.
+  assign data_open = mode_q == ModeUp && !init_owed_q && !answer_owed_q && !answer_open_q &&
       count_q < buffer_count_t'(ReplayDepth);
   assign ack_pending = !ack_sent_known_q || ack_sent_q != rx_expect;
 
@@ -220,6 +227,7 @@ module pls_xmsg_tx
     init_owed_d      = init_owed_q;
     answer_owed_d    = answer_owed_q;
     answer_of_d      = answer_of_q;
+    answer_open_d    = answer_open_q;
     base_d           = base_q;
     next_d           = next_q;
     count_d          = count_q;
@@ -383,8 +391,13 @@ module pls_xmsg_tx
         entry_data    = messenger_msg(MsgInitAck, socket_id, answer_of_q);
         count_d       = count_d + 1'b1;
         answer_owed_d = 1'b0;
+        answer_open_d = 1'b1;
       end
     end
+
+    // The buffer holds no data while an InitAck is in it, so it is acknowledged
+    // once the buffer is empty.
+    if (count_d == '0) answer_open_d = 1'b0;
   end
 
   // REGISTERS
@@ -394,6 +407,7 @@ module pls_xmsg_tx
       init_owed_q      <= 1'b1;
       answer_owed_q    <= 1'b0;
       answer_of_q      <= '0;
+      answer_open_q    <= 1'b0;
       base_q           <= '0;
       next_q           <= '0;
       count_q          <= '0;
@@ -413,6 +427,7 @@ module pls_xmsg_tx
       init_owed_q      <= init_owed_d;
       answer_owed_q    <= answer_owed_d;
       answer_of_q      <= answer_of_d;
+      answer_open_q    <= answer_open_d;
       base_q           <= base_d;
       next_q           <= next_d;
       count_q          <= count_d;
