@@ -1049,6 +1049,49 @@ module tb_pls_xmsg;
     init_expected[receiver][source] = 1'b1;
     init_deadline[source][receiver] = 0;
     init_deadline[receiver][source] = 0;
+
+    // The source now waits for the answer to its own Init, which is numbered on
+    // and lost on the cut wire. The receiver restarts meanwhile, so its Init
+    // reaches an end whose oldest entry is not at sequence number 0.
+    cycles(urange(20, 80));
+    if (ls_link_up[source][receiver]) fail("link up again while its wire is cut");
+    reset_copy(receiver, urange(2, 5));
+    cycles(urange(40, 160));
+    @(negedge clk);
+    cut[source][receiver] = 1'b0;
+    check_restarted_link(source, receiver);
+  endtask
+
+  // Wait for a restarted link to come up both ways, then send bursts both ways
+  // that must arrive once and in order
+  task automatic check_restarted_link(int first, int second);
+    int unsigned bound;
+    int unsigned waited;
+    int first_ids[$];
+    int second_ids[$];
+    bound  = 4 * timers.link_timeout + 4 * (latency[first][second] + latency[second][first]) + 200;
+    waited = 0;
+    while (!(ls_link_up[first][second] && ls_link_up[second][first] &&
+             !init_expected[first][second] && !init_expected[second][first])) begin
+      cycles(1);
+      if (++waited > bound)
+        fail($sformatf("link between %0d and %0d never came up after the restart", first, second));
+    end
+    @(negedge clk);
+    for (int i = 0; i < 2 * int'(ReplayDepth); i++) begin
+      first_ids.push_back(next_id);
+      queue_message(first, ProducerRmw, socket_mask_t'(1 << second));
+      second_ids.push_back(next_id);
+      queue_message(second, ProducerRmw, socket_mask_t'(1 << first));
+    end
+    foreach (first_ids[i]) wait_delivered(first_ids[i], second, DrainBound);
+    foreach (second_ids[i]) wait_delivered(second_ids[i], first, DrainBound);
+    for (int i = 1; i < first_ids.size(); i++)
+      if (deliver_cycle[first_ids[i]] <= deliver_cycle[first_ids[i-1]] ||
+          deliver_cycle[second_ids[i]] <= deliver_cycle[second_ids[i-1]])
+        fail($sformatf(
+             "messages between %0d and %0d delivered out of order after the restart", first, second
+             ));
   endtask
 
   // The master restarts while every other executor is busy
