@@ -372,14 +372,27 @@ module pls_intake
   assign master_up = link_up_q || master_socket == socket_id;
 
   // LOCKREQ SENDER
-  logic     tx_valid_q;
-  cluster_t tx_cluster_q;
-  msg_tx_t  tx_flit_q;
-  msg_tx_t  lock_req_flit;
-  logic     tx_fire;
+  // The output register also carries the Unlock that answers a Grant with no
+  // selected entry, ahead of any LockReq.
+  logic       tx_valid_q;
+  logic       tx_unlock_q;
+  cluster_t   tx_cluster_q;
+  msg_tx_t    tx_flit_q;
+  msg_tx_t    lock_req_flit;
+  msg_tx_t    unlock_flit;
+  logic       tx_free;
+  logic       tx_fire;
+  logic       lockreq_fire;
+  logic       unlock_owed_q;
+  logic       unlock_load;
+  epoch_t     unlock_epoch_q;
+  requester_t unlock_requester_q;
 
-  assign send_pop = !send_empty && master_up && (!tx_valid_q || msg_tx.ready);
-  assign tx_fire  = tx_valid_q && msg_tx.ready;
+  assign tx_free      = !tx_valid_q || msg_tx.ready;
+  assign unlock_load  = unlock_owed_q && tx_free;
+  assign send_pop     = !send_empty && master_up && tx_free && !unlock_owed_q;
+  assign tx_fire      = tx_valid_q && msg_tx.ready;
+  assign lockreq_fire = tx_fire && !tx_unlock_q;
 
   always_comb begin
     lock_req_flit               = '0;
@@ -391,18 +404,31 @@ module pls_intake
     lock_req_flit.msg.lclass    = class_q[send_cluster];
   end
 
+  always_comb begin
+    unlock_flit               = '0;
+    unlock_flit.dst           = socket_mask_t'(1) << master_socket;
+    unlock_flit.msg.mtype     = MsgUnlock;
+    unlock_flit.msg.src       = socket_id;
+    unlock_flit.msg.epoch     = unlock_epoch_q;
+    unlock_flit.msg.requester = unlock_requester_q;
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      tx_valid_q <= 1'b0;
-    end else if (send_pop) begin
-      tx_valid_q <= 1'b1;
+      tx_valid_q  <= 1'b0;
+      tx_unlock_q <= 1'b0;
+    end else if (unlock_load || send_pop) begin
+      tx_valid_q  <= 1'b1;
+      tx_unlock_q <= unlock_load;
     end else if (msg_tx.ready) begin
       tx_valid_q <= 1'b0;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (send_pop) begin
+    if (unlock_load) begin
+      tx_flit_q <= unlock_flit;
+    end else if (send_pop) begin
       tx_cluster_q <= send_cluster;
       tx_flit_q    <= lock_req_flit;
     end
@@ -425,12 +451,12 @@ module pls_intake
   cluster_mask_t abort_hit;
   logic          stale_drop;
 
-  assign rx_ours    = rx_requester_q[RequesterW-1-:SocketW] == socket_id;
+  assign rx_ours = rx_requester_q[RequesterW-1-:SocketW] == socket_id;
   assign rx_cluster = rx_requester_q[ClusterW-1:0];
-  assign rx_deny    = rx_valid_q && rx_type_q == MsgDeny && rx_ours;
-  assign rx_stop    = rx_valid_q && rx_type_q == MsgStopReq && rx_ours;
-  assign rx_grant   = rx_valid_q && rx_type_q == MsgGrant && rx_ours;
-  assign rx_abort   = rx_valid_q && rx_type_q == MsgAbort;
+  assign rx_deny = rx_valid_q && rx_type_q == MsgDeny && rx_ours;
+  assign rx_stop = rx_valid_q && rx_type_q == MsgStopReq && rx_ours;
+  assign rx_grant = rx_valid_q && rx_type_q == MsgGrant && rx_ours;
+  assign rx_abort = rx_valid_q && rx_type_q == MsgAbort;
 
   // Restart is a level while the master link is down, so an entry whose
   // LockReq left during the outage is faulted as well. The master's Init is
@@ -469,6 +495,31 @@ module pls_intake
       if (rx_abort && !abort_hit[rx_cluster] && state_q[rx_cluster] != EntExec) begin
         stale_drop = 1'b1;
       end
+    end
+  end
+
+  // EMPTY UNLOCK
+  // A Grant whose request was already answered, after a link loss, still
+  // holds the master in its epoch. The Unlock ends the epoch without any
+  // access.
+  logic grant_orphan;
+
+  assign grant_orphan = rx_grant && !grant_hit[rx_cluster];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      unlock_owed_q <= 1'b0;
+    end else if (grant_orphan) begin
+      unlock_owed_q <= 1'b1;
+    end else if (unlock_load) begin
+      unlock_owed_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (grant_orphan) begin
+      unlock_epoch_q     <= rx_epoch_q;
+      unlock_requester_q <= rx_requester_q;
     end
   end
 
@@ -604,7 +655,7 @@ module pls_intake
             end
           end
           EntSend: begin
-            if (tx_fire && tx_cluster_q == cluster_t'(c)) begin
+            if (lockreq_fire && tx_cluster_q == cluster_t'(c)) begin
               state_q[c] <= EntWait;
             end
           end

@@ -112,7 +112,7 @@ module pls_intake_chk
       !rst_n |-> lock_req_ready == '0 && !exec_done_ready && lock_rsp_valid == '0 &&
       !msg_tx_valid && !exec_start_valid);
 
-  // LOCKREQ
+  // LOCKREQ AND EMPTY UNLOCK
   a_tx_held :
   assert property (@(posedge clk) disable iff (!rst_n)
       msg_tx_valid && !msg_tx_ready |=> msg_tx_valid);
@@ -122,15 +122,23 @@ module pls_intake_chk
       msg_tx_flit
   ));
 
-  a_tx_lockreq :
+  a_tx_shape :
   assert property (@(posedge clk) disable iff (!rst_n)
-      msg_tx_valid |-> msg_tx_flit.msg.mtype == MsgLockReq && msg_tx_flit.msg.src == socket_id &&
+      msg_tx_valid |-> msg_tx_flit.msg.mtype inside {MsgLockReq, MsgUnlock} &&
+      msg_tx_flit.msg.src == socket_id &&
       msg_tx_flit.dst == socket_mask_t'(1) << master_socket &&
       msg_tx_flit.msg.requester[RequesterW-1-:SocketW] == socket_id);
 
   a_tx_open :
   assert property (@(posedge clk) disable iff (!rst_n)
-      msg_tx_valid |-> open_q[msg_tx_flit.msg.requester[ClusterW-1:0]]);
+      msg_tx_valid && msg_tx_flit.msg.mtype == MsgLockReq |->
+      open_q[msg_tx_flit.msg.requester[ClusterW-1:0]]);
+
+  // The intake's Unlock answers a Grant that found nothing to execute
+  a_unlock_empty :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      msg_tx_valid && msg_tx_flit.msg.mtype == MsgUnlock |-> !msg_tx_flit.msg.debt &&
+      !(exec_start_valid && exec_start_op.cluster == msg_tx_flit.msg.requester[ClusterW-1:0]));
 
   // EXECUTOR
   a_start_held :
