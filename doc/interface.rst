@@ -669,9 +669,10 @@ settle_time        1,024     Above the longest completion latency in the fabric.
 link_down_replays  8         Replays without progress before a link is down.
 ================== ========= =========================================================
 
-The defaults assume a link latency of at most 200 cycles one way. The init
-timeout must also exceed the longest fabric access, so that ``Resume`` never
-leaves while an executor still has a write outstanding. The local watchdog
+The defaults assume a link latency of at most 200 cycles one way. The abort-ack
+and init timeouts must also exceed the longest fabric access other than MMIO,
+because only MMIO accesses have their own limit, so that ``Resume`` never leaves
+while an executor still has a write outstanding. The local watchdog
 releases a socket's agents only while its own executor is idle.
 
 Errors

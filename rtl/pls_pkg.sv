@@ -243,7 +243,8 @@ package pls_pkg;
     CauseFlushTimeout = 3'd3,
     CauseLinkLoss    = 3'd4,
     CausePeerRestart = 3'd5,
-    CauseLocalWatchdog = 3'd6
+    CauseLocalWatchdog = 3'd6,
+    CauseAccessTimeout = 3'd7   // an MMIO access of the executor expired
   } abort_cause_e;
 
   typedef struct packed {
@@ -255,9 +256,10 @@ package pls_pkg;
     lock_class_e  lclass;
     abort_cause_e cause;
     logic         committed;   // AbortAck: the holder's write completed
-    logic         debt;        // Unlock: a flush is owed before Resume
+    logic         debt;        // Unlock and AbortAck: a flush is owed before Resume
     logic         stuck_valid; // AbortAck: an agent never acknowledged
     agent_t       stuck_agent;
+    timer_t       local_limit; // StopReq: local watchdog limit from the master's limits
   } lock_msg_t;
 
   // One link flit carries an optional message and the cumulative acknowledgement
@@ -336,6 +338,7 @@ package pls_pkg;
     timer_t stop_timeout;
     timer_t hold_timeout;
     timer_t flush_timeout;
+    timer_t access_timeout;
     timer_t abort_ack_timeout;
     timer_t local_timeout;
     timer_t init_timeout;
@@ -349,6 +352,7 @@ package pls_pkg;
       stop_timeout: 20'd4096,
       hold_timeout: 20'd4096,
       flush_timeout: 20'd4096,
+      access_timeout: 20'd1024,
       abort_ack_timeout: 20'd4096,
       local_timeout: 20'd32768,
       init_timeout: 20'd4096,

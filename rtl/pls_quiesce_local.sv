@@ -24,6 +24,7 @@ module pls_quiesce_local
     input logic   holder_idle,
     input logic   abort_done,
     input logic   abort_committed,
+    input logic   abort_debt,
     input epoch_t abort_epoch,
 
     // LOCAL WATCHDOG
@@ -54,6 +55,7 @@ module pls_quiesce_local
   epoch_t    abort_epoch_q;
   logic      abort_settled_q;  // the executor has answered this Abort
   logic      committed_q;
+  logic      debt_q;
 
   // RECEIVE
   // Messages from the master are taken on arrival, so that Resume reaches
@@ -235,6 +237,7 @@ module pls_quiesce_local
   always_ff @(posedge clk) begin
     if (settle_now) begin
       committed_q   <= abort_committed;
+      debt_q        <= abort_debt;
       stuck_valid_q <= stuck_valid;
       stuck_agent_q <= stuck_agent;
     end
@@ -299,6 +302,7 @@ module pls_quiesce_local
       send_flit.msg.mtype = MsgAbortAck;
       send_flit.msg.epoch = abort_epoch_q;
       send_flit.msg.committed = committed_q;
+      send_flit.msg.debt = debt_q;
       send_flit.msg.stuck_valid = stuck_valid_q;
       send_flit.msg.stuck_agent = stuck_agent_q;
     end

@@ -40,13 +40,15 @@ module pls_quiesce_seq
     input  logic         abort_req,
     input  abort_cause_e abort_cause,
     input  socket_mask_t link_up,
+    input  timer_t       local_limit,  // carried by StopReq
+    output logic         stop_latch,   // StopReq queued, the recovery unit latches its limits
 
     // EVENTS
-    output logic [2:0] stale,        // dropped, epoch not open
-    output logic [2:0] unexpected,   // dropped, open epoch, wrong phase or sender
-    output logic       abort_sent,
-    output abort_cause_e abort_sent_cause,
-    output logic       rx_illegal    // a drop that the protocol never produces
+    output logic         [2:0] stale,             // dropped, epoch not open
+    output logic         [2:0] unexpected,        // dropped, open epoch, wrong phase or sender
+    output logic               abort_sent,
+    output abort_cause_e       abort_sent_cause,
+    output logic               rx_illegal         // a drop that the protocol never produces
 );
 
   localparam socket_mask_t AllSockets = socket_mask_t'((1 << NUM_SOCKETS) - 1);
@@ -75,6 +77,7 @@ module pls_quiesce_seq
   socket_mask_t got_q;  // acknowledgements of the current phase
   logic         unlock_q;  // Unlock of the open epoch seen, the commit
   logic         debt_q;
+  logic         abort_debt_q;  // an AbortAck of the open epoch reported order debt
   logic         flushed_q;
   logic         abort_owed_q;
   abort_cause_e cause_q;
@@ -183,7 +186,7 @@ module pls_quiesce_seq
   assign all_got = (got_q & AllSockets) == AllSockets;
   assign peers_got = (got_q & peers) == peers;
   assign init_done = peers_got || init_count_q >= init_timeout;
-  assign flush_owed = unlock_q && debt_q && !flushed_q;
+  assign flush_owed = ((unlock_q && debt_q) || abort_debt_q) && !flushed_q;
 
   always_comb begin
     action = ActNone;
@@ -221,6 +224,7 @@ module pls_quiesce_seq
   end
 
   assign take = action == ActStopReq;
+  assign stop_latch = take;
   assign grant_valid = take;
   assign grant_tenant = pick_tenant;
 
@@ -251,6 +255,7 @@ module pls_quiesce_seq
         queue_in.msg.requester = pick_requester;
         queue_in.msg.tenant = pick_tenant;
         queue_in.msg.lclass = pick_class;
+        queue_in.msg.local_limit = local_limit;
       end
       ActGrant: begin
         queue_in.dst = socket_mask_t'(1) << holder_socket;
@@ -339,17 +344,22 @@ module pls_quiesce_seq
   // COMMIT, DEBT AND FLUSH
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      unlock_q  <= 1'b0;
-      debt_q    <= 1'b0;
-      flushed_q <= 1'b0;
+      unlock_q     <= 1'b0;
+      debt_q       <= 1'b0;
+      abort_debt_q <= 1'b0;
+      flushed_q    <= 1'b0;
     end else if (action == ActStopReq || action == ActResumeAll) begin
-      unlock_q  <= 1'b0;
-      debt_q    <= 1'b0;
-      flushed_q <= 1'b0;
+      unlock_q     <= 1'b0;
+      debt_q       <= 1'b0;
+      abort_debt_q <= 1'b0;
+      flushed_q    <= 1'b0;
     end else begin
       if (|rx_unlock) begin
         unlock_q <= 1'b1;
         debt_q   <= |(rx_unlock & rx_debt);
+      end
+      if (|(rx_abort_ack & rx_debt)) begin
+        abort_debt_q <= 1'b1;
       end
       if (action == ActFlush) begin
         flushed_q <= 1'b1;
@@ -489,12 +499,12 @@ module pls_quiesce_seq
   end
 
   // EVENTS
-  logic [2:0] stale_now;
-  logic [2:0] unexpected_now;
-  logic [2:0] stale_q;
-  logic [2:0] unexpected_q;
-  logic       abort_sent_q;
-  abort_cause_e abort_cause_q;
+  logic         [2:0] stale_now;
+  logic         [2:0] unexpected_now;
+  logic         [2:0] stale_q;
+  logic         [2:0] unexpected_q;
+  logic               abort_sent_q;
+  abort_cause_e       abort_cause_q;
 
   always_comb begin
     stale_now = '0;

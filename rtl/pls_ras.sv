@@ -23,9 +23,11 @@ module pls_ras
   localparam int unsigned EvTorn = EvAbort + MaxSockets;
   localparam int unsigned EvLocal = EvTorn + 1;
   localparam int unsigned EvReplay = EvLocal + 1;
-  localparam int unsigned EvStuck = EvReplay + 1;  // one per source socket
+  localparam int unsigned EvAccess = EvReplay + 1;
+  localparam int unsigned EvStuck = EvAccess + 1;  // one per source socket
   localparam int unsigned NumEvents = EvStuck + MaxSockets;
   localparam int unsigned EventCountW = $clog2(NumEvents + 1);
+  localparam int unsigned SumW = TimerW + 3;
 
   typedef logic [EventCountW-1:0] event_count_t;
 
@@ -33,13 +35,13 @@ module pls_ras
     return !(mtype inside {MsgLockReq, MsgDeny, MsgInit, MsgInitAck});
   endfunction
 
-  // The link, init and settle timers belong to the messenger and the stop
-  // controller. The holder reaches the log through the Abort message, and the
-  // log keeps only the first line of a torn pair.
+  // The access, init and settle timers belong to the executor, the messenger
+  // and the stop controller. The holder reaches the log through the Abort
+  // message, and the log keeps only the first line of a torn pair.
   logic unused_inputs;
 
   assign unused_inputs = ^{
-    timers.link_timeout,
+    timers.access_timeout,
     timers.ack_interval,
     timers.link_down_replays,
     timers.init_timeout,
@@ -51,6 +53,55 @@ module pls_ras
   logic master;
 
   assign master = socket_id == master_socket;
+
+  // LIMITS OF THE EPOCH
+  // The master's limits are copied every cycle together with the local
+  // watchdog limit derived from them, and latched from that copy when
+  // StopReq is queued, so the StopReq and the watchdogs see one setting.
+  typedef logic [SumW-1:0] sum_t;
+
+  timer_t copy_stop_q;
+  timer_t copy_hold_q;
+  timer_t copy_flush_q;
+  timer_t copy_abort_q;
+  timer_t copy_local_q;
+  timer_t epoch_stop_q;
+  timer_t epoch_hold_q;
+  timer_t epoch_flush_q;
+  timer_t epoch_abort_q;
+  sum_t   derived_sum;
+
+  assign derived_sum = sum_t'(timers.stop_timeout) + sum_t'(timers.hold_timeout) +
+      sum_t'(timers.flush_timeout) + sum_t'(timers.abort_ack_timeout) +
+      sum_t'(timers.link_timeout) + sum_t'({timers.link_timeout, 1'b0});
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      copy_stop_q   <= TimerCfgDefault.stop_timeout;
+      copy_hold_q   <= TimerCfgDefault.hold_timeout;
+      copy_flush_q  <= TimerCfgDefault.flush_timeout;
+      copy_abort_q  <= TimerCfgDefault.abort_ack_timeout;
+      copy_local_q  <= TimerCfgDefault.local_timeout;
+      epoch_stop_q  <= TimerCfgDefault.stop_timeout;
+      epoch_hold_q  <= TimerCfgDefault.hold_timeout;
+      epoch_flush_q <= TimerCfgDefault.flush_timeout;
+      epoch_abort_q <= TimerCfgDefault.abort_ack_timeout;
+    end else begin
+      copy_stop_q  <= timers.stop_timeout;
+      copy_hold_q  <= timers.hold_timeout;
+      copy_flush_q <= timers.flush_timeout;
+      copy_abort_q <= timers.abort_ack_timeout;
+      copy_local_q <= derived_sum[SumW-1:TimerW] != '0 ? '1 : derived_sum[TimerW-1:0];
+      if (watch.stop_latch) begin
+        epoch_stop_q  <= copy_stop_q;
+        epoch_hold_q  <= copy_hold_q;
+        epoch_flush_q <= copy_flush_q;
+        epoch_abort_q <= copy_abort_q;
+      end
+    end
+  end
+
+  assign watch.local_limit = copy_local_q;
 
   // SEQUENCER WATCHDOGS
   seq_phase_e   phase_q;
@@ -70,24 +121,24 @@ module pls_ras
 
   always_comb begin
     watched     = 1'b1;
-    phase_limit = timers.stop_timeout;
+    phase_limit = epoch_stop_q;
     phase_cause = CauseStopTimeout;
     unique case (watch.phase)
       PhaseStop: begin
-        phase_limit = timers.stop_timeout;
+        phase_limit = epoch_stop_q;
         phase_cause = CauseStopTimeout;
       end
       PhaseHold: begin
-        phase_limit = timers.hold_timeout;
+        phase_limit = epoch_hold_q;
         phase_cause = CauseHoldTimeout;
       end
       PhaseFlush: begin
-        phase_limit = timers.flush_timeout;
+        phase_limit = epoch_flush_q;
         phase_cause = CauseFlushTimeout;
       end
       // The sequencer reads a request during the abort as the abort-ack timeout
       PhaseAbort: begin
-        phase_limit = timers.abort_ack_timeout;
+        phase_limit = epoch_abort_q;
         phase_cause = CauseNone;
       end
       default: watched = 1'b0;
@@ -130,14 +181,26 @@ module pls_ras
   end
 
   // LOCAL WATCHDOG
+  // Armed with the larger of the master's limit from the last StopReq and
+  // this copy's own.
   timer_t local_elapsed_q;
   logic   local_fired_q;
   logic   local_expired;
+  timer_t stop_limit_q;
+  timer_t local_limit_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      local_limit_q <= TimerCfgDefault.local_timeout;
+    end else begin
+      local_limit_q <= stop_limit_q > timers.local_timeout ? stop_limit_q : timers.local_timeout;
+    end
+  end
 
   // The release waits for the executor to finish its accesses, or an aborted
   // write could land after the agents run again.
   assign local_expired = rst_n && localwd.stopped && !local_fired_q &&
-      local_elapsed_q >= timers.local_timeout && holder.access_idle;
+      local_elapsed_q >= local_limit_q && holder.access_idle;
   assign localwd.release_agents = local_expired;
 
   always_ff @(posedge clk) begin
@@ -184,6 +247,7 @@ module pls_ras
     if (!rst_n) begin
       stop_epoch_q   <= '0;
       stop_holder_q  <= '0;
+      stop_limit_q   <= '0;
       abort_cause_q  <= CauseNone;
       abort_epoch_q  <= '0;
       abort_holder_q <= '0;
@@ -192,6 +256,7 @@ module pls_ras
         if (msg_rx.valid[s] && msg_rx.msg[s].mtype == MsgStopReq) begin
           stop_epoch_q  <= msg_rx.msg[s].epoch;
           stop_holder_q <= msg_rx.msg[s].requester;
+          stop_limit_q  <= msg_rx.msg[s].local_limit;
         end
         if (msg_rx.valid[s] && msg_rx.msg[s].mtype == MsgAbort) begin
           abort_cause_q  <= msg_rx.msg[s].cause;
@@ -248,6 +313,13 @@ module pls_ras
     event_entry[EvReplay].cause = CauseLinkLoss;
     event_entry[EvReplay].epoch = linkstat.replay_epoch;
     event_entry[EvReplay].socket = linkstat.replay_socket;
+
+    event_valid[EvAccess] = holder.expired_valid;
+    event_entry[EvAccess].cause = CauseAccessTimeout;
+    event_entry[EvAccess].epoch = stop_epoch_q;
+    event_entry[EvAccess].socket = socket_id;
+    event_entry[EvAccess].requester = stop_holder_q;
+    event_entry[EvAccess].addr = holder.expired_addr;
   end
 
   // REPORT

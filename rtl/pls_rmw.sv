@@ -6,6 +6,7 @@ module pls_rmw
     input logic    rst_n,
     input socket_t socket_id,
     input socket_t master_socket,
+    input timer_t  access_timeout,
 
     pls_exec_if.rmw        exec,
     pls_msg_rx_if.consumer msg_rx,  // Abort, Resume, Init
@@ -117,7 +118,14 @@ module pls_rmw
   logic [NumSlots-1:0] outstanding_d;
   logic req_valid_q;
   fab_req_t req_q;
-  logic read1_todo_q;
+  logic read_todo_q;  // the second read of a pair is still to be issued
+  logic todo_line_q;
+  logic todo_gated_q;  // an MMIO read, issued only after the other line's read returned clean
+  logic committed_q;  // an MMIO read was issued, so an Abort no longer cancels
+  logic expired_q;  // an MMIO access expired
+  logic timed_q;  // an MMIO access is being timed
+  slot_t timed_slot_q;
+  timer_t access_count_q;
   logic [1:0] read_wait_q;
   logic [1:0] read_wait_d;
   logic second_q;  // the write in flight is the second of a pair
@@ -164,6 +172,7 @@ module pls_rmw
   logic abort_done_q;
   epoch_t abort_epoch_q;
   logic abort_committed_q;
+  logic abort_debt_q;
   logic torn_valid_q;
 
   node_t own_node;
@@ -220,6 +229,21 @@ module pls_rmw
   assign start_line1 = exec.start_op.lclass == ClassSplitPage ?
       {start_req.page_hi, {(PageOffsetW - LineOffsetW) {1'b0}}} :
       start_req.addr[PaW-1:LineOffsetW] + line_addr_t'(1);
+
+  // READ ORDER
+  // The MMIO read is the commit point, so a pair reads its other line first
+  // and issues the MMIO read only once that data is known to be clean.
+  logic start_mmio0;
+  logic start_mmio1;
+  logic start_first;  // line read first
+  logic start_gated;
+  logic start_commit;
+
+  assign start_mmio0  = start_req.attr == AttrMmio;
+  assign start_mmio1  = start_attr1 == AttrMmio;
+  assign start_first  = start_two_lines && start_mmio0 && !start_mmio1;
+  assign start_gated  = start_two_lines && (start_first ? start_mmio0 : start_mmio1);
+  assign start_commit = start_first ? start_mmio1 : start_mmio0;
 
   always_ff @(posedge clk) begin
     if (start_fire) begin
@@ -354,7 +378,13 @@ module pls_rmw
   logic load_line;
   logic cur_line;
   logic line_done;
-  logic read1_todo_d;
+  logic read_todo_d;
+  logic abort_stop;
+  logic first_clean;
+  logic skip_read;
+  logic issue_read;
+  logic expire_now;
+  logic [1:0] read_cleared;
   logic second_d;
   logic [1:0] poison_todo_d;
   logic unlock_fire;
@@ -369,17 +399,36 @@ module pls_rmw
   assign cur_line = two_lines_q && (first1_q ^ second_q);
   assign line_done = (done_kind[AccWrite][cur_line] && !mmio[cur_line]) ||
       done_kind[AccConfirm][cur_line];
-  assign read_wait_d = read_wait_q & ~done_kind[AccRead];
+  assign abort_stop = abort_pending_q && !committed_q;
+
+  // A gated read is dropped when the first read came back poisoned or expired
+  assign first_clean = !read_wait_q[!todo_line_q];
+  assign skip_read = state_q == StRead && read_todo_q && todo_gated_q && !abort_stop &&
+      first_clean && (poison_q || expired_q);
+  assign issue_read = state_q == StRead && read_todo_q && req_free && !abort_stop &&
+      (!todo_gated_q || first_clean) && !skip_read;
+
+  always_comb begin
+    read_cleared = done_kind[AccRead];
+    if (skip_read) begin
+      read_cleared[todo_line_q] = 1'b1;
+    end
+    if (expire_now && timed_slot_q[SlotW-1:1] == AccRead) begin
+      read_cleared[timed_slot_q[0]] = 1'b1;
+    end
+  end
+
+  assign read_wait_d = read_wait_q & ~read_cleared;
   assign unlock_fire = msg_tx.valid && msg_tx.ready;
-  assign release_ok = !debt_q || resume_seen_q;
-  assign done_fire = exec.done_valid && exec.done_ready;
+  assign release_ok  = !debt_q || resume_seen_q;
+  assign done_fire   = exec.done_valid && exec.done_ready;
 
   always_comb begin
     state_d = state_q;
     load = 1'b0;
     load_kind = AccRead;
     load_line = 1'b0;
-    read1_todo_d = read1_todo_q;
+    read_todo_d = read_todo_q;
     second_d = second_q;
     poison_todo_d = poison_todo_q;
     go_result = 1'b0;
@@ -390,27 +439,30 @@ module pls_rmw
       StIdle: begin
         if (start_fire) begin
           state_d = start_aborted ? StResult : StRead;
-          read1_todo_d = start_two_lines && !start_aborted;
+          read_todo_d = start_two_lines && !start_aborted;
           second_d = 1'b0;
           result_status = start_aborted ? RspFaultAbort : RspOk;
         end
       end
 
-      // Reads are issued back to back. An Abort stops the second one and
-      // lets the issued ones complete.
+      // Reads without an MMIO line are issued back to back. An Abort before
+      // the commit stops the second one and lets the issued ones complete.
       StRead: begin
-        if (read1_todo_q && req_free && !abort_pending_q) begin
+        if (issue_read) begin
           load = 1'b1;
           load_kind = AccRead;
-          load_line = 1'b1;
-          read1_todo_d = 1'b0;
+          load_line = todo_line_q;
+          read_todo_d = 1'b0;
         end
-        if (abort_pending_q) begin
+        if (skip_read) begin
+          read_todo_d = 1'b0;
+        end
+        if (abort_stop) begin
           if (outstanding_q == '0 && !req_valid_q) begin
             go_result = 1'b1;
             result_status = RspFaultAbort;
           end
-        end else if (read_wait_d == '0 && !read1_todo_q) begin
+        end else if (read_wait_d == '0 && !read_todo_q) begin
           state_d = StAlu;
         end
       end
@@ -418,9 +470,12 @@ module pls_rmw
       StAlu: state_d = StIssue;
 
       StIssue: begin
-        if (abort_pending_q) begin
+        if (abort_stop) begin
           go_result = 1'b1;
           result_status = RspFaultAbort;
+        end else if (expired_q) begin
+          state_d = StUnlock;
+          result_status = RspError;
         end else if (poison_q) begin
           state_d = StUnlock;
           result_status = RspFaultPoison;
@@ -437,6 +492,10 @@ module pls_rmw
       // The second line is written only after the first has completed, so an
       // Abort between them leaves exactly one line written.
       StWrite: begin
+        if (expire_now) begin
+          state_d = StUnlock;
+          result_status = RspError;
+        end
         if (done_kind[AccWrite][cur_line] && mmio[cur_line]) begin
           load = 1'b1;
           load_kind = AccConfirm;
@@ -444,7 +503,7 @@ module pls_rmw
         end
         if (line_done) begin
           if (two_lines_q && !second_q) begin
-            if (abort_pending_q) begin
+            if (abort_stop) begin
               state_d = StPoison;
               poison_todo_d = {cacheable[1], cacheable[0]};
             end else begin
@@ -499,13 +558,13 @@ module pls_rmw
   tag_t start_tag;
   tag_t load_tag;
 
-  assign start_tag = {gen_q + gen_t'(1), slot_of(AccRead, 1'b0)};
+  assign start_tag = {gen_q + gen_t'(1), slot_of(AccRead, start_first)};
   assign load_tag = {gen_q, slot_of(load_kind, load_line)};
   assign first_req = make_req(
       AccRead,
-      start_req.attr,
-      start_req.addr,
-      start_be[LineBytes-1:0],
+      start_first ? start_attr1 : start_req.attr,
+      start_first ? {start_line1, {LineOffsetW{1'b0}}} : start_req.addr,
+      start_first ? line_be_t'(start_be[LineBytes+:OperandBytes]) : start_be[LineBytes-1:0],
       '0,
       start_tag,
       own_node,
@@ -548,6 +607,9 @@ module pls_rmw
   // OUTSTANDING ACCESSES
   always_comb begin
     outstanding_d = outstanding_q & ~done_vec;
+    if (expire_now) begin
+      outstanding_d[timed_slot_q] = 1'b0;
+    end
     if (req_valid_q && fb_req.ready) begin
       outstanding_d[req_q.tag[SlotW-1:0]] = 1'b1;
     end
@@ -560,7 +622,11 @@ module pls_rmw
       gen_q <= '0;
       op_seen_q <= 1'b0;
       outstanding_q <= '0;
-      read1_todo_q <= 1'b0;
+      read_todo_q <= 1'b0;
+      todo_line_q <= 1'b0;
+      todo_gated_q <= 1'b0;
+      committed_q <= 1'b0;
+      expired_q <= 1'b0;
       read_wait_q <= '0;
       second_q <= 1'b0;
       poison_todo_q <= '0;
@@ -573,7 +639,7 @@ module pls_rmw
     end else begin
       state_q <= state_d;
       outstanding_q <= outstanding_d;
-      read1_todo_q <= read1_todo_d;
+      read_todo_q <= read_todo_d;
       second_q <= second_d;
       poison_todo_q <= poison_todo_d;
       status_q <= result_status;
@@ -586,6 +652,10 @@ module pls_rmw
         poison_q <= 1'b0;
         debt_q <= 1'b0;
         unlock_sent_q <= 1'b0;
+        todo_line_q <= !start_first;
+        todo_gated_q <= start_gated;
+        committed_q <= start_commit && !start_aborted;
+        expired_q <= 1'b0;
       end else begin
         read_wait_q <= read_wait_d;
 
@@ -599,11 +669,63 @@ module pls_rmw
         if (unlock_fire) begin
           unlock_sent_q <= 1'b1;
         end
+        if (load && load_kind == AccRead && mmio[load_line]) begin
+          committed_q <= 1'b1;
+        end
+        if (expire_now) begin
+          expired_q <= 1'b1;
+        end
       end
 
       if (state_q == StAlu) begin
         write_q <= alu_write;
       end
+    end
+  end
+
+  // ACCESS TIMER
+  // At most one MMIO access is outstanding at a time, so one timer covers
+  // them. An expired access is dropped from the outstanding set, and its
+  // late completion is stray.
+  logic   issue_fire;
+  logic   expired_pulse_q;
+  paddr_t expired_addr_q;
+
+  assign issue_fire = req_valid_q && fb_req.ready;
+  assign expire_now = timed_q && outstanding_q[timed_slot_q] && !done_vec[timed_slot_q] &&
+      access_count_q >= access_timeout;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      timed_q <= 1'b0;
+      access_count_q <= '0;
+    end else if (issue_fire && req_q.attr == AttrMmio) begin
+      timed_q <= 1'b1;
+      access_count_q <= timer_t'(1);
+    end else if (timed_q && !outstanding_q[timed_slot_q]) begin
+      timed_q <= 1'b0;
+    end else if (timed_q && access_count_q != '1) begin
+      access_count_q <= access_count_q + timer_t'(1);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (issue_fire && req_q.attr == AttrMmio) begin
+      timed_slot_q <= req_q.tag[SlotW-1:0];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      expired_pulse_q <= 1'b0;
+    end else begin
+      expired_pulse_q <= expire_now;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (expire_now) begin
+      expired_addr_q <= line_addr[timed_slot_q[0]];
     end
   end
 
@@ -715,6 +837,7 @@ module pls_rmw
       abort_done_q <= 1'b0;
       abort_epoch_q <= '0;
       abort_committed_q <= 1'b0;
+      abort_debt_q <= 1'b0;
       torn_valid_q <= 1'b0;
     end else begin
       if (abort_now) begin
@@ -727,9 +850,11 @@ module pls_rmw
       if (owed_fire) begin
         abort_epoch_q <= epoch_q;
         abort_committed_q <= unlock_sent_q;
+        abort_debt_q <= debt_q;
       end else if (imm_fire) begin
         abort_epoch_q <= imm_epoch_q;
         abort_committed_q <= imm_committed_q;
+        abort_debt_q <= 1'b0;
       end
     end
   end
@@ -749,6 +874,9 @@ module pls_rmw
   assign holder.abort_done = abort_done_q;
   assign holder.abort_epoch = abort_epoch_q;
   assign holder.abort_committed = abort_committed_q;
+  assign holder.abort_debt = abort_debt_q;
+  assign holder.expired_valid = expired_pulse_q;
+  assign holder.expired_addr = expired_addr_q;
   assign holder.torn_valid = torn_valid_q;
   assign holder.torn_addr0 = line_addr[0];
   assign holder.torn_addr1 = line_addr[1];

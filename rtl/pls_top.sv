@@ -475,6 +475,7 @@ module pls_top
       .rst_n        (rst_n),
       .socket_id    (socket_id_i),
       .master_socket(master_socket_i),
+      .access_timeout(timers.access_timeout),
       .exec         (exec),
       .msg_rx       (msg_rx),
       .msg_tx       (msg_tx[ProducerRmw]),

@@ -7,19 +7,25 @@ interface pls_watch_if;
   requester_t   holder;
   logic         abort_req;
   abort_cause_e abort_cause;
+  logic         stop_latch;  // StopReq queued, latch the limits of the epoch
+  timer_t       local_limit;  // local watchdog limit that StopReq carries
 
   modport seq(
       output phase,
       output epoch,
       output holder,
+      output stop_latch,
       input abort_req,
-      input abort_cause
+      input abort_cause,
+      input local_limit
   );
   modport ras(
       input phase,
       input epoch,
       input holder,
+      input stop_latch,
       output abort_req,
-      output abort_cause
+      output abort_cause,
+      output local_limit
   );
 endinterface

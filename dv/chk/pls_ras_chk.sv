@@ -12,6 +12,7 @@ module pls_ras_chk
     input epoch_t       epoch,
     input logic         abort_req,
     input abort_cause_e abort_cause,
+    input logic         stop_latch,
 
     input logic stopped,
     input logic release_agents,
@@ -39,12 +40,28 @@ module pls_ras_chk
   assign phase_changed = phase != $past(phase) || epoch != $past(epoch);
   assign phase_timeout = abort_req && abort_cause != CauseLinkLoss;
 
+  // The limits of an epoch are those set one cycle before its StopReq was queued
+  timer_cfg_t timers_q;
+  timer_cfg_t epoch_timers_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      timers_q <= TimerCfgDefault;
+      epoch_timers_q <= TimerCfgDefault;
+    end else begin
+      timers_q <= timers;
+      if (stop_latch) begin
+        epoch_timers_q <= timers_q;
+      end
+    end
+  end
+
   always_comb begin
     unique case (phase)
-      PhaseStop: phase_limit = timers.stop_timeout;
-      PhaseHold: phase_limit = timers.hold_timeout;
-      PhaseFlush: phase_limit = timers.flush_timeout;
-      default: phase_limit = timers.abort_ack_timeout;
+      PhaseStop: phase_limit = epoch_timers_q.stop_timeout;
+      PhaseHold: phase_limit = epoch_timers_q.hold_timeout;
+      PhaseFlush: phase_limit = epoch_timers_q.flush_timeout;
+      default: phase_limit = epoch_timers_q.abort_ack_timeout;
     endcase
   end
 
@@ -151,6 +168,7 @@ bind pls_ras pls_ras_chk u_chk (
     .epoch         (watch.epoch),
     .abort_req     (watch.abort_req),
     .abort_cause   (watch.abort_cause),
+    .stop_latch    (watch.stop_latch),
     .stopped       (localwd.stopped),
     .release_agents(localwd.release_agents),
     .err_valid     (err_valid),

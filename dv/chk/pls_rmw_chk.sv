@@ -30,6 +30,8 @@ module pls_rmw_chk
     input logic     din_valid,
     input logic     din_ready,
     input logic     din_debt,
+    input logic     din_hit,
+    input logic [1:0] stray,
 
     // Internal state
     input logic [NUM_SLOTS-1:0] outstanding
@@ -50,6 +52,8 @@ module pls_rmw_chk
   logic busy_q;
   logic unlock_sent_q;
   logic wrote_q;
+  logic mmio_read_q;  // the operation issued an MMIO read, its commit point
+  logic mmio_read;
   line_addr_t last_write_q;
 
   assign start_fire = start_valid && start_ready;
@@ -59,6 +63,8 @@ module pls_rmw_chk
   assign data_write = (req_flit.op == OpWriteUnique || req_flit.op == OpWriteNoSnoop) &&
       !req_flit.poison;
   assign quiet = outstanding == '0 && !req_valid;
+  assign mmio_read = req_flit.op == OpReadNoSnoop && req_flit.attr == AttrMmio &&
+      req_flit.byte_en != '0;
 
   // OPERATION BOOKKEEPING
   always_ff @(posedge clk) begin
@@ -66,11 +72,13 @@ module pls_rmw_chk
       busy_q <= 1'b0;
       unlock_sent_q <= 1'b0;
       wrote_q <= 1'b0;
+      mmio_read_q <= 1'b0;
     end else begin
       if (start_fire) begin
         busy_q <= 1'b1;
         unlock_sent_q <= 1'b0;
         wrote_q <= 1'b0;
+        mmio_read_q <= 1'b0;
       end else if (done_fire) begin
         busy_q <= 1'b0;
       end
@@ -79,6 +87,9 @@ module pls_rmw_chk
       end
       if (req_fire && data_write) begin
         wrote_q <= 1'b1;
+      end
+      if (req_fire && mmio_read) begin
+        mmio_read_q <= 1'b1;
       end
     end
   end
@@ -160,6 +171,20 @@ module pls_rmw_chk
                    req_flit.byte_en == '1)
   else $error("poison written to a line that is not cacheable");
 
+  // MMIO COMMIT
+  // Slots 0 and 1 are the reads of the two lines
+  a_mmio_read_last :
+  assert property (req_fire && mmio_read |-> outstanding[1:0] == '0 && !wrote_q)
+  else $error("MMIO read issued beside another read or after a write");
+
+  a_committed_unlock :
+  assert property (done_fire && mmio_read_q |-> unlock_sent_q)
+  else $error("operation past its commit point ended without Unlock");
+
+  a_stray_taken :
+  assert property (stray[1] |-> $past(din_valid && din_ready && !din_hit))
+  else $error("stray data reported without a stray data flit");
+
   // QUIET POINTS
   a_unlock_quiet :
   assert property (tx_valid |-> quiet)
@@ -224,5 +249,7 @@ bind pls_rmw pls_rmw_chk u_chk (
     .din_valid  (fb_din.valid),
     .din_ready  (fb_din.ready),
     .din_debt   (din_flit.debt),
+    .din_hit    (din_hit),
+    .stray      (events.rmw_stray),
     .outstanding(outstanding_q)
 );
