@@ -86,6 +86,7 @@ module pls_far_exec
   // MERGE STAGE
   logic          m_valid_q;
   merge_stage_t  m_q;
+  logic          m_wb_done_q;
   line_t         merged;
 
   // The whole pipeline moves together, so a line in flight is never parked.
@@ -256,9 +257,20 @@ module pls_far_exec
   assign merged              = line_merge(m_q.line, m_q.lane_value, m_q.be);
 
   // WRITE-BACK
-  assign wb_push.valid       = m_valid_q && m_q.write_back && !stall;
+  // A write-back is queued even while the pipeline stands still behind a full
+  // result queue, so a waiting access at the home does not depend on the
+  // response channel.
+  assign wb_push.valid       = m_valid_q && m_q.write_back && !m_wb_done_q;
   assign wb_push.flit.line   = m_q.line_addr;
   assign wb_push.flit.data   = merged;
   assign wb_push.flit.poison = m_q.poison;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !stall) begin
+      m_wb_done_q <= 1'b0;
+    end else if (wb_push.valid && wb_push.ready) begin
+      m_wb_done_q <= 1'b1;
+    end
+  end
 
 endmodule
