@@ -50,6 +50,10 @@ Unit boundaries
    * - ``pls_localwd_if``
      - local stop controller and recovery
      - agents stopped, their acknowledgements, and the watchdog release
+   * - ``pls_far_if``
+     - far tracker and far execute pipeline
+     - payload store, the step of the atomic leaving the ALU, the line of the
+       next chain head, and the hold of new arrivals
 
 Lock messages have five producers in a socket (intake, arbiter, sequencer, local
 stop controller and executor), each with its own ``msg_tx_t`` channel into the
@@ -122,13 +126,147 @@ two lines for both the read and the write.
 sides in the executor. The add is one 128-bit ``+`` masked to the size after the
 carry chain, minimum and maximum compare the masked values unsigned and correct
 with the sign bits of the size, and compare-and-swap compares only the bytes of
-the size. The far-atomics engine will reuse it.
+the size. The far-atomics engine uses it as well.
 
 An ``Abort`` that reaches an idle executor is remembered until the next
 ``Resume``, so a later start of that epoch is answered with an abort fault
 without touching the fabric. A start offered after the master's ``Init`` is
 refused the same way, because the ``Grant`` it came from was lost with the
 master.
+
+Far-atomics engine
+------------------
+
+Each home slice has its own ``pls_far``. It is built from a tracker
+(``pls_far_track``), an execute pipeline (``pls_far_exec``), a response merge
+(``pls_far_rsp``) and four 2-entry ``pls_fifo`` queues: line reads, write-backs,
+results and rejects. With ``FAR_ENABLE`` at 0 the slice gets ``pls_far_reject``
+instead, and the read and write-back channels stay idle.
+
+Tracker
+~~~~~~~
+
+An accepted atomic is registered in the arrival stage and checked there against
+the specification's status table. A malformed or unsupported atomic goes to the
+reject queue and takes no tracker entry. Every other atomic takes one of the 64
+entries from a free list and keeps it until it leaves the ALU stage. Its payload
+is written to the payload array at the entry's address, and its line is written
+to the entry's tag.
+
+A chain is a linked list of entries. The tail of a chain that later atomics may
+still join is marked open, so at most one entry per line is open. In the arrival
+cycle the line is compared with the tags of all 64 entries, and the hits are
+masked with the open bits. On a hit the new entry is linked behind the tail and
+becomes the open tail itself. Without a hit it opens a new chain and issues a
+read whose ``id`` is the entry number. The compare, the link and the allocation
+share the cycle, and the registered request is the only input, so the compare
+runs on stable tags. Ready is computed from flops only, so an arrival needs room
+in the read queue even when it turns out to join.
+
+``hs_line_wanted`` is registered and compared with the open tails in the next
+cycle by a second set of 64 comparators. A hit clears the open bit. An arrival to
+the same line in that cycle still joins, and its own entry is left closed.
+
+Execute pipeline
+~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 84
+
+   * - stage
+     - work
+   * - select
+     - The atomic in the ALU stage steps. If its entry has a successor, or an
+       arrival joins it in this cycle, the successor is selected and the
+       chain stays open. Otherwise its chain closes here. A chain head with
+       read data waiting takes every slot that no forward needs. The payload
+       array is read for the selected entry.
+   * - forwarding
+     - The line is either the head's read data or the merge of the previous
+       atomic's result. The old value is extracted at the offset and size.
+   * - ALU
+     - ``pls_alu`` on registered inputs. The result is queued and the entry
+       returns to the free list. The new value is repeated across a 16-byte
+       lane for the merge.
+   * - merge
+     - The new bytes are merged into the line. The merged line feeds the
+       forwarding stage of the successor in the same cycle, or goes to the
+       write-back queue if the chain closed.
+
+The merge and forwarding stages are one cycle, so a chain advances one atomic
+every 2 cycles. Operand extraction and the merge stay out of the ALU stage, which
+holds only the 128-bit add, the compares and the result select. An arrival that
+joins the stepping atomic in the select cycle has its payload passed from the
+arrival register, because its array write lands only at the end of that cycle.
+
+The whole pipeline moves together and stops only while the result queue or the
+write-back queue is full. A line in flight is therefore never parked, and there
+is no parked-line array. A write-back in the merge stage is still queued while
+the pipeline stands behind a full result queue, so a line that the home waits
+for does not depend on the response channel. A forward always has the select slot, because its line
+exists only in the merge stage of the next cycle. To keep two busy chains from
+starving a waiting head, the tracker stops taking arrivals once a head has waited
+8 cycles, until that head is selected.
+
+Read data enters a 2-entry buffer and leaves it from the forwarding stage. Its
+ready is low only while both entries are taken and none leaves. Poisoned read
+data sets a poison bit that travels with the line. Every atomic that sees it is
+answered ``RspFaultPoison`` with a zero result and writes nothing, and the
+write-back carries poison.
+
+Close and write-back
+~~~~~~~~~~~~~~~~~~~~
+
+The open bit of a tail is cleared in the select cycle in which its atomic steps
+without a successor, so an arrival from the next cycle on starts a new chain and
+reads the line again. The merged line enters the write-back queue in the cycle
+after the close and is offered to the home one cycle later. After
+``hs_line_wanted``, the
+atomics that had joined run at one every 2 cycles, and the last of them is
+written back 2 cycles after it left the ALU stage, well inside the
+specification's 16 cycles while the home takes write-backs.
+
+The engine holds ``hs_far_req`` ready low while the arrival stage is occupied and
+cannot move on: no free entry, a full read or reject queue, or a head waiting as
+above.
+
+Storage
+~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 20 56
+
+   * - array
+     - size
+     - ports per cycle
+   * - payload (``pls_ram_1r1w``)
+     - 64 x 282 bits
+     - one write in the arrival stage, one read in the select stage
+   * - tags
+     - 64 x 46 flops
+     - compared in parallel by arrivals and by ``hs_line_wanted``
+   * - links and open bits
+     - 64 x 8 flops
+     - one link and up to two closes
+   * - free list
+     - 64 x 6 flops
+     - one allocation and one release
+
+The payload holds operation, size, offset, operand, compare, requester and tag.
+At one atomic per cycle on distinct lines the array sees exactly one write and
+one read per cycle, and on one line one write per cycle and one read every
+2 cycles, so a second bank is not needed.
+
+Line-wide registers are the two read-data entries, the ALU and merge stage
+lines and the two write-back queue entries. We estimate about 9,100 flops per
+engine: 4,200 in the tracker (2,944 of them tags), 3,200 in the execute pipeline
+and 1,700 in the queues and the response register.
+
+Reset clears the open bits, the links, the free list, the pipeline valids and
+the queues, so no chain is open after reset. Ready stays low on
+``hs_far_req`` and ``hs_far_rdata`` throughout reset.
 
 Messenger
 ---------
