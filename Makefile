@@ -3,7 +3,7 @@
 BUILD ?= build
 export TMPDIR := /tmp
 
-.PHONY: all ci lint elab test model formal mutants synth clean
+.PHONY: all ci lint elab test model formal mutants synth sta clean
 
 all: lint elab test
 
@@ -32,11 +32,23 @@ formal:
 mutants:
 	@bash scripts/mutants.sh $(BUILD)/mutants
 
-# Synthesis and floorplan timing of the whole block in ASAP7, outside CI
+# Synthesis and slow-corner timing in ASAP7, outside CI. The flow runs in
+# SYN_DIR, outside the repository. DESIGN picks a unit to synthesize alone.
+SYN_DIR ?= $(abspath $(CURDIR)/../synth_build)
+DESIGN ?= pls_top
+SYN_WORK = $(SYN_DIR)/$(DESIGN)
+SYN_FLOW = $(MAKE) -C $(SYN_WORK) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+  PLS_ROOT=$(CURDIR) DESIGN_NAME=$(DESIGN) WORK_HOME=$(SYN_WORK) NUM_CORES=2
+
 synth:
-	@mkdir -p $(BUILD)/syn
-	$(MAKE) -C $(BUILD)/syn -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
-	  PLS_ROOT=$(CURDIR) WORK_HOME=$(CURDIR)/$(BUILD)/syn NUM_CORES=$$(nproc) synth
+	@mkdir -p $(SYN_WORK)
+	$(SYN_FLOW) synth
+	@$(MAKE) --no-print-directory sta
+
+sta:
+	$(SYN_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/sta.tcl RUN_LOG_NAME_STEM=pls_sta
+	@python3 scripts/syn_report.py $(SYN_WORK)/reports/asap7/$(DESIGN)/base \
+	  $(SYN_WORK)/results/asap7/$(DESIGN)/base
 
 clean:
 	rm -rf $(BUILD)

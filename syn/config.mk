@@ -1,13 +1,26 @@
 export PLATFORM = asap7
-export DESIGN_NAME = pls_top
-export DESIGN_NICKNAME = pls_top
+export DESIGN_NAME ?= pls_top
+export DESIGN_NICKNAME ?= $(DESIGN_NAME)
+
+# SOURCES
+# PLS_RTL names the source folder and PLS_FILES its file list, so a unit can be
+# synthesized alone from the same config.
+export PLS_RTL ?= $(PLS_ROOT)/rtl
+export PLS_FILES ?= $(PLS_RTL)/pls.f
+export VERILOG_FILES = $(addprefix $(PLS_RTL)/,$(shell cat $(PLS_FILES)))
+export VERILOG_DEFINES = -D PLS_RAM_MACROS
+export SDC_FILE = $(PLS_ROOT)/syn/constraint.sdc
 
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
-export VERILOG_FILES = $(addprefix $(PLS_ROOT)/rtl/,$(shell cat $(PLS_ROOT)/rtl/pls.f))
-export SDC_FILE = $(PLS_ROOT)/syn/constraint.sdc
 export ADDER_MAP_FILE :=
 
+# RAM MACROS
+export ADDITIONAL_LEFS = $(foreach m,$(PLS_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
+export ADDITIONAL_LIBS = $(foreach m,$(PLS_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
+PLS_MACROS = fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64
+
+# CORNERS
 export CORNER = WC
 export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)

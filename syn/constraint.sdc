@@ -1,18 +1,23 @@
-current_design pls_top
+current_design $::env(DESIGN_NAME)
 
+# CLOCK
 set clk_period 3000
-set io_max [expr $clk_period * 0.2]
-set io_min 20
-
 create_clock -name core_clock -period $clk_period [get_ports clk]
 
-set data_inputs [lsearch -inline -all -not -exact [all_inputs -no_clocks] [get_ports rst_n]]
-set_input_delay -max $io_max -clock core_clock $data_inputs
-set_input_delay -min $io_min -clock core_clock $data_inputs
+# PORT DELAYS
+# Every port sees 20% of the period outside the block at the slow corner and
+# 2% at the fast corner, so a port path keeps 80% of the cycle inside.
+set io_max_fraction 0.20
+set io_min_fraction 0.02
+set io_max [expr {$clk_period * $io_max_fraction}]
+set io_min [expr {$clk_period * $io_min_fraction}]
+
+set inputs [all_inputs -no_clocks]
+set_input_delay -max $io_max -clock core_clock $inputs
+set_input_delay -min $io_min -clock core_clock $inputs
 set_output_delay -max $io_max -clock core_clock [all_outputs]
 set_output_delay -min $io_min -clock core_clock [all_outputs]
 
-# The reset is a synchronous data input with a full cycle, and its tree is
-# built after placement, so it is timed as a data pin with the other inputs.
-set_input_delay -max $io_max -clock core_clock [get_ports rst_n]
-set_input_delay -min $io_min -clock core_clock [get_ports rst_n]
+# The reset is synchronous and is timed like any data input, because every
+# flop must leave reset in the same cycle. Its fan-out is buffered only after
+# placement, so synthesis timing reports leave out paths from rst_n.
