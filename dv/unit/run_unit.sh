@@ -17,6 +17,7 @@ time_limit=${UNIT_TIME_LIMIT:-300}
 case $unit in
   ioshim) tests="order drain_hold drain_push hold_debt link_order mmio reset_settle" ;;
   arb) tests="order same_cycle deny eligible drop_init fairness non_master back_to_back" ;;
+  far) tests="ops errors random backpressure rate chain close same_cycle reset" ;;
   xmsg) tests="deliver loss dup replay credits broadcast idle_ack link_down per_source init_wait both_restart" ;;
   *) echo "FAIL $unit: unknown unit"; echo "0 passed, 1 failed"; exit 1 ;;
 esac
@@ -43,16 +44,17 @@ fail_all() {
 }
 
 # UNIT PRESENCE
-# A file that ends its port list with endmodule has no logic yet.
+# A file whose only statement is its port list has no logic yet.
 unit_file=$rtl/pls_$unit.sv
 [ -f "$unit_file" ] || fail_all "missing $unit_file"
 if sed -e 's://.*$::' "$unit_file" | tr -s ' \t' ' ' | grep -v '^ *$' | tr '\n' ' ' |
-  grep -Eq '\) *; *endmodule *$'; then
+  sed -e 's/import [^;]*;//g' | grep -Eq '^[^;]*\) *; *endmodule *$'; then
   fail_all "pls_$unit has no body yet"
 fi
 
 # BUILD
 sources=("$rtl/pls_pkg.sv")
+for f in "$rtl"/pls_*_pkg.sv; do [ -f "$f" ] && sources+=("$f"); done
 for f in "$rtl"/pls_*_if.sv; do sources+=("$f"); done
 sources+=("$unit_file")
 checker=$root/dv/chk/pls_${unit}_chk.sv
@@ -61,7 +63,7 @@ sources+=("$tb_dir/tb_pls_$unit.sv")
 
 rm -rf "$work/obj"
 mkdir -p "$work"
-if ! verilator --binary --timing --assert --timescale 1ns/1ps -Wno-fatal -Werror-PINMISSING -O2 -j 4 \
+if ! verilator --binary --timing --assert --timescale 1ns/1ps -Wno-fatal -Werror-PINMISSING -O2 -j "${JOBS:-4}" \
   --top-module "tb_pls_$unit" --Mdir "$work/obj" -o "tb_pls_$unit" \
   -I"$rtl" -I"$tb_dir" -y "$rtl" +libext+.sv \
   "${sources[@]}" >"$work/build.log" 2>&1; then
