@@ -18,34 +18,67 @@ failed=0
 declare -A built
 
 # BUILD
+# A socket field such as 2:far_off names a variant with one parameter changed.
+variant_params() {
+  case "$1" in
+    "") ;;
+    far_off) echo "-GFAR_ENABLE=0" ;;
+    *) return 1 ;;
+  esac
+}
+
+# Until the far-atomics engine is in the file list, the block behaves as a build
+# with FAR_ENABLE at 0, and the testbench is built to expect that.
+rtl_list="${PLS_RTL:-$repo/rtl}/pls.f"
+far_default=""
+if ! grep -q 'pls_far\.sv' "$rtl_list"; then
+  far_default="-GFAR_ENABLE=0"
+  echo "pls_far is not in $rtl_list, every build expects FAR_ENABLE at 0" >&2
+fi
+
 build_one() {
-  local sockets="$1"
-  local out="$build/s$sockets"
+  local config="$1"
+  local sockets="${config%%:*}"
+  local variant=""
+  [[ "$config" == *:* ]] && variant="${config#*:}"
+  local out="$build/s${config/:/_}"
+  local params
   local checkers=()
+  if ! params="$(variant_params "$variant")"; then
+    echo "unknown build variant $variant" > "$out.error"
+    return 1
+  fi
   if compgen -G "$repo/dv/chk/*.sv" > /dev/null; then
     checkers=("$repo"/dv/chk/*.sv)
   fi
   mkdir -p "$out"
+  # shellcheck disable=SC2086
   (cd "$repo" && verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
       -O2 -j "$jobs" --x-assign unique --x-initial unique \
-      -GNUM_SOCKETS="$sockets" --top-module tb_top \
-      -Irtl -Idv/tb \
+      -GNUM_SOCKETS="$sockets" $far_default $params --top-module tb_top \
+      -Irtl -Idv/tb -Idv/unit/far \
       -F "${PLS_RTL:-$repo/rtl}/pls.f" "${checkers[@]}" -f dv/tb/tb.f \
       --Mdir "$out" -o tb_top) > "$out/build.log" 2>&1
 }
 
-# Both socket counts build at once.
+# One build per socket count and variant that the list uses, all at once.
 declare -A build_pid
-for sockets in ${SOCKETS:-2 4}; do
-  build_one "$sockets" &
-  build_pid[$sockets]=$!
+configs=()
+while read -r name sockets seed extra; do
+  [[ -z "${name:-}" || "$name" == \#* ]] && continue
+  [[ " ${SOCKETS:-2 4} " == *" ${sockets%%:*} "* ]] || continue
+  [[ " ${configs[*]} " == *" $sockets "* ]] || configs+=("$sockets")
+done < "$list"
+for config in "${configs[@]}"; do
+  build_one "$config" &
+  build_pid[$config]=$!
 done
-for sockets in ${SOCKETS:-2 4}; do
-  if wait "${build_pid[$sockets]}"; then
-    built[$sockets]=1
+for config in "${configs[@]}"; do
+  if wait "${build_pid[$config]}"; then
+    built[$config]=1
   else
-    built[$sockets]=0
-    echo "build at $sockets sockets failed, see $build/s$sockets/build.log" >&2
+    built[$config]=0
+    echo "build $config failed, see $build/s${config/:/_}/build.log" >&2
   fi
 done
 
@@ -56,7 +89,7 @@ run_one() {
   local log="$build/$label.log"
   local status reason
   # shellcheck disable=SC2086
-  timeout "$timeout_s" "$build/s$sockets/tb_top" +verilator+rand+reset+2 \
+  timeout "$timeout_s" "$build/s${sockets/:/_}/tb_top" +verilator+rand+reset+2 \
       +verilator+seed+"$seed" +seed="$seed" +test="$name" ${extra:-} > "$log" 2>&1
   status=$?
   if [[ $status -eq 124 ]]; then
@@ -74,10 +107,10 @@ run_one() {
 labels=()
 while read -r name sockets seed extra; do
   [[ -z "${name:-}" || "$name" == \#* ]] && continue
-  label="$name.s$sockets.seed$seed"
+  label="$name.s${sockets/:/.}.seed$seed"
   labels+=("$label")
   if [[ "${built[$sockets]:-0}" != 1 ]]; then
-    echo "FAIL $label: testbench did not build at $sockets sockets" > "$build/$label.result"
+    echo "FAIL $label: testbench did not build for $sockets" > "$build/$label.result"
     continue
   fi
   while [[ $(jobs -rp | wc -l) -ge $test_jobs ]]; do

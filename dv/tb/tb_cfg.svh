@@ -125,6 +125,10 @@ class tb_cfg;
   bit device_hold_cpl = 1'b0;
 
   // home
+  bit far_enable = 1'b1;  // the copies carry the far-atomics engine
+  int unsigned far_probe_pct = 0;  // the home's own access to a held far line, per cycle
+  int unsigned far_poison_permille = 0;  // a far line goes bad between chains
+  int unsigned far_scrub_permille = 0;  // the home rewrites a far line between chains
   int unsigned rmw_write_latency = 0;  // home latency of executor writes, when not zero
   int unsigned dir_capacity = 12;
   int unsigned scrub_permille = 2;

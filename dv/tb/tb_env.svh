@@ -32,7 +32,6 @@ class tb_env;
   tb_delay_q #(fab_data_t) fr_din_q[MaxSockets][NumRootPorts];
   tb_delay_q #(fab_req_t) fr_tgt_q[MaxSockets][NumRootPorts];
   tb_delay_q #(fab_req_t) far_req_q[MaxSockets][NumHomeSlices];
-  tb_delay_q #(far_rdata_t) far_rdata_q[MaxSockets][NumHomeSlices];
   tb_delay_q #(fab_rsp_t) rmw_rsp_q[MaxSockets];
   tb_delay_q #(fab_data_t) rmw_din_q[MaxSockets];
 
@@ -76,6 +75,8 @@ class tb_env;
   string first_error = "";
   int unsigned far_atomics = 0;
   fab_req_t far_open[MaxSockets][NumHomeSlices][$];  // delivered, not yet answered
+  bit far_direct[MaxSockets][NumHomeSlices][int];  // placed at the home by a test, by key
+  int unsigned far_during_stop = 0;  // atomics accepted while a stop was open
 
   // release tracking for the latency measurement
   bit ready_seen_low[MaxSockets][NumClusters];
@@ -112,7 +113,6 @@ class tb_env;
       for (int h = 0; h < NumHomeSlices; h++) begin
         homes[s][h] = new(this, s, h);
         far_req_q[s][h] = new();
-        far_rdata_q[s][h] = new();
       end
       rmw_rsp_q[s] = new();
       rmw_din_q[s] = new();
@@ -237,6 +237,19 @@ class tb_env;
     far_req_q[socket][slice].push(req, cycle + 1);
   endfunction
 
+  // An atomic that a test places at the home directly. Its result goes nowhere.
+  function void far_inject(int unsigned socket, int unsigned slice, fab_req_t req, longint when);
+    far_atomics++;
+    far_direct[socket][slice][tb_far_ref::key_of(req.src, req.tag)] = 1'b1;
+    far_req_q[socket][slice].push(req, when);
+  endfunction
+
+  function void configure_far(bit enable);
+    cfg.far_enable = enable;
+    for (int s = 0; s < MaxSockets; s++)
+    for (int h = 0; h < NumHomeSlices; h++) homes[s][h].far_model.far_enable = enable;
+  endfunction
+
   // PASS-THROUGH MATCHING
   // Requests entering the fabric while the executor holds the lock
   function void check_hold(int unsigned socket, string channel);
@@ -334,11 +347,13 @@ class tb_env;
       if (v.hs_far_req_fire_q[h]) begin
         v.hs_far_req_valid[h] = 1'b0;
         far_open[s][h].push_back(far_req_q[s][h].front());
+        homes[s][h].far_accept(far_req_q[s][h].front(), cycle - 1);
+        if (model.open_epoch >= 0) far_during_stop++;
         far_req_q[s][h].pop();
       end
       if (v.hs_far_rdata_fire_q[h]) begin
         v.hs_far_rdata_valid[h] = 1'b0;
-        far_rdata_q[s][h].pop();
+        homes[s][h].far_rdata_taken(drive_hs_far_rdata[s][h]);
       end
     end
     if (v.rmw_rsp_fire_q[0]) begin
@@ -450,6 +465,7 @@ class tb_env;
     for (int h = 0; h < NumHomeSlices; h++) begin
       if (v.hs_far_rsp_fire_q[h]) begin
         bit known;
+        int key;
         known = 1'b0;
         foreach (far_open[s][h][i])
         if (far_open[s][h][i].src == v.hs_far_rsp_flit_q[h].dst &&
@@ -467,18 +483,24 @@ class tb_env;
                 v.hs_far_rsp_flit_q[h].dst.agent,
                 v.hs_far_rsp_flit_q[h].tag
                 ));
-        send_rsp(s, v.hs_far_rsp_flit_q[h], 0);
+        homes[s][h].far_model.response(v.hs_far_rsp_flit_q[h]);
+        homes[s][h].far_rsp_pending = 1'b0;
+        key = tb_far_ref::key_of(v.hs_far_rsp_flit_q[h].dst, v.hs_far_rsp_flit_q[h].tag);
+        if (far_direct[s][h].exists(key)) far_direct[s][h].delete(key);
+        else send_rsp(s, v.hs_far_rsp_flit_q[h], 0);
+      end
+      if (v.hs_far_rd_fire_q[h] && v.hs_far_wb_fire_q[h]) homes[s][h].far_both++;
+      if (v.hs_far_wb_fire_q[h]) begin
+        homes[s][h].far_wb_pending = 1'b0;
+        if (!cfg.far_enable)
+          error($sformatf("home slice %0d.%0d: far-atomic write-back without the engine", s, h));
+        else homes[s][h].far_write_back(v.hs_far_wb_flit_q[h]);
       end
       if (v.hs_far_rd_fire_q[h]) begin
-        far_rdata_t rdata;
-        error($sformatf("home slice %0d.%0d: far-atomic line read without the engine", s, h));
-        rdata.id = v.hs_far_rd_flit_q[h].id;
-        rdata.data = mem.read_actual(v.hs_far_rd_flit_q[h].line);
-        rdata.poison = 1'b0;
-        far_rdata_q[s][h].push(rdata, cycle + cfg.home_latency_min);
+        if (!cfg.far_enable)
+          error($sformatf("home slice %0d.%0d: far-atomic line read without the engine", s, h));
+        else homes[s][h].far_read(v.hs_far_rd_flit_q[h]);
       end
-      if (v.hs_far_wb_fire_q[h])
-        error($sformatf("home slice %0d.%0d: far-atomic write-back without the engine", s, h));
     end
     if (v.rmw_req_fire_q[0]) begin
       model.rmw_request(s, v.rmw_req_flit_q[0]);
@@ -539,12 +561,25 @@ class tb_env;
     end
     for (int h = 0; h < NumHomeSlices; h++) begin
       `TB_PRESENT_DQ(v, hs_far_req, h, far_req_q[s][h])
-      `TB_PRESENT_DQ(v, hs_far_rdata, h, far_rdata_q[s][h])
+      if (open) begin
+        far_rdata_t rdata;
+        line_addr_t line;
+        homes[s][h].far_rsp_pending &= v.hs_far_rsp_valid[h];
+        homes[s][h].far_wb_pending &= v.hs_far_wb_valid[h];
+        homes[s][h].far_watch(v.hs_far_rsp_valid[h], v.hs_far_rsp_flit[h], v.hs_far_wb_valid[h],
+                              v.hs_far_wb_flit[h]);
+        if (!v.hs_far_rdata_valid[h] && homes[s][h].far_rdata_next(rdata, gap())) begin
+          v.hs_far_rdata_valid[h]  = 1'b1;
+          drive_hs_far_rdata[s][h] = rdata;
+        end
+        v.hs_line_wanted_valid[h] = homes[s][h].far_wanted_next(line);
+        v.hs_line_wanted[h] = line;
+      end else begin
+        v.hs_line_wanted_valid[h] = 1'b0;
+      end
       v.hs_far_rsp_ready[h] = open && ready_draw();
       v.hs_far_rd_ready[h] = open && ready_draw();
       v.hs_far_wb_ready[h] = open && ready_draw();
-      v.hs_line_wanted_valid[h] = 1'b0;
-      v.hs_line_wanted[h] = '0;
       v.hs_stop_ack[h] = homes[s][h].stop_ack;
     end
     `TB_PRESENT_DQ(v, rmw_rsp, 0, rmw_rsp_q[s])
@@ -700,7 +735,8 @@ class tb_env;
         if (fr_rsp_q[s][r].size() != 0 || fr_din_q[s][r].size() != 0 || fr_tgt_q[s][r].size() != 0)
           return 1'b0;
       end
-      for (int h = 0; h < NumHomeSlices; h++) if (!homes[s][h].quiet()) return 1'b0;
+      for (int h = 0; h < NumHomeSlices; h++)
+      if (!homes[s][h].quiet() || far_req_q[s][h].size() != 0) return 1'b0;
       if (rmw_rsp_q[s].size() != 0 || rmw_din_q[s].size() != 0) return 1'b0;
     end
     return 1'b1;
@@ -828,18 +864,24 @@ class tb_env;
         i--;
       end
     end
-    // The home answers far atomics the engine had not finished.
+    // The home answers far atomics the engine had not finished, and poisons and
+    // releases the lines it held for the engine.
     for (int h = 0; h < NumHomeSlices; h++) begin
       foreach (far_open[s][h][i]) begin
         fab_rsp_t rsp;
+        int key;
         rsp = '0;
         rsp.dst = far_open[s][h][i].src;
         rsp.src = node_of(socket_t'(s), AgentHomeBase + h);
         rsp.tag = far_open[s][h][i].tag;
         rsp.status = RspFaultPoison;
-        send_rsp(s, rsp, 1);
+        key = tb_far_ref::key_of(rsp.dst, rsp.tag);
+        if (far_direct[s][h].exists(key)) far_direct[s][h].delete(key);
+        else send_rsp(s, rsp, 1);
       end
       far_open[s][h].delete();
+      homes[s][h].far_reset();
+      vif[s].hs_far_rdata_valid[h] = 1'b0;
     end
   endfunction
 
@@ -857,6 +899,8 @@ class tb_env;
   // END OF TEST
   function void final_check();
     model.final_check();
+    for (int s = 0; s < cfg.num_sockets; s++)
+    for (int h = 0; h < NumHomeSlices; h++) homes[s][h].far_final();
     for (int s = 0; s < cfg.num_sockets; s++)
     for (int c = 0; c < NumClusters; c++) begin
       if (expect_fc_req[s][c].size() != 0)

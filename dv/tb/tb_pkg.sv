@@ -9,10 +9,12 @@ package tb_pkg;
   `include "tb_delay_q.svh"
   `include "tb_link.svh"
   `include "tb_memory.svh"
+  `include "tb_far_ref.svh"
   `include "tb_cluster.svh"
   `include "tb_device.svh"
   `include "tb_home.svh"
   `include "tb_ref.svh"
   `include "tb_env.svh"
+  `include "tb_test_far.svh"
   `include "tb_test.svh"
 endpackage

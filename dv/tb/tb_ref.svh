@@ -535,11 +535,14 @@ class tb_ref;
     end
   endfunction
 
+  // The engine's results are checked at its port. Without it every atomic is unsupported.
   function void far_response(fab_req_t req, fab_rsp_t rsp);
-    if (rsp.status != RspUnsupported && rsp.status != RspFaultPoison)
-      env.error(
-          $sformatf(
-          "far atomic answered %s, expected RspUnsupported without the engine", rsp.status.name()));
+    if (!env.cfg.far_enable && (rsp.status != RspUnsupported || rsp.result != '0))
+      env.error($sformatf(
+                "far atomic answered %s %h, expected RspUnsupported without the engine",
+                rsp.status.name(),
+                rsp.result
+                ));
   endfunction
 
   // LINK MONITOR

@@ -2,10 +2,12 @@
 class tb_test;
   tb_env env;
   tb_cfg cfg;
+  tb_test_far far;
 
   function new(tb_env env);
     this.env = env;
     this.cfg = env.cfg;
+    far = new(env);
   endfunction
 
   function int unsigned non_master(int unsigned pick);
@@ -709,6 +711,14 @@ class tb_test;
       "flush_restart": flush_restart();
       "fault_flush_abort": fault_flush_abort();
       "resume_credits": resume_credits();
+      "far_rate": far.far_rate();
+      "far_chain": far.far_chain();
+      "far_ops": far.far_ops();
+      "far_random": far.far_random();
+      "far_quiesce": far.far_quiesce();
+      "far_close": far.far_close();
+      "far_reset": far.far_reset();
+      "far_off": far.far_off();
       default: env.error($sformatf("unknown test %s", cfg.test_name));
     endcase
     // Home scrubs are background traffic too. One that starts after the quiet
@@ -772,6 +782,7 @@ class tb_test;
       end
       default: cfg.max_cycles = 80000;
     endcase
+    far.configure();
     void'($value$plusargs("max_cycles=%d", cfg.max_cycles));
     void'($value$plusargs("lock_permille=%d", cfg.lock_permille));
     void'($value$plusargs("dma_permille=%d", cfg.dma_permille));
