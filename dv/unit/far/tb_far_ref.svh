@@ -12,7 +12,7 @@ typedef struct {
 class tb_far_ref;
   string name;
   node_t engine;
-  bit    far_enable = 1'b1;
+  bit far_enable = 1'b1;
 
   // LINE STATE
   line_t image[line_addr_t];  // every ordered atomic applied
@@ -35,7 +35,7 @@ class tb_far_ref;
   int unsigned write_backs = 0;
 
   function new(string name, node_t engine);
-    this.name = name;
+    this.name   = name;
     this.engine = engine;
   endfunction
 
@@ -178,8 +178,12 @@ class tb_far_ref;
     int unsigned bytes;
     key = key_of(req.src, req.tag);
     if (open.exists(key))
-      error($sformatf("atomic of %0d.%0d tag %0d accepted while one with that tag is open",
-                      req.src.socket, req.src.agent, req.tag));
+      error($sformatf(
+            "atomic of %0d.%0d tag %0d accepted while one with that tag is open",
+            req.src.socket,
+            req.src.agent,
+            req.tag
+            ));
     accepted++;
     item.req = req;
     item.line = req.addr[PaW-1:LineOffsetW];
@@ -222,8 +226,10 @@ class tb_far_ref;
     tb_far_expect_t item;
     key = key_of(rsp.dst, rsp.tag);
     if (!open.exists(key)) begin
-      error($sformatf("response to %0d.%0d tag %0d with no atomic open", rsp.dst.socket,
-                      rsp.dst.agent, rsp.tag));
+      error(
+          $sformatf(
+          "response to %0d.%0d tag %0d with no atomic open", rsp.dst.socket, rsp.dst.agent, rsp.tag
+          ));
       return;
     end
     item = open[key];
@@ -232,14 +238,29 @@ class tb_far_ref;
     if (status_count.exists(rsp.status)) status_count[rsp.status]++;
     else status_count[rsp.status] = 1;
     if (rsp.src != engine)
-      error($sformatf("response to %0d.%0d tag %0d names source %0d.%0d, not the engine",
-                      rsp.dst.socket, rsp.dst.agent, rsp.tag, rsp.src.socket, rsp.src.agent));
+      error($sformatf(
+            "response to %0d.%0d tag %0d names source %0d.%0d, not the engine",
+            rsp.dst.socket,
+            rsp.dst.agent,
+            rsp.tag,
+            rsp.src.socket,
+            rsp.src.agent
+            ));
     if (rsp.status != item.status || rsp.result != item.result)
       error($sformatf(
             "%s %s size %0d at %h from %0d.%0d tag %0d: got %s %h, expected %s %h",
-            item.req.op.name(), item.req.amo.name(), 1 << int'(item.req.size), item.req.addr,
-            rsp.dst.socket, rsp.dst.agent, rsp.tag, rsp.status.name(), rsp.result,
-            item.status.name(), item.result));
+            item.req.op.name(),
+            item.req.amo.name(),
+            1 << int'(item.req.size),
+            item.req.addr,
+            rsp.dst.socket,
+            rsp.dst.agent,
+            rsp.tag,
+            rsp.status.name(),
+            rsp.result,
+            item.status.name(),
+            item.result
+            ));
   endfunction
 
   // WRITE-BACKS
@@ -252,8 +273,12 @@ class tb_far_ref;
     if (ordered_count[wb.line] == 0)
       error($sformatf("write-back of line %h, which no atomic named", wb.line));
     if (wb.poison != poisoned[wb.line]) begin
-      error($sformatf("write-back of line %h with poison %0d, expected %0d", wb.line, wb.poison,
-                      poisoned[wb.line]));
+      error($sformatf(
+            "write-back of line %h with poison %0d, expected %0d",
+            wb.line,
+            wb.poison,
+            poisoned[wb.line]
+            ));
       return;
     end
     match = -1;
@@ -263,8 +288,9 @@ class tb_far_ref;
       break;
     end
     if (match < 0) begin
-      error($sformatf("write-back of line %h holds %h, which no order of its atomics gives",
-                      wb.line, wb.data));
+      error($sformatf(
+            "write-back of line %h holds %h, which no order of its atomics gives", wb.line, wb.data
+            ));
       return;
     end
     repeat (match) void'(history[wb.line].pop_front());
@@ -288,9 +314,15 @@ class tb_far_ref;
 
   function void final_open();
     foreach (open[key])
-    error($sformatf("%s %s at %h from %0d.%0d tag %0d accepted in cycle %0d, never answered",
-                    open[key].req.op.name(), open[key].req.amo.name(), open[key].req.addr,
-                    open[key].req.src.socket, open[key].req.src.agent, open[key].req.tag,
-                    open[key].accepted));
+    error($sformatf(
+          "%s %s at %h from %0d.%0d tag %0d accepted in cycle %0d, never answered",
+          open[key].req.op.name(),
+          open[key].req.amo.name(),
+          open[key].req.addr,
+          open[key].req.src.socket,
+          open[key].req.src.agent,
+          open[key].req.tag,
+          open[key].accepted
+          ));
   endfunction
 endclass

@@ -42,24 +42,35 @@ task automatic test_ops();
           wait_idle(DrainLimit);
           home_write(line, model.insert(mem_value(line), addr, bytes, values[m]), 1'b0);
         end else begin
-          send(atomic(addr, AmoSwap, amo_size_e'(size_log), dirty(values[m], bytes),
-                      random_operand()));
+          send(atomic(
+               addr, AmoSwap, amo_size_e'(size_log), dirty(values[m], bytes), random_operand()));
         end
         if (amo_op_e'(op) == AmoCas) begin
-          send(atomic(addr, AmoCas, amo_size_e'(size_log), dirty(values[o], bytes),
-                      dirty(values[m] ^ operand_t'(1 << (o % 8)), bytes)));
-          send(atomic(addr, AmoCas, amo_size_e'(size_log), dirty(values[o], bytes),
-                      dirty(values[m], bytes)));
+          send(atomic(
+               addr,
+               AmoCas,
+               amo_size_e'(size_log),
+               dirty(
+                   values[o], bytes
+               ),
+               dirty(
+                   values[m] ^ operand_t'(1 << (o % 8)), bytes)
+               ));
+          send(atomic(
+               addr, AmoCas, amo_size_e'(size_log), dirty(values[o], bytes), dirty(values[m], bytes)
+               ));
         end else begin
-          send(atomic(addr, amo_op_e'(op), amo_size_e'(size_log), dirty(values[o], bytes),
-                      random_operand()));
+          send(atomic(
+               addr, amo_op_e'(op), amo_size_e'(size_log), dirty(values[o], bytes), random_operand()
+               ));
         end
       end
       wait_cycles($urandom_range(40));
     end
   end
   wait_idle(DrainLimit);
-  if (model.cas_hits == 0 || model.cas_misses == 0) fail("compare-and-swap never both hit and missed");
+  if (model.cas_hits == 0 || model.cas_misses == 0)
+    fail("compare-and-swap never both hit and missed");
 endtask
 
 // Requests that must be refused without touching memory, between valid ones
@@ -67,32 +78,68 @@ task automatic test_errors();
   fab_op_e ops[$];
   int unsigned index;
   index = 0;
-  ops = '{OpReadShared, OpReadUnique, OpReadNoSnoop, OpWriteNoSnoop, OpWriteUnique, OpWriteBack,
-          OpEvict, OpLocked};
+  ops = '{
+      OpReadShared,
+      OpReadUnique,
+      OpReadNoSnoop,
+      OpWriteNoSnoop,
+      OpWriteUnique,
+      OpWriteBack,
+      OpEvict,
+      OpLocked
+  };
 
   // misaligned, every size
   for (int size_log = 1; size_log <= 4; size_log++)
-  for (int offset = 1; offset < (1 << size_log); offset++) begin
-    send(atomic(addr_of(line_at(100 + index++), offset + 16), size_log == 4 ? AmoCas : AmoAdd,
-                amo_size_e'(size_log), random_operand(), random_operand()));
-    send(random_atomic(line_at(0)));
-  end
+    for (int offset = 1; offset < (1 << size_log); offset++) begin
+      send(atomic(
+           addr_of(
+               line_at(100 + index++), offset + 16
+           ),
+           size_log == 4 ? AmoCas : AmoAdd,
+           amo_size_e'(size_log),
+           random_operand(),
+           random_operand()
+           ));
+      send(random_atomic(line_at(0)));
+    end
   // undefined operations and sizes
   for (int amo = int'(AmoCas) + 1; amo < 16; amo++)
-    send(atomic(addr_of(line_at(100 + index++), 8), amo_op_e'(amo), Size8, random_operand(),
-                random_operand()));
+    send(atomic(
+         addr_of(
+             line_at(100 + index++), 8
+         ),
+         amo_op_e'(amo),
+         Size8,
+         random_operand(),
+         random_operand()
+         ));
   for (int size_log = 5; size_log < 8; size_log++)
-    send(atomic(addr_of(line_at(100 + index++), 0), AmoAdd, amo_size_e'(size_log),
-                random_operand(), random_operand()));
+    send(atomic(
+         addr_of(
+             line_at(100 + index++), 0
+         ),
+         AmoAdd,
+         amo_size_e'(size_log),
+         random_operand(),
+         random_operand()
+         ));
   // 16-byte operations other than compare-and-swap
   for (int amo = 0; amo < int'(AmoCas); amo++) begin
-    send(atomic(addr_of(line_at(100 + index++), 32), amo_op_e'(amo), Size16, random_operand(),
-                random_operand()));
+    send(atomic(
+         addr_of(
+             line_at(100 + index++), 32
+         ),
+         amo_op_e'(amo),
+         Size16,
+         random_operand(),
+         random_operand()
+         ));
     send(random_atomic(line_at(1)));
   end
   // misaligned 16-byte operation other than compare-and-swap
-  send(atomic(addr_of(line_at(100 + index++), 8), AmoAdd, Size16, random_operand(),
-              random_operand()));
+  send(atomic(addr_of(line_at(100 + index++), 8), AmoAdd, Size16, random_operand(), random_operand()
+       ));
   // other opcodes
   foreach (ops[i]) begin
     fab_req_t req;
@@ -129,7 +176,7 @@ endtask
 task automatic random_mix(int unsigned count, int unsigned lines);
   for (int i = 0; i < lines; i++) event_pool.push_back(line_at(200 + i));
   for (int i = 0; i < count; i++) begin
-    send(random_atomic(event_pool[$urandom_range(lines - 1)]));
+    send(random_atomic(event_pool[$urandom_range(lines-1)]));
     if ($urandom_range(9) == 0) wait_cycles($urandom_range(6));
     while (send_q.size() > 32) wait_cycles(1);
   end
@@ -183,7 +230,8 @@ task automatic test_rate();
   $display("RATE distinct_lines atomics=%0d cycles=%0d per_cycle=%.3f", count, span,
            real'(count) / real'(span));
   if (span != count)
-    fail($sformatf("%0d atomics on distinct lines took %0d cycles, not one per cycle", count, span));
+    fail($sformatf("%0d atomics on distinct lines took %0d cycles, not one per cycle", count, span
+         ));
   if (both_same_cycle == 0) fail("no read and write-back were taken in one cycle");
 endtask
 
@@ -205,15 +253,19 @@ task automatic test_chain();
   wait_idle(DrainLimit);
   measure = 1'b0;
   if (accept_cycles.size() != count || response_cycles.size() != count) begin
-    fail($sformatf("%0d accepts and %0d responses measured of %0d", accept_cycles.size(),
-                   response_cycles.size(), count));
+    fail($sformatf(
+         "%0d accepts and %0d responses measured of %0d",
+         accept_cycles.size(),
+         response_cycles.size(),
+         count
+         ));
     return;
   end
-  accept_span = accept_cycles[count-1] - accept_cycles[skip];
+  accept_span   = accept_cycles[count-1] - accept_cycles[skip];
   response_span = response_cycles[count-1] - response_cycles[0];
-  $display("RATE same_line atomics=%0d accept_cycles_per_atomic=%.3f response_cycles_per_atomic=%.3f",
-           count, real'(accept_span) / real'(count - 1 - skip),
-           real'(response_span) / real'(count - 1));
+  $display(
+      "RATE same_line atomics=%0d accept_cycles_per_atomic=%.3f response_cycles_per_atomic=%.3f",
+      count, real'(accept_span) / real'(count - 1 - skip), real'(response_span) / real'(count - 1));
   if (accept_span > 2 * (count - 1 - skip) || response_span > 2 * (count - 1))
     fail("back-to-back adds to one line ran slower than one every 2 cycles");
 endtask
@@ -230,7 +282,7 @@ task automatic test_close();
     line_addr_t line;
     longint data_at;
     longint start;
-    line = line_at(6000 + index++);
+    line  = line_at(6000 + index++);
     start = cycle;
     send(atomic(addr_of(line, 0), AmoAdd, Size8, operand_t'(1), '0));
     send(atomic(addr_of(line, 0), AmoAdd, Size8, operand_t'(16), '0));
@@ -247,13 +299,12 @@ task automatic test_close();
     line_addr_t line;
     longint data_at;
     longint start;
-    line = line_at(6000 + index++);
+    line  = line_at(6000 + index++);
     start = cycle;
     send(atomic(addr_of(line, 4), AmoAdd, Size4, operand_t'(3), '0));
     wait_rdata(line, start, data_at);
     send(atomic(addr_of(line, 4), AmoAdd, Size4, operand_t'(5), '0), data_at + offset);
-    send(atomic(addr_of(line, 4), AmoSmax, Size4, operand_t'(32'h8000_0000), '0),
-         data_at + offset);
+    send(atomic(addr_of(line, 4), AmoSmax, Size4, operand_t'(32'h8000_0000), '0), data_at + offset);
     wait_idle(DrainLimit);
   end
 
@@ -262,7 +313,7 @@ task automatic test_close();
     line_addr_t line;
     line = line_at(6000 + index++);
     for (int i = 0; i < 400; i++)
-      send(atomic(addr_of(line, 16), AmoAdd, Size2, operand_t'(i + 1), '0));
+    send(atomic(addr_of(line, 16), AmoAdd, Size2, operand_t'(i + 1), '0));
     for (int i = 0; i < 20; i++) begin
       wait_cycles(30);
       plain_access(line);
@@ -287,7 +338,7 @@ task automatic test_same_cycle();
     line_addr_t line;
     line = line_at(8000 + gap);
     for (int i = 0; i < 12; i++)
-      send(atomic(addr_of(line, 0), AmoAdd, Size8, operand_t'(gap * 100 + i), '0), cycle + i * gap);
+    send(atomic(addr_of(line, 0), AmoAdd, Size8, operand_t'(gap * 100 + i), '0), cycle + i * gap);
     wait_idle(DrainLimit);
   end
   if (both_same_cycle < 100)
@@ -306,7 +357,7 @@ task automatic test_reset();
     bit found;
     for (int i = 0; i < 200; i++) send(random_atomic(event_pool[$urandom_range(23)]));
     waited = 0;
-    found = 1'b0;
+    found  = 1'b0;
     while (!found && waited < 5000) begin
       wait_cycles(1);
       waited++;

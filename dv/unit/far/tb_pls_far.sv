@@ -83,13 +83,19 @@ module tb_pls_far;
 
   // HANDSHAKE RULES OF THE ENGINE'S OUTPUTS
   assert property (@(posedge clk) disable iff (!rst_n)
-      far_rsp.valid && !far_rsp.ready |=> far_rsp.valid && $stable(far_rsp.flit))
+      far_rsp.valid && !far_rsp.ready |=> far_rsp.valid && $stable(
+      far_rsp.flit
+  ))
   else fail("far_rsp dropped or changed before the transfer");
   assert property (@(posedge clk) disable iff (!rst_n)
-      far_rd.valid && !far_rd.ready |=> far_rd.valid && $stable(far_rd.flit))
+      far_rd.valid && !far_rd.ready |=> far_rd.valid && $stable(
+      far_rd.flit
+  ))
   else fail("far_rd dropped or changed before the transfer");
   assert property (@(posedge clk) disable iff (!rst_n)
-      far_wb.valid && !far_wb.ready |=> far_wb.valid && $stable(far_wb.flit))
+      far_wb.valid && !far_wb.ready |=> far_wb.valid && $stable(
+      far_wb.flit
+  ))
   else fail("far_wb dropped or changed before the transfer");
   assert property (@(posedge clk) !rst_n |-> !(far_req.valid && far_req.ready))
   else fail("far_req accepted an atomic in reset");
@@ -226,7 +232,8 @@ module tb_pls_far;
 
   function automatic void on_read(far_rd_t rd);
     reads++;
-    if (id_busy.exists(int'(rd.id))) fail($sformatf("read id %0d reused while its read is open", rd.id));
+    if (id_busy.exists(int'(rd.id)))
+      fail($sformatf("read id %0d reused while its read is open", rd.id));
     id_busy[int'(rd.id)] = 1'b1;
     if (!model.ordered_count.exists(rd.line) || model.ordered_count[rd.line] == 0)
       fail($sformatf("read of line %h, which no accepted atomic names", rd.line));
@@ -251,8 +258,7 @@ module tb_pls_far;
       fail($sformatf("write-back of line %h, which the engine does not hold", wb.line));
       return;
     end
-    if (!data_sent[wb.line])
-      fail($sformatf("write-back of line %h before its read data", wb.line));
+    if (!data_sent[wb.line]) fail($sformatf("write-back of line %h before its read data", wb.line));
     model.write_back(wb);
     mem[wb.line] = wb.data;
     mem_poison[wb.line] = wb.poison;
@@ -306,17 +312,17 @@ module tb_pls_far;
     wanted_checked++;
     if (cycle - base > wanted_max) wanted_max = int'(cycle - base);
     if (cycle - base > WantedBound)
-      fail($sformatf("write-back of line %h came %0d cycles after line_wanted and its last atomic",
-                     line, cycle - base));
+      fail($sformatf(
+           "write-back of line %h came %0d cycles after line_wanted and its last atomic",
+           line,
+           cycle - base
+           ));
   endfunction
 
   // RESET OF THE COPY
   // The home answers the open atomics, poisons the lines it holds and releases them.
   function automatic void home_reset();
     foreach (model.open[key]) key_busy.delete(key);
-    foreach (send_q[i]) key_busy.delete(tb_far_ref::key_of(send_q[i].req.src, send_q[i].req.tag));
-    send_q.delete();
-    far_req.valid = 1'b0;
     reset_victim_valid = 1'b0;
     foreach (held[line])
     if (held[line] && !reset_victim_valid) begin
@@ -339,7 +345,7 @@ module tb_pls_far;
     wanted_key.delete();
     wanted_same.delete();
     rsp_pending = 1'b0;
-    wb_pending = 1'b0;
+    wb_pending  = 1'b0;
     foreach (model.image[line]) model.home_write(line, mem_value(line), mem_poison[line]);
   endfunction
 
@@ -352,8 +358,8 @@ module tb_pls_far;
     return line_addr_t'(46'h0_0321_0000_0000) + line_addr_t'(index);
   endfunction
 
-  function automatic fab_req_t atomic(paddr_t addr, amo_op_e amo, amo_size_e size, operand_t operand,
-                                      operand_t compare);
+  function automatic fab_req_t atomic(paddr_t addr, amo_op_e amo, amo_size_e size,
+                                      operand_t operand, operand_t compare);
     fab_req_t req;
     int key;
     req = '0;
@@ -411,8 +417,15 @@ module tb_pls_far;
     operand = random_operand();
     compare = random_operand();
     if ($urandom_range(1) == 0) operand = operand & 128'hff;
-    return atomic(addr_of(line, ($urandom_range(63) / bytes) * bytes), amo, amo_size_e'(size_log),
-                  operand, compare);
+    return atomic(
+        addr_of(
+            line, ($urandom_range(63) / bytes) * bytes
+        ),
+        amo,
+        amo_size_e'(size_log),
+        operand,
+        compare
+    );
   endfunction
 
   // CYCLE
@@ -426,7 +439,7 @@ module tb_pls_far;
       int key;
       if (!rst_q) fail("atomic accepted in reset");
       item = model.accept(req_driven, cycle - 1);
-      key = tb_far_ref::key_of(req_driven.src, req_driven.tag);
+      key  = tb_far_ref::key_of(req_driven.src, req_driven.tag);
       if (item.ordered) begin
         if (!open_on_line.exists(item.line)) open_on_line[item.line] = 0;
         open_on_line[item.line]++;
@@ -442,8 +455,7 @@ module tb_pls_far;
     if (rsp_fire_q) begin
       int key;
       key = tb_far_ref::key_of(rsp_flit_q.dst, rsp_flit_q.tag);
-      if (model.open.exists(key) && model.open[key].ordered)
-        open_on_line[model.open[key].line]--;
+      if (model.open.exists(key) && model.open[key].ordered) open_on_line[model.open[key].line]--;
       model.response(rsp_flit_q);
       key_busy.delete(key);
       rsp_pending = 1'b0;
@@ -462,7 +474,7 @@ module tb_pls_far;
       rdata_presented = 1'b0;
       far_rdata.valid = 1'b0;
       id_busy.delete(int'(rdata_current.rdata.id));
-      data_sent[rdata_current.line] = 1'b1;
+      data_sent[rdata_current.line]   = 1'b1;
       rdata_cycle[rdata_current.line] = cycle - 1;
     end
   endfunction
@@ -481,19 +493,22 @@ module tb_pls_far;
   function automatic void home_events();
     foreach (waiters[line])
     if (waiters[line].size() != 0 && cycle - waiters[line][0].since > StarveLimit &&
-        !starved_reported.exists(line)) begin
+        !starved_reported.exists(
+            line
+        )) begin
       starved_reported[line] = 1'b1;
-      fail($sformatf("an access to line %h waited %0d cycles for the engine's write-back", line,
-                     StarveLimit));
+      fail($sformatf(
+           "an access to line %h waited %0d cycles for the engine's write-back", line, StarveLimit
+           ));
     end
     if (wanted_pct != 0 && draw(wanted_pct)) begin
       line_addr_t candidates[$];
       foreach (held[line]) if (held[line]) candidates.push_back(line);
-      if (candidates.size() != 0) plain_access(candidates[$urandom_range(candidates.size() - 1)]);
+      if (candidates.size() != 0) plain_access(candidates[$urandom_range(candidates.size()-1)]);
     end
     if (event_pool.size() != 0 && $urandom_range(999) < poison_permille + scrub_permille) begin
       line_addr_t line;
-      line = event_pool[$urandom_range(event_pool.size() - 1)];
+      line = event_pool[$urandom_range(event_pool.size()-1)];
       if (between_chains(line)) begin
         if ($urandom_range(poison_permille + scrub_permille - 1) < poison_permille)
           home_write(line, mem_value(line), 1'b1);
@@ -516,7 +531,7 @@ module tb_pls_far;
       line_wanted = line;
       wanted_pulses++;
       if (!wanted_at.exists(line)) begin
-        wanted_at[line] = cycle;
+        wanted_at[line]  = cycle;
         wanted_key[line] = last_key.exists(line) ? last_key[line] : -1;
       end
       break;
@@ -533,21 +548,22 @@ module tb_pls_far;
         returns.delete(pick);
         rdata_presented = 1'b1;
         far_rdata.valid = 1'b1;
-        far_rdata.flit = rdata_current.rdata;
+        far_rdata.flit  = rdata_current.rdata;
       end
     end
 
     // next atomic, also while in reset
-    if (!far_req.valid && send_q.size() != 0 && send_q[0].not_before <= cycle &&
-        !draw(req_gap_pct)) begin
+    if (!far_req.valid && send_q.size() != 0 && send_q[0].not_before <= cycle && !draw(
+            req_gap_pct
+        )) begin
       req_driven = send_q[0].req;
       far_req.valid = 1'b1;
       far_req.flit = req_driven;
     end
 
     far_rsp.ready = open && draw(rsp_ready_pct);
-    far_rd.ready = open && draw(rd_ready_pct);
-    far_wb.ready = open && draw(wb_ready_pct);
+    far_rd.ready  = open && draw(rd_ready_pct);
+    far_wb.ready  = open && draw(wb_ready_pct);
   endfunction
 
   always @(negedge clk)
@@ -563,10 +579,17 @@ module tb_pls_far;
         home_reset();
         reset_left = reset_request;
         reset_request = 0;
+        // Atomics not yet delivered stay at the home. The one presented waits
+        // through the reset, and the held line and a fresh one follow it.
         if (reset_access) begin
-          if (reset_victim_valid)
-            send(atomic(addr_of(reset_victim, 0), AmoAdd, Size4, operand_t'(7), '0));
-          send(atomic(addr_of(line_at(400 + resets), 0), AmoAdd, Size4, operand_t'(9), '0));
+          send_t item;
+          item.not_before = 0;
+          item.req = atomic(addr_of(line_at(400 + resets), 0), AmoAdd, Size4, operand_t'(9), '0);
+          send_q.insert(far_req.valid ? 1 : 0, item);
+          if (reset_victim_valid) begin
+            item.req = atomic(addr_of(reset_victim, 0), AmoAdd, Size4, operand_t'(7), '0);
+            send_q.insert(far_req.valid ? 1 : 0, item);
+          end
         end
         resets++;
       end else if (reset_left != 0) begin
@@ -604,7 +627,12 @@ module tb_pls_far;
       foreach (held[line]) if (held[line]) held_count++;
       fail($sformatf(
            "not idle %0d cycles on: %0d to send, %0d open, %0d lines held, %0d reads to return",
-           limit, send_q.size(), model.open.num(), held_count, returns.size()));
+           limit,
+           send_q.size(),
+           model.open.num(),
+           held_count,
+           returns.size()
+           ));
     end
   endtask
 
@@ -612,7 +640,9 @@ module tb_pls_far;
   task automatic wait_rdata(line_addr_t line, longint after, output longint when);
     int unsigned waited;
     waited = 0;
-    while (!(rdata_cycle.exists(line) && rdata_cycle[line] >= after) && waited < 2000) begin
+    while (!(rdata_cycle.exists(
+        line
+    ) && rdata_cycle[line] >= after) && waited < 2000) begin
       wait_cycles(1);
       waited++;
     end
@@ -625,7 +655,7 @@ module tb_pls_far;
 
   // The reset starts inside the cycle step, after the transfers of the last edge.
   task automatic reset_copy(int unsigned length, bit with_access);
-    reset_access = with_access;
+    reset_access  = with_access;
     reset_request = length;
     while (reset_request != 0 || reset_left != 0) wait_cycles(1);
   endtask
@@ -637,18 +667,24 @@ module tb_pls_far;
 
   function automatic void finish_test();
     final_compare();
-    $display("[%0d] %0d accepted, %0d answered, %0d answered by the home, %0d reads, %0d write-backs",
-             cycle, model.accepted, model.answered, model.answered_by_home, reads, write_backs);
-    $display("[%0d] %0d line_wanted pulses, %0d bounds checked, longest %0d cycles, %0d accesses served",
-             cycle, wanted_pulses, wanted_checked, wanted_max, plain_served);
-    $display("[%0d] %0d cycles with a read and a write-back, %0d of them on one line, %0d reads of held lines, at most %0d open on a line",
-             cycle, both_same_cycle, same_line_same_cycle, read_of_held, reads_open_max);
+    $display(
+        "[%0d] %0d accepted, %0d answered, %0d answered by the home, %0d reads, %0d write-backs",
+        cycle, model.accepted, model.answered, model.answered_by_home, reads, write_backs);
+    $display(
+        "[%0d] %0d line_wanted pulses, %0d bounds checked, longest %0d cycles, %0d accesses served",
+        cycle, wanted_pulses, wanted_checked, wanted_max, plain_served);
+    $display(
+        "[%0d] %0d cycles with a read and a write-back, %0d of them on one line, %0d reads of held lines, at most %0d open on a line",
+        cycle, both_same_cycle, same_line_same_cycle, read_of_held, reads_open_max);
     foreach (model.status_count[status])
     $display("[%0d] status %s: %0d", cycle, status.name(), model.status_count[status]);
     if (errors() == 0) $display("RESULT PASS %s", test_name);
     else
-      $display("RESULT FAIL: %0d errors, first: %s", errors(),
-               tb_first_error != "" ? tb_first_error : model.first_error);
+      $display(
+          "RESULT FAIL: %0d errors, first: %s",
+          errors(),
+          tb_first_error != "" ? tb_first_error : model.first_error
+      );
     $finish;
   endfunction
 

@@ -2,16 +2,16 @@
 module pls_far
   import pls_pkg::*;
 (
-    input logic              clk,
-    input logic              rst_n,
-    input node_t             node,
-          pls_chan_if.rx     far_req,
-          pls_chan_if.tx     far_rsp,
-          pls_chan_if.tx     far_rd,
-          pls_chan_if.rx     far_rdata,
-          pls_chan_if.tx     far_wb,
-    input logic              line_wanted_valid,
-    input line_addr_t        line_wanted
+    input logic          clk,
+    input logic          rst_n,
+    input node_t         node,
+          pls_chan_if.rx far_req,
+          pls_chan_if.tx far_rsp,
+          pls_chan_if.tx far_rd,
+          pls_chan_if.rx far_rdata,
+          pls_chan_if.tx far_wb,
+    input logic          line_wanted_valid,
+    input line_addr_t    line_wanted
 );
 
   typedef enum int {
@@ -42,7 +42,7 @@ module pls_far
   longint accepts = 0;
   logic req_ready_q = 1'b0;
 
-  assign far_req.ready = rst_n && req_ready_q;
+  assign far_req.ready   = rst_n && req_ready_q;
   assign far_rdata.ready = rst_n;
 
   // FAULTS
@@ -121,9 +121,9 @@ module pls_far
         value = (a + b) & mask;
         if (plant_carry && req.size == Size8) value[63:32] = a[63:32] + b[63:32];
       end
-      AmoAnd: value = a & b;
-      AmoOr: value = a | b;
-      AmoXor: value = a ^ b;
+      AmoAnd:  value = a & b;
+      AmoOr:   value = a | b;
+      AmoXor:  value = a ^ b;
       AmoSmin, AmoSmax: begin
         bit less;
         if (a[bits-1] != b[bits-1] && !plant_smin_unsigned) less = b[bits-1];
@@ -154,8 +154,8 @@ module pls_far
       if (plant_join_closed) lingering.push_back(chains[c].line);
       else open_chain.delete(chains[c].line);
     end
-    wb.line = chains[c].line;
-    wb.data = chains[c].data;
+    wb.line   = chains[c].line;
+    wb.data   = chains[c].data;
     wb.poison = chains[c].poison;
     wb_q.push_back(wb);
     chains[c].state = ChainWriting;
@@ -207,9 +207,9 @@ module pls_far
 
       // acceptance
       if (far_req.valid && far_req.ready) begin
-        fab_req_t req;
+        fab_req_t   req;
         line_addr_t line;
-        req = far_req.flit;
+        req  = far_req.flit;
         line = req.addr[PaW-1:LineOffsetW];
         accepts++;
         if (classify(req) != RspOk) begin
