@@ -3,7 +3,7 @@
 BUILD ?= build
 export TMPDIR := /tmp
 
-.PHONY: all ci lint elab test model formal mutants synth clean
+.PHONY: all ci lint elab test seeds model formal mutants synth clean
 
 all: lint elab test
 
@@ -22,6 +22,10 @@ elab:
 
 test:
 	@bash scripts/test.sh $(BUILD)
+
+# Fresh seeds of the stop, reset and link-fault tests, outside CI
+seeds:
+	@bash scripts/seeds.sh $(BUILD)
 
 model:
 	@bash model/run.sh $(BUILD)/model
