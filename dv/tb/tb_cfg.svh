@@ -126,6 +126,9 @@ class tb_cfg;
 
   // home
   int unsigned rmw_write_latency = 0;  // home latency of executor writes, when not zero
+  int unsigned rmw_mmio_latency = 0;  // device latency of executor reads with bytes, when not zero
+  int unsigned rmw_confirm_latency = 0;  // device latency of zero-length executor reads
+  bit rmw_mmio_dead = 1'b0;  // the device never completes an executor read with bytes
   int unsigned dir_capacity = 12;
   int unsigned scrub_permille = 2;
   int unsigned stop_ack_delay_max = 6;
@@ -138,6 +141,9 @@ class tb_cfg;
   int unsigned fault_occurrence = 1;
   bit fault_duplicate = 1'b0;
 
+  // every flit lost on one direction of a link
+  bit link_cut[MaxSockets][MaxSockets];
+
   // acknowledgements lost on one link
   bit ack_drop = 1'b0;
   int unsigned ack_drop_source = 1;
@@ -148,5 +154,6 @@ class tb_cfg;
     this.master = master;
     this.test_name = test_name;
     foreach (link_latency_fixed[i, j]) link_latency_fixed[i][j] = 0;
+    foreach (link_cut[i, j]) link_cut[i][j] = 1'b0;
   endfunction
 endclass

@@ -59,6 +59,7 @@ class tb_cluster;
   int unsigned completed = 0;
   int unsigned snoops = 0;
   int unsigned locks_done = 0;
+  fab_rsp_t last_lock_rsp;
   bit traffic_on = 1'b0;
   int unsigned lock_budget = 0;  // random locked requests still to issue
 
@@ -417,6 +418,7 @@ class tb_cluster;
       TxnLocked: begin
         lock_outstanding = 1'b0;
         locks_done++;
+        last_lock_rsp = rsp;
         env.model.lock_response(socket, index, txn.req, rsp);
       end
       TxnAtomic: begin

@@ -386,14 +386,25 @@ class tb_device;
         targets[i].cpl.tag = tlp.tag;
         targets[i].cpl.byte_en = tlp.byte_en;
         targets[i].cpl.data = register_read(tlp.addr, tlp.byte_en);
-        cpl_wait.push(targets[i], env.cycle + $urandom_range(
-                      cfg.device_latency_max, cfg.device_latency_min));
         mmio_reads++;
+        if (is_rmw_node(targets[i].req.src) && tlp.byte_en != '0 && cfg.rmw_mmio_dead) begin
+          env.model.rmw_access_lost(targets[i].req);
+          return;
+        end
+        cpl_wait.push(targets[i], env.cycle + completion_latency(targets[i].req, tlp));
         return;
       end
     end
     env.error($sformatf(
               "root port %0d.%0d: MMIO read %h matches no request", socket, index, tlp.addr));
+  endfunction
+
+  function int unsigned completion_latency(fab_req_t req, pcie_tlp_t tlp);
+    if (is_rmw_node(req.src) && tlp.byte_en != '0 && cfg.rmw_mmio_latency != 0)
+      return cfg.rmw_mmio_latency;
+    if (is_rmw_node(req.src) && tlp.byte_en == '0 && cfg.rmw_confirm_latency != 0)
+      return cfg.rmw_confirm_latency;
+    return $urandom_range(cfg.device_latency_max, cfg.device_latency_min);
   endfunction
 
   function tb_target find_target(node_t dst, tag_t tag, fab_op_e op);

@@ -82,6 +82,10 @@ class tb_env;
   longint ready_rise[MaxSockets][NumClusters];
   longint rmw_busy_cycles = 0;
 
+  // faults injected by directed tests
+  bit fc_req_hold[MaxSockets][NumClusters];  // fabric holds the request channel
+  bit line_stalled[line_addr_t];  // home never completes accesses to the line
+
   function new(int unsigned num_sockets, int unsigned master, int unsigned seed, string test_name);
     cfg   = new(num_sockets, master, test_name);
     mem   = new(this);
@@ -102,6 +106,7 @@ class tb_env;
         expect_cl_din[s][c] = new();
         ready_seen_low[s][c] = 1'b0;
         ready_rise[s][c] = 0;
+        fc_req_hold[s][c] = 1'b0;
       end
       for (int r = 0; r < NumRootPorts; r++) begin
         devices[s][r]  = new(this, s, r);
@@ -508,7 +513,7 @@ class tb_env;
       v.cl_snp_ready[c] = open && ready_draw();
       v.cl_rsp_ready[c] = open && ready_draw();
       v.cl_din_ready[c] = open && ready_draw();
-      v.fc_req_ready[c] = open && ready_draw();
+      v.fc_req_ready[c] = open && ready_draw() && !fc_req_hold[s][c];
       v.fc_wb_ready[c] = open && ready_draw();
       v.fc_snprsp_ready[c] = open && ready_draw();
       v.fc_dout_ready[c] = open && ready_draw();
@@ -875,6 +880,7 @@ class tb_env;
     end
     foreach (mem.actual[line]) begin
       bit owned;
+      if (mem.poisoned.exists(line)) continue;
       owned = 1'b0;
       for (int s = 0; s < cfg.num_sockets; s++)
       for (int c = 0; c < NumClusters; c++)

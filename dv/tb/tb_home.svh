@@ -50,6 +50,7 @@ class tb_home;
 
   // STOP HANDSHAKE
   bit stop_ack = 1'b0;
+  bit refuse_stop = 1'b0;  // never acknowledges a stop
   int stop_timer = -1;
   int unsigned voluntary_open = 0;
 
@@ -58,6 +59,7 @@ class tb_home;
   int unsigned snoops_sent = 0;
   int unsigned back_invalidations = 0;
   int unsigned discarded = 0;
+  int unsigned stopped_back_invalidations = 0;  // needed by a request while stopped
 
   function new(tb_env env, int unsigned socket, int unsigned slice);
     this.env = env;
@@ -383,7 +385,10 @@ class tb_home;
       case (txn.phase)
         HomeDirectory: begin
           if (needs_entry(txn) && directory_size() >= cfg.dir_capacity) begin
-            if (!back_invalidate_busy) start_back_invalidate(1'b0);
+            if (!back_invalidate_busy) begin
+              start_back_invalidate(1'b0);
+              if (stop && back_invalidate_busy) stopped_back_invalidations++;
+            end
           end else begin
             txn.phase = HomeSnoop;
           end
@@ -406,7 +411,7 @@ class tb_home;
         end
         HomeMemory: begin
           if (txn.timer > 0) txn.timer--;
-          else begin
+          else if (!env.line_stalled.exists(txn.line)) begin
             complete(txn);
             // The line stays busy until the cluster has its fill, so that
             // no snoop overtakes the data.
@@ -434,7 +439,7 @@ class tb_home;
     if (!stop) begin
       stop_ack   = 1'b0;
       stop_timer = -1;
-    end else if (!stop_ack && voluntary_open == 0) begin
+    end else if (!stop_ack && voluntary_open == 0 && !refuse_stop) begin
       if (stop_timer < 0) stop_timer = $urandom_range(cfg.stop_ack_delay_max);
       else if (stop_timer == 0) stop_ack = 1'b1;
       else stop_timer--;

@@ -9,6 +9,7 @@ class tb_link;
   bit fault_done = 1'b0;
   int unsigned dropped = 0;
   int unsigned duplicated = 0;
+  epoch_t fault_epoch;
 
   function new(tb_cfg cfg, int unsigned source, int unsigned destination);
     this.cfg = cfg;
@@ -26,6 +27,7 @@ class tb_link;
   // Flit leaving the sender at cycle now
   function void send(link_flit_t flit, longint now);
     longint when;
+    if (cfg.link_cut[source][destination]) return;
     when = now + latency();
     if (cfg.ack_drop && source == cfg.ack_drop_source && destination == cfg.ack_drop_destination)
     begin
@@ -37,7 +39,8 @@ class tb_link;
         flit.msg.mtype == cfg.fault_type) begin
       fault_seen++;
       if (fault_seen == cfg.fault_occurrence) begin
-        fault_done = 1'b1;
+        fault_done  = 1'b1;
+        fault_epoch = flit.msg.epoch;
         if (cfg.fault_duplicate) begin
           duplicated++;
           wire_q.push(flit, when);
