@@ -26,6 +26,7 @@ class tb_lock;
   int epoch = -1;
   longint grant_cycle;
   bit lost = 1'b0;  // intake or master reset took it
+  bit access_lost = 1'b0;  // its device never answered the locked MMIO read
 
   // execution
   line_addr_t lines[$];
@@ -39,6 +40,9 @@ class tb_lock;
   bit do_write;
   int unsigned writes_seen = 0;
   bit write_issued = 1'b0;
+  int read_tag[line_addr_t];
+  longint read_issue_cycle[line_addr_t];  // at the executor port
+  longint read_return_cycle[line_addr_t];
   bit write_done[line_addr_t];
   int write_tag[line_addr_t];
   bit write_complete[line_addr_t];
@@ -81,6 +85,8 @@ class tb_ref;
   longint abort_time[int];  // first Abort on any link
   bit stop_acked[int][MaxSockets];
   bit aborted[int];
+  abort_cause_e abort_cause_of[int];
+  lock_msg_t abort_ack_msg[int][int];  // first transmission from each peer, by socket
   bit flushed[int];
   bit debt_owed[int];
   bit unlock_seen[int];
@@ -91,6 +97,14 @@ class tb_ref;
   longint resume_time[int];
 
   longint restart_cycle[MaxSockets];  // reset, or Init delivered at the master
+
+  // LINK LOSS
+  // While a socket's link to the master is lost, its waiting requests may be
+  // faulted, and a LockReq of a faulted entry may still reach the master.
+  bit link_lossy[MaxSockets];
+  bit stale_allowed[MaxSockets];
+  int unsigned stale_lockreqs = 0;
+  bit stale_grant[int];
 
   // SOCKET STOP WINDOWS
   bit socket_stopped[MaxSockets];
@@ -121,6 +135,8 @@ class tb_ref;
       socket_drained[i] = 1'b0;
       socket_flushing[i] = 1'b0;
       restart_cycle[i] = -1;
+      link_lossy[i] = 1'b0;
+      stale_allowed[i] = 1'b0;
     end
   endfunction
 
@@ -153,6 +169,7 @@ class tb_ref;
     index = int'(lock.requester);
     if (active.exists(index) && !active[index].lost)
       env.error($sformatf("requester %0d has two locked requests", index));
+    if (link_lossy[socket]) lock.lost = 1'b1;
 
     // classification
     if (req.amo > AmoCas || req.size > Size16) begin
@@ -247,15 +264,33 @@ class tb_ref;
                 "executor of socket %0d issued %s with no lock granted to it", socket, req.op.name()
                 ));
     else if (req.op == OpWriteUnique || req.op == OpWriteNoSnoop) holder.write_issued = 1'b1;
+    else if (req.byte_en != '0 || req.op != OpReadNoSnoop) begin
+      holder.read_tag[tb_line_of(req.addr)] = int'(req.tag);
+      holder.read_issue_cycle[tb_line_of(req.addr)] = env.cycle;
+    end
+  endfunction
+
+  // The executor gives up an MMIO read that its device never answers.
+  function void rmw_access_lost(fab_req_t req);
+    tb_lock lock;
+    lock = holder_for(req.src);
+    if (lock == null) return;
+    if (rmw_open[lock.socket] != 0) rmw_open[lock.socket]--;
+    lock.access_lost = 1'b1;
+    lock.complete = 1'b1;
   endfunction
 
   function void rmw_completion(int unsigned socket, tag_t tag);
     if (rmw_open[socket] == 0)
       env.error($sformatf("executor of socket %0d got a completion with nothing open", socket));
     else rmw_open[socket]--;
-    if (holder != null && holder.socket == socket)
+    if (holder != null && holder.socket == socket) begin
       foreach (holder.write_tag[line])
       if (holder.write_tag[line] == int'(tag)) holder.write_complete[line] = 1'b1;
+      foreach (holder.read_tag[line])
+      if (holder.read_tag[line] == int'(tag) && !holder.read_return_cycle.exists(line))
+        holder.read_return_cycle[line] = env.cycle;
+    end
   endfunction
 
   function void rmw_read(fab_req_t req, line_t prior, bit poison);
@@ -428,6 +463,18 @@ class tb_ref;
                   index,
                   rsp.status.name()
                   ));
+      return;
+    end
+    if (lock.access_lost) begin
+      if (rsp.status != RspError)
+        env.error($sformatf(
+                  "requester %0d answered %s after its MMIO read expired, expected RspError",
+                  index,
+                  rsp.status.name()
+                  ));
+      if (lock.write_issued)
+        env.error($sformatf("lock of requester %0d wrote after its MMIO read expired", index));
+      locks_faulted++;
       return;
     end
     if (lock.lost && !lock.granted) begin
@@ -651,7 +698,10 @@ class tb_ref;
           if (open_epoch != epoch)
             env.error($sformatf("Abort of epoch %0d, which is not open", epoch));
           aborted[epoch] = 1'b1;
-          if (!abort_time.exists(epoch)) abort_time[epoch] = env.cycle;
+          if (!abort_time.exists(epoch)) begin
+            abort_time[epoch] = env.cycle;
+            abort_cause_of[epoch] = msg.cause;
+          end
         end
         MsgResume: begin
           if (aborted.exists(epoch) && open_epoch == epoch) check_abort_acked(epoch, destination);
@@ -680,6 +730,12 @@ class tb_ref;
       if (msg.mtype == MsgLockReq && active.exists(int'(msg.requester)))
         active[int'(msg.requester)].lockreq_sent = 1'b1;
       if (msg.mtype == MsgStopAck) socket_drained[source] = 1'b1;
+      if (msg.mtype == MsgAbortAck && !(abort_ack_msg.exists(
+              epoch
+          ) && abort_ack_msg[epoch].exists(
+              source
+          )))
+        abort_ack_msg[epoch][source] = msg;
       if (msg.mtype == MsgUnlock) begin
         unlock_seen[epoch] = 1'b1;
         if (msg.debt) debt_owed[epoch] = 1'b1;
@@ -761,6 +817,10 @@ class tb_ref;
     int index;
     tb_lock lock;
     index = int'(requester);
+    if (!active.exists(index) && stale_allowed[index/NumClusters]) begin
+      stale_lockreqs++;
+      return;
+    end
     if (!active.exists(index)) begin
       env.error($sformatf("LockReq of requester %0d with no locked request outstanding", index));
       return;
@@ -790,6 +850,12 @@ class tb_ref;
     tenures++;
     env.count_open_traffic();
     index = int'(requester);
+    if (!active.exists(index) && stale_allowed[index/NumClusters]) begin
+      stale_grant[epoch] = 1'b1;
+      holder = null;
+      hold_open = 1'b0;
+      return;
+    end
     if (!active.exists(index)) begin
       env.error($sformatf("StopReq %0d for requester %0d with no locked request", epoch, index));
       return;
@@ -872,6 +938,9 @@ class tb_ref;
       if (holder != null) holder.lost = 1'b1;
       grants_since_reset = 0;
       aborted.delete();
+      abort_cause_of.delete();
+      abort_ack_msg.delete();
+      stale_grant.delete();
 
       // A restarted master numbers epochs afresh.
       stop_sent.delete();
