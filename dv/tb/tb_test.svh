@@ -2,10 +2,12 @@
 class tb_test;
   tb_env env;
   tb_cfg cfg;
+  tb_test_recovery recovery;
 
   function new(tb_env env);
     this.env = env;
     this.cfg = env.cfg;
+    recovery = new(this);
   endfunction
 
   function int unsigned non_master(int unsigned pick);
@@ -445,6 +447,7 @@ class tb_test;
     env.set_traffic(1'b1);
     wait_lock_budgets(120000);
     env.set_traffic(1'b0);
+    recovery.check_link_fault();
   endtask
 
   // Reset of one socket alone in mid-traffic, with an access right after it
@@ -709,6 +712,23 @@ class tb_test;
       "flush_restart": flush_restart();
       "fault_flush_abort": fault_flush_abort();
       "resume_credits": resume_credits();
+      "stop_stuck_cluster": recovery.stop_stuck(0);
+      "stop_stuck_root_port": recovery.stop_stuck(1);
+      "stop_stuck_home": recovery.stop_stuck(2);
+      "hold_stuck_single": recovery.hold_stuck(1'b0);
+      "hold_stuck_split": recovery.hold_stuck(1'b1);
+      "flush_stuck": recovery.flush_stuck();
+      "stop_offer": recovery.stop_offer();
+      "evict_storm": recovery.evict_storm();
+      "mmio_commit": recovery.mmio_commit();
+      "mmio_dead": recovery.mmio_dead();
+      "mmio_debt_abort": recovery.mmio_debt_abort();
+      "split_mmio_abort": recovery.split_mmio(1'b0);
+      "split_mmio_poison": recovery.split_mmio(1'b1);
+      "hold_limit_reset": recovery.hold_limit_reset();
+      "snoop_blocked_wb": recovery.snoop_blocked_wb();
+      "dir_overflow_stop": recovery.dir_overflow_stop();
+      "link_loss_stale": recovery.link_loss_stale();
       default: env.error($sformatf("unknown test %s", cfg.test_name));
     endcase
     // Home scrubs are background traffic too. One that starts after the quiet
@@ -772,6 +792,7 @@ class tb_test;
       end
       default: cfg.max_cycles = 80000;
     endcase
+    recovery.configure();
     void'($value$plusargs("max_cycles=%d", cfg.max_cycles));
     void'($value$plusargs("lock_permille=%d", cfg.lock_permille));
     void'($value$plusargs("dma_permille=%d", cfg.dma_permille));

@@ -1,0 +1,1007 @@
+// Recovery and review-fix tests, chosen by name from tb_test
+class tb_test_recovery;
+  tb_env env;
+  tb_cfg cfg;
+  tb_test base;
+
+  // eviction storm state, shared with its process
+  bit storm_on = 1'b0;
+  int unsigned evictions = 0;
+
+  // locks issued back to back by one socket's clusters
+  bit issue_on = 1'b0;
+  int unsigned issued_locks = 0;
+
+  function new(tb_test base);
+    this.base = base;
+    this.env  = base.env;
+    this.cfg  = base.cfg;
+  endfunction
+
+  // HELPERS
+  function tb_lock lock_of(tb_cluster cluster);
+    for (int i = env.model.all_locks.size() - 1; i >= 0; i--)
+    if (env.model.all_locks[i].socket == cluster.socket &&
+        env.model.all_locks[i].cluster == cluster.index)
+      return env.model.all_locks[i];
+    return null;
+  endfunction
+
+  // One locked request, waited for, and its response status
+  task run_lock(tb_cluster cluster, fab_req_t req, int unsigned limit, output rsp_status_e status,
+                output int epoch);
+    int unsigned done;
+    tb_lock lock;
+    done = cluster.locks_done;
+    cluster.push_locked(req);
+    base.wait_locks(cluster, done + 1, limit);
+    status = cluster.last_lock_rsp.status;
+    lock   = lock_of(cluster);
+    epoch  = (lock == null) ? -1 : lock.epoch;
+  endtask
+
+  // Lock whose first write stays at the home past the hold limit. Later writes,
+  // poison included, take the usual latency.
+  task run_slow_write(tb_cluster cluster, fab_req_t req, output rsp_status_e status,
+                      output int epoch);
+    int unsigned done;
+    tb_lock lock;
+    done = cluster.locks_done;
+    cfg.rmw_write_latency = 6000;
+    cluster.push_locked(req);
+    lock = null;
+    while ((lock == null || !lock.write_issued) && cluster.locks_done == done && !env.finished) begin
+      env.wait_cycles(1);
+      lock = env.model.holder;
+      if (lock != null && (lock.socket != cluster.socket || lock.cluster != cluster.index))
+        lock = null;
+    end
+    env.wait_cycles(100);
+    cfg.rmw_write_latency = 0;
+    base.wait_locks(cluster, done + 1, 30000);
+    status = cluster.last_lock_rsp.status;
+    lock   = lock_of(cluster);
+    epoch  = (lock == null) ? -1 : lock.epoch;
+  endtask
+
+  task expect_lock_ok(tb_cluster cluster, paddr_t addr, string what);
+    rsp_status_e status;
+    int epoch;
+    int unsigned aborts;
+    aborts = env.model.aborted.num();
+    run_lock(cluster, base.locked(addr, AttrUncached, AmoAdd, Size8, 128'h3, '0), 20000, status,
+             epoch);
+    if (status != RspOk)
+      env.error($sformatf("%s: the next lock was answered %s, expected RspOk", what, status.name()
+                ));
+    if (env.model.aborted.num() != aborts)
+      env.error($sformatf("%s: the next lock ended in an abort", what));
+  endtask
+
+  function void expect_abort(int epoch, abort_cause_e cause, string what);
+    if (epoch < 0) begin
+      env.error($sformatf("%s: the lock was never granted", what));
+      return;
+    end
+    if (!env.model.aborted.exists(epoch)) begin
+      env.error($sformatf("%s: epoch %0d was not aborted", what, epoch));
+      return;
+    end
+    if (env.model.abort_cause_of[epoch] != cause)
+      env.error($sformatf(
+                "%s: epoch %0d aborted with %s, expected %s",
+                what,
+                epoch,
+                env.model.abort_cause_of[epoch].name(),
+                cause.name()
+                ));
+  endfunction
+
+  // AbortAck of every peer, with the stuck agent expected of one socket (or none)
+  function void expect_abort_acks(int epoch, int stuck_socket, int stuck_agent, string what);
+    for (int s = 0; s < cfg.num_sockets; s++) begin
+      lock_msg_t msg;
+      if (s == cfg.master) continue;
+      if (!(env.model.abort_ack_msg.exists(
+              epoch
+          ) && env.model.abort_ack_msg[epoch].exists(
+              s
+          ))) begin
+        env.error($sformatf("%s: socket %0d sent no AbortAck(%0d)", what, s, epoch));
+        continue;
+      end
+      msg = env.model.abort_ack_msg[epoch][s];
+      if (s == stuck_socket && stuck_agent >= 0) begin
+        if (!msg.stuck_valid || msg.stuck_agent != agent_t'(stuck_agent))
+          env.error($sformatf(
+                    "%s: AbortAck(%0d) of socket %0d names agent %0d (valid %0b), expected %0d",
+                    what,
+                    epoch,
+                    s,
+                    msg.stuck_agent,
+                    msg.stuck_valid,
+                    stuck_agent
+                    ));
+      end else if (msg.stuck_valid) begin
+        env.error($sformatf(
+                  "%s: AbortAck(%0d) of socket %0d names agent %0d, but every agent acknowledged",
+                  what,
+                  epoch,
+                  s,
+                  msg.stuck_agent
+                  ));
+      end
+    end
+  endfunction
+
+  function void expect_committed(int epoch, int unsigned socket, bit committed, string what);
+    if (socket == cfg.master) return;
+    if (!(env.model.abort_ack_msg.exists(epoch) && env.model.abort_ack_msg[epoch].exists(socket)))
+      env.error($sformatf("%s: holder socket %0d sent no AbortAck(%0d)", what, socket, epoch));
+    else if (env.model.abort_ack_msg[epoch][socket].committed != committed)
+      env.error($sformatf(
+                "%s: AbortAck(%0d) of the holder says committed %0b, expected %0b",
+                what,
+                epoch,
+                env.model.abort_ack_msg[epoch][socket].committed,
+                committed
+                ));
+  endfunction
+
+  // Resume reaches every socket and every agent opens again
+  task expect_resumed(int epoch, string what);
+    int unsigned waited;
+    bit closed;
+    waited = 0;
+    while (!env.model.resume_time.exists(
+        epoch
+    ) && waited < 20000 && !env.finished) begin
+      env.wait_cycles(8);
+      waited += 8;
+    end
+    if (!env.model.resume_time.exists(epoch)) begin
+      env.error($sformatf("%s: epoch %0d never ended in Resume", what, epoch));
+      return;
+    end
+    waited = 0;
+    do begin
+      closed = 1'b0;
+      for (int s = 0; s < cfg.num_sockets; s++)
+      if (env.vif[s].cl_req_ready != '1 || env.vif[s].hs_stop != '0) closed = 1'b1;
+      if (closed) begin
+        env.wait_cycles(4);
+        waited += 4;
+      end
+    end while (closed && waited < 2000 && !env.finished);
+    if (closed) env.error($sformatf("%s: some agent stayed stopped after Resume %0d", what, epoch));
+  endtask
+
+  // ERROR LOG
+  // The log is read through APB once the register file is present: its cause,
+  // epoch, socket and agent are then compared here. Until then the interrupt and
+  // the Abort messages on the links are what can be checked.
+  function void expect_logged(int unsigned socket, string what);
+    if (!env.vif[socket].irq)
+      env.error($sformatf("%s: the interrupt of socket %0d did not rise", what, socket));
+  endfunction
+
+  task apb_access(int unsigned socket, bit write, logic [ApbAddrW-1:0] addr, logic [31:0] wdata,
+                  output logic [31:0] rdata, output bit error);
+    virtual tb_socket_if v;
+    int unsigned waited;
+    v = env.vif[socket];
+    v.psel = 1'b1;
+    v.penable = 1'b0;
+    v.pwrite = write;
+    v.paddr = addr;
+    v.pwdata = wdata;
+    v.pstrb = write ? 4'hf : 4'h0;
+    env.wait_cycles(1);
+    v.penable = 1'b1;
+    waited = 0;
+    do begin
+      env.wait_cycles(1);
+      waited++;
+    end while (!v.apb_done_q && waited < 16);
+    rdata = v.apb_rdata_q;
+    error = v.apb_error_q || !v.apb_done_q;
+    v.psel = 1'b0;
+    v.penable = 1'b0;
+    v.pwrite = 1'b0;
+  endtask
+
+  // Posted writes of a device with a stamp below seq that have not completed
+  function int unsigned posted_open_below(tb_device device, int unsigned seq);
+    int unsigned count;
+    count = 0;
+    foreach (device.posted[i])
+    if (device.posted[i].seq < seq && !device.posted[i].completed) count++;
+    return count;
+  endfunction
+
+  // STOP TIMEOUT
+  // Two agents of one socket never acknowledge the stop: clusters whose reads
+  // never complete, root ports whose DMA reads never complete, or home slices.
+  task stop_stuck(int unsigned kind);
+    int unsigned victim;
+    int expected;
+    tb_cluster requester;
+    rsp_status_e status;
+    int epoch;
+    string what;
+    line_addr_t stalled[$];
+    victim = base.non_master(0);
+    requester = env.clusters[base.non_master(1)][3];
+    what = $sformatf("stuck %s", kind == 0 ? "cluster" : kind == 1 ? "root port" : "home slice");
+    env.wait_cycles(1200);
+
+    case (kind)
+      0: begin
+        int unsigned order[2] = '{9, 5};
+        foreach (order[i]) begin
+          tb_cluster cluster;
+          fab_req_t  req;
+          cluster = env.clusters[victim][order[i]];
+          req = cluster.blank_req();
+          req.op = OpReadNoSnoop;
+          req.attr = AttrUncached;
+          req.addr = tb_mem_addr(RegionUncached, victim, 6 + i, 0);
+          req.byte_en = 64'hff;
+          stalled.push_back(tb_line_of(req.addr));
+          env.line_stalled[tb_line_of(req.addr)] = 1'b1;
+          void'(cluster.issue(TxnUcRead, req));
+        end
+        expected = 5;
+      end
+      1: begin
+        int unsigned order[2] = '{3, 1};
+        foreach (order[i]) begin
+          paddr_t addr;
+          addr = tb_mem_addr(RegionCacheable, victim, DmaLineBase + 20 + i, 0);
+          stalled.push_back(tb_line_of(addr));
+          env.line_stalled[tb_line_of(addr)] = 1'b1;
+          void'(env.devices[victim][order[i]].new_dma_read(addr));
+        end
+        expected = AgentRootPortBase + 1;
+      end
+      default: begin
+        env.homes[victim][3].refuse_stop = 1'b1;
+        env.homes[victim][1].refuse_stop = 1'b1;
+        expected = AgentHomeBase + 1;
+      end
+    endcase
+    env.wait_cycles(300);
+
+    run_lock(
+        requester, base.locked(
+        tb_mem_addr(RegionUncached, requester.socket, 2, 0), AttrUncached, AmoAdd, Size8, 128'h5, '0
+        ), 20000, status, epoch);
+    if (status != RspFaultAbort)
+      env.error($sformatf(
+                "%s: the lock was answered %s, expected RspFaultAbort", what, status.name()));
+    expect_abort(epoch, CauseStopTimeout, what);
+    if (epoch >= 0) begin
+      expect_abort_acks(epoch, victim, expected, what);
+      expect_resumed(epoch, what);
+    end
+    expect_logged(cfg.master, what);
+
+    // the agent recovers
+    foreach (stalled[i]) env.line_stalled.delete(stalled[i]);
+    for (int h = 0; h < NumHomeSlices; h++) env.homes[victim][h].refuse_stop = 1'b0;
+    env.wait_cycles(500);
+    expect_lock_ok(requester, tb_mem_addr(RegionUncached, requester.socket, 3, 0), what);
+  endtask
+
+  // HOLD TIMEOUT
+  // The executor's write stays at the home past the hold limit. A single write
+  // commits, and a split lock cut after its first write poisons its lines.
+  task hold_stuck(bit split);
+    tb_cluster requester;
+    fab_req_t req;
+    rsp_status_e status;
+    int epoch;
+    tb_lock lock;
+    string what;
+    requester = env.clusters[base.non_master(0)][6];
+    what = split ? "split lock held past the limit" : "single write held past the limit";
+    env.wait_cycles(1200);
+    if (split)
+      req = base.locked(
+          tb_mem_addr(
+              RegionCacheable, requester.socket, 40, 60
+          ),
+          AttrWriteBack,
+          AmoAdd,
+          Size8,
+          128'h0102_0304_0506_0708,
+          '0
+      );
+    else
+      req = base.locked(
+          tb_mem_addr(
+              RegionUncached, requester.socket, 9, 8
+          ),
+          AttrUncached,
+          AmoAdd,
+          Size8,
+          128'h77,
+          '0
+      );
+    run_slow_write(requester, req, status, epoch);
+    lock = lock_of(requester);
+    expect_abort(epoch, CauseHoldTimeout, what);
+
+    if (!split) begin
+      if (status != RspOk)
+        env.error($sformatf("%s: answered %s, expected RspOk after the write", what, status.name()
+                  ));
+      if (epoch >= 0) expect_committed(epoch, requester.socket, 1'b1, what);
+    end else begin
+      if (status != RspFaultPoison)
+        env.error($sformatf("%s: answered %s, expected RspFaultPoison", what, status.name()));
+      if (epoch >= 0) expect_committed(epoch, requester.socket, 1'b0, what);
+      if (lock != null) begin
+        if (lock.writes_seen != 1)
+          env.error($sformatf(
+                    "%s: %0d lines written, expected the first only", what, lock.writes_seen));
+        foreach (lock.lines[i])
+        if (!env.mem.poisoned.exists(lock.lines[i]))
+          env.error($sformatf("%s: cacheable line %h of the pair not poisoned", what, lock.lines[i]
+                    ));
+      end
+    end
+    if (epoch >= 0) expect_resumed(epoch, what);
+    expect_logged(cfg.master, what);
+    expect_lock_ok(requester, tb_mem_addr(RegionUncached, requester.socket, 10, 0), what);
+  endtask
+
+  // LOST LINK MESSAGE
+  // A lost message aborts its epoch only while the epoch is open, and a repeated
+  // one never aborts. Called at the end of the link fault test.
+  task check_link_fault();
+    tb_link link;
+    int epoch;
+    bit open_at_replay;
+    link = env.links[cfg.fault_source][cfg.fault_destination];
+    if (link.dropped + link.duplicated == 0) begin
+      env.error($sformatf(
+                "no %s was sent from socket %0d to socket %0d to fault",
+                cfg.fault_type.name(),
+                cfg.fault_source,
+                cfg.fault_destination
+                ));
+      return;
+    end
+    epoch = int'(link.fault_epoch);
+
+    // The epoch of a lost StopReq, StopAck, Grant or Unlock is still waiting for
+    // it when the replay comes. A lost Resume belongs to an epoch that has ended.
+    case (cfg.fault_type)
+      MsgStopReq, MsgStopAck, MsgGrant, MsgUnlock: open_at_replay = 1'b1;
+      default: open_at_replay = 1'b0;
+    endcase
+    if (cfg.fault_duplicate) open_at_replay = 1'b0;
+    if (open_at_replay) expect_abort(epoch, CauseLinkLoss, {"lost ", cfg.fault_type.name()});
+    else if (env.model.aborted.num() != 0)
+      env.error($sformatf(
+                "%s %s ended in an abort",
+                cfg.fault_duplicate ? "a repeated" : "a lost",
+                cfg.fault_type.name()
+                ));
+    expect_lock_ok(env.clusters[base.non_master(1)][12], tb_mem_addr(
+                   RegionUncached, base.non_master(1), 4, 0), "after the link fault");
+  endtask
+
+  // LINK LOSS WITHOUT A RESTART
+  // Both directions of one socket's link to the master are cut until the link
+  // goes down, while the socket's clusters issue locks back to back. A LockReq
+  // of an entry that the intake has already faulted may still reach the master
+  // once the link is back. It must never be executed: its Grant is answered with
+  // an Unlock that touched nothing, and no core gets a second response.
+  task start_issuing(int unsigned socket, int unsigned clusters);
+    issue_on = 1'b1;
+    fork
+      begin
+        while (issue_on && !env.finished) begin
+          for (int c = 0; c < clusters; c++) begin
+            tb_cluster cluster;
+            cluster = env.clusters[socket][c];
+            if (cluster.lock_outstanding || cluster.directed_q.size() != 0) continue;
+            cluster.push_locked(base.locked(
+                                tb_mem_addr(
+                                    RegionUncached, socket, 2 * c + issued_locks % 2, 8
+                                ),
+                                AttrUncached,
+                                AmoAdd,
+                                Size8,
+                                128'h1,
+                                '0
+                                ));
+            issued_locks++;
+          end
+          env.wait_cycles(1);
+        end
+      end
+    join_none
+  endtask
+
+  task wait_idle(int unsigned socket, int unsigned clusters, int unsigned limit);
+    int unsigned waited;
+    bit busy;
+    waited = 0;
+    do begin
+      busy = 1'b0;
+      for (int c = 0; c < clusters; c++)
+      if (env.clusters[socket][c].lock_outstanding || env.clusters[socket][c].directed_q.size() != 0)
+        busy = 1'b1;
+      if (busy || env.model.open_epoch >= 0) begin
+        env.wait_cycles(4);
+        waited += 4;
+      end
+    end while ((busy || env.model.open_epoch >= 0) && waited < limit && !env.finished);
+    if (busy)
+      env.error($sformatf("locks of socket %0d still open after %0d cycles", socket, limit));
+  endtask
+
+  task link_loss_stale();
+    int unsigned socket;
+    int unsigned grants;
+    socket = base.non_master(0);
+    env.wait_cycles(1200);
+
+    start_issuing(socket, 8);
+    env.wait_cycles(2000);
+    issue_on = 1'b0;
+    wait_idle(socket, 8, 20000);
+
+    env.model.link_lossy[socket] = 1'b1;
+    env.model.stale_allowed[socket] = 1'b1;
+    cfg.link_cut[socket][cfg.master] = 1'b1;
+    cfg.link_cut[cfg.master][socket] = 1'b1;
+    start_issuing(socket, 8);
+    env.wait_cycles(8000);
+    issue_on = 1'b0;
+    wait_idle(socket, 8, 4000);
+    cfg.link_cut[socket][cfg.master] = 1'b0;
+    cfg.link_cut[cfg.master][socket] = 1'b0;
+    env.wait_cycles(6000);
+    env.model.link_lossy[socket] = 1'b0;
+    env.model.stale_allowed[socket] = 1'b0;
+
+    grants = 0;
+    foreach (env.model.stale_grant[epoch]) begin
+      grants++;
+      if (!env.model.unlock_seen.exists(epoch))
+        env.error($sformatf(
+                  "Grant %0d found no waiting entry and was not answered with Unlock", epoch));
+      if (!env.model.resume_time.exists(epoch))
+        env.error($sformatf("epoch %0d of a faulted entry never ended in Resume", epoch));
+    end
+    $display(
+        "link loss: %0d locks issued, %0d LockReqs of faulted entries reached the master, %0d granted",
+        issued_locks, env.model.stale_lockreqs, grants);
+    expect_lock_ok(env.clusters[socket][9], tb_mem_addr(RegionUncached, socket, 30, 0),
+                   "after the link loss");
+  endtask
+
+  // FLUSH TIMEOUT
+  // A posted write forwarded by the flush never completes (DR9).
+  task flush_stuck();
+    tb_device device;
+    tb_cluster requester;
+    rsp_status_e status;
+    int epoch;
+    int unsigned done;
+    line_addr_t stalled;
+    string what;
+    what = "flush write that never completes";
+    device = env.devices[base.non_master(0)][0];
+    requester = env.clusters[base.non_master(1)][9];
+    cfg.device_latency_min = 60;
+    cfg.device_latency_max = 80;
+    stalled = tb_line_of(tb_mem_addr(RegionCacheable, device.socket, DmaLineBase + 1, 0));
+    env.wait_cycles(1200);
+
+    done = requester.locks_done;
+    requester.push_locked(
+        base.locked(tb_mmio_addr(device.socket, 0, 1, 8), AttrMmio, AmoAdd, Size8, 128'h41, '0));
+    while (env.model.holder == null && !env.finished) env.wait_cycles(1);
+    while (env.model.rmw_open[requester.socket] == 0 && !env.finished) env.wait_cycles(1);
+    env.line_stalled[stalled] = 1'b1;
+    for (int i = 0; i < 4; i++)
+      device.new_dma_write(tb_mem_addr(RegionCacheable, device.socket, DmaLineBase + i, 0), '1,
+                           device.random_line());
+    base.wait_locks(requester, done + 1, 30000);
+    status = requester.last_lock_rsp.status;
+    epoch  = lock_of(requester).epoch;
+
+    if (status != RspOk)
+      env.error($sformatf("%s: the committed lock was answered %s", what, status.name()));
+    if (!env.model.flushed.exists(epoch))
+      env.error($sformatf("%s: epoch %0d ran no flush", what, epoch));
+    expect_abort(epoch, CauseFlushTimeout, what);
+    expect_resumed(epoch, what);
+    expect_logged(cfg.master, what);
+
+    env.line_stalled.delete(stalled);
+    env.wait_cycles(500);
+    expect_lock_ok(requester, tb_mem_addr(RegionUncached, requester.socket, 1, 0), what);
+  endtask
+
+  // OFFER OPEN AT STOP
+  // A cluster with nothing outstanding offers an uncached write to the locked
+  // line around the cycle the stop arrives, while the fabric holds ready low (DR12).
+  task stop_offer();
+    tb_cluster victim;
+    tb_cluster requester;
+    paddr_t target;
+    int unsigned held_across = 0;
+    victim = env.clusters[base.non_master(0)][7];
+    requester = env.clusters[base.non_master(1)][2];
+    target = tb_mem_addr(RegionUncached, victim.socket, 3, 0);
+    env.wait_cycles(1200);
+
+    for (int round = 0; round < 8; round++) begin
+      int offset;
+      int epoch;
+      longint delivery;
+      longint accepted;
+      longint entered;
+      fab_req_t req;
+      offset = round - 4;
+      requester.push_locked(base.locked(target, AttrUncached, AmoAdd, Size8, 128'h10 + round, '0));
+      epoch = -1;
+      while (epoch < 0 && !env.finished) begin
+        env.wait_cycles(1);
+        if (env.model.open_epoch >= 0 && env.model.stop_sent.exists(
+                env.model.open_epoch
+            ) && env.model.stop_sent[env.model.open_epoch][victim.socket])
+          epoch = env.model.open_epoch;
+      end
+      delivery = env.cycle + cfg.link_latency_fixed[cfg.master][victim.socket];
+      while (env.cycle < delivery - 6 && !env.finished) env.wait_cycles(1);
+      env.fc_req_hold[victim.socket][victim.index] = 1'b1;
+      while (env.cycle < delivery + offset && !env.finished) env.wait_cycles(1);
+      req = victim.blank_req();
+      req.op = OpWriteNoSnoop;
+      req.attr = AttrUncached;
+      req.addr = target;
+      req.byte_en = 64'hff00;
+      req.data = victim.random_line();
+      void'(victim.issue(TxnUcWrite, req));
+
+      // Fabric ready returns once the lock has read the line, or after a wait
+      // that a correct stop spends waiting for the offer.
+      accepted = -1;
+      entered  = -1;
+      while (!env.finished && env.cycle < delivery + 400) begin
+        env.wait_cycles(1);
+        if (accepted < 0 && victim.req_q.size() == 0) accepted = env.cycle;
+        if (env.model.holder != null && env.model.holder.epoch == epoch &&
+            env.model.holder.read_seen.num() != 0)
+          break;
+      end
+      env.fc_req_hold[victim.socket][victim.index] = 1'b0;
+      while (env.expect_fc_req[victim.socket][victim.index].size() != 0 && !env.finished)
+      env.wait_cycles(1);
+      entered = env.cycle;
+      if (accepted >= 0 && accepted >= delivery - 2 && entered > delivery + 6) held_across++;
+      base.wait_locks(requester, round + 1, 20000);
+      while (victim.outstanding.num() != 0 && !env.finished) env.wait_cycles(1);
+      env.wait_cycles(200);
+    end
+    if (held_across == 0)
+      env.error("no uncached write was accepted at the stop and held at the fabric across it");
+    if (env.model.aborted.num() != 0) env.error("an offer held open at the stop caused an abort");
+  endtask
+
+  // EVICTION THROUGH A STOP
+  // Clusters evict in every cycle while locks run. The stop completes without a
+  // timeout, and no writeback enters the fabric after the acknowledgement.
+  task evict_storm();
+    tb_cluster requester;
+    tb_cluster storm[$];
+    requester = env.clusters[base.non_master(1)][10];
+    for (int c = 0; c < 4; c++) storm.push_back(env.clusters[base.non_master(0)][c]);
+    for (int c = 4; c < 6; c++) storm.push_back(env.clusters[cfg.master][c]);
+    env.wait_cycles(1200);
+
+    storm_on  = 1'b1;
+    evictions = 0;
+    fork
+      begin
+        int unsigned next_line = 0;
+        while (storm_on && !env.finished) begin
+          foreach (storm[i]) begin
+            tb_wb_entry entry;
+            int tag;
+            if (storm[i].wb_q.size() >= 2) continue;
+            tag = storm[i].tag_alloc();
+            if (tag < 0) continue;
+            entry = new();
+            entry.line =
+                tb_line_of(tb_mem_addr(RegionCacheable, storm[i].socket, 200 + next_line % 16, 0));
+            entry.req = storm[i].blank_req();
+            entry.req.op = OpEvict;
+            entry.req.attr = AttrWriteBack;
+            entry.req.tag = tag_t'(tag);
+            entry.req.addr = tb_line_base(entry.line);
+            storm[i].wb_q.push_back(entry);
+            next_line++;
+            evictions++;
+          end
+          env.wait_cycles(1);
+        end
+      end
+    join_none
+
+    for (int i = 0; i < 3; i++) begin
+      rsp_status_e status;
+      int epoch;
+      run_lock(requester, base.locked(
+               tb_mem_addr(
+                   RegionUncached, requester.socket, 5, 8 * i
+               ),
+               AttrUncached,
+               AmoAdd,
+               Size8,
+               128'h20 + i,
+               '0
+               ), 20000, status, epoch);
+      if (status != RspOk)
+        env.error($sformatf("lock %0d under an eviction storm was answered %s", i, status.name()));
+    end
+    storm_on = 1'b0;
+    env.wait_cycles(10);
+    if (env.model.aborted.num() != 0) env.error("a stop under an eviction storm ended in an abort");
+    if (evictions < 3000)
+      env.error($sformatf("only %0d evictions were offered during the storm", evictions));
+  endtask
+
+  // MMIO COMMIT POINT
+  // The hold timeout fires between the locked read of a read-to-clear register
+  // and its completion. The lock still completes: one read, one write, the core
+  // gets its result and AbortAck says committed (DR13).
+  task mmio_commit();
+    tb_device device;
+    tb_cluster requester;
+    rsp_status_e status;
+    int epoch;
+    int unsigned reads;
+    int unsigned writes;
+    string what;
+    what = "hold timeout after the locked MMIO read";
+    device = env.devices[base.non_master(0)][3];
+    requester = env.clusters[base.non_master(1)][11];
+    env.wait_cycles(1200);
+    reads = device.mmio_reads;
+    writes = device.mmio_writes;
+    cfg.rmw_mmio_latency = 5000;
+    run_lock(
+        requester, base.locked(
+        tb_mmio_addr(device.socket, 3, RegReadClear, 4), AttrMmio, AmoOr, Size4, 128'h8000_0001, '0
+        ), 30000, status, epoch);
+    cfg.rmw_mmio_latency = 0;
+    if (status != RspOk)
+      env.error($sformatf("%s: answered %s, expected RspOk", what, status.name()));
+    expect_abort(epoch, CauseHoldTimeout, what);
+    if (epoch >= 0) expect_committed(epoch, requester.socket, 1'b1, what);
+    if (device.mmio_reads - reads != 2 || device.mmio_writes - writes != 1)
+      env.error($sformatf(
+                "%s: the device saw %0d reads and %0d writes, expected the locked read, the write and its zero-length read",
+                what,
+                device.mmio_reads - reads,
+                device.mmio_writes - writes
+                ));
+    if (epoch >= 0) expect_resumed(epoch, what);
+    expect_logged(cfg.master, what);
+    expect_lock_ok(requester, tb_mem_addr(RegionUncached, requester.socket, 11, 0), what);
+  endtask
+
+  // A device that never answers the locked read: the access timeout gives the
+  // core an error status, nothing is written, and the next lock succeeds (DR13).
+  task mmio_dead();
+    tb_device device;
+    tb_cluster requester;
+    rsp_status_e status;
+    int epoch;
+    int unsigned writes;
+    string what;
+    what = "device that never answers the locked read";
+    device = env.devices[base.non_master(0)][2];
+    requester = env.clusters[base.non_master(1)][11];
+    env.wait_cycles(1200);
+    writes = device.mmio_writes;
+    cfg.rmw_mmio_dead = 1'b1;
+    run_lock(requester, base.locked(
+             tb_mmio_addr(device.socket, 2, 2, 0), AttrMmio, AmoAdd, Size8, 128'h9, '0), 30000,
+             status, epoch);
+    cfg.rmw_mmio_dead = 1'b0;
+    if (device.mmio_writes != writes) env.error($sformatf("%s: the device was written", what));
+    if (epoch >= 0) expect_resumed(epoch, what);
+    expect_logged(requester.socket, what);
+
+    // The device model forgets the read it never answered.
+    for (int i = 0; i < device.targets.size(); i++)
+      if (is_rmw_node(device.targets[i].req.src) && device.targets[i].sent) begin
+        device.targets.delete(i);
+        i--;
+      end
+    expect_lock_ok(requester, tb_mem_addr(RegionUncached, requester.socket, 12, 0), what);
+  endtask
+
+  // Order debt of a committed lock under an abort: the posted writes held behind
+  // the lock's MMIO completion are flushed before Resume, and the core sees its
+  // result only after they are visible (DR14).
+  task mmio_debt_abort();
+    tb_device device;
+    tb_cluster requester;
+    int unsigned done;
+    int unsigned last_seq;
+    int epoch;
+    string what;
+    what = "committed MMIO lock with debt under an abort";
+    device = env.devices[base.non_master(0)][0];
+    requester = env.clusters[base.non_master(1)][9];
+    cfg.device_latency_min = 60;
+    cfg.device_latency_max = 80;
+    env.wait_cycles(1200);
+
+    done = requester.locks_done;
+    cfg.rmw_confirm_latency = 5000;
+    requester.push_locked(
+        base.locked(tb_mmio_addr(device.socket, 0, 1, 8), AttrMmio, AmoAdd, Size8, 128'h51, '0));
+    while (env.model.holder == null && !env.finished) env.wait_cycles(1);
+    while (env.model.rmw_open[requester.socket] == 0 && !env.finished) env.wait_cycles(1);
+    for (int i = 0; i < 4; i++)
+      device.new_dma_write(tb_mem_addr(RegionCacheable, device.socket, DmaLineBase + i, 0), '1,
+                           device.random_line());
+    last_seq = device.next_seq;
+
+    // producer-consumer order at the moment the core sees its result
+    while (requester.locks_done == done && !env.finished) begin
+      env.wait_cycles(1);
+      if (env.cycle > requester.last_accept_cycle + 30000) break;
+    end
+    cfg.rmw_confirm_latency = 0;
+    epoch = lock_of(requester).epoch;
+    if (requester.locks_done == done) begin
+      env.error($sformatf("%s: the lock was never answered", what));
+      return;
+    end
+    if (posted_open_below(device, last_seq) != 0)
+      env.error($sformatf(
+                "%s: the core got its result with %0d older posted writes not yet visible",
+                what,
+                posted_open_below(
+                    device, last_seq
+                )
+                ));
+    if (!env.model.resume_sent_all(epoch))
+      env.error($sformatf("%s: the result left before Resume %0d", what, epoch));
+    if (requester.last_lock_rsp.status != RspOk)
+      env.error($sformatf(
+                "%s: answered %s, expected RspOk", what, requester.last_lock_rsp.status.name()));
+    expect_abort(epoch, CauseHoldTimeout, what);
+    expect_committed(epoch, requester.socket, 1'b1, what);
+    for (int s = 0; s < cfg.num_sockets; s++)
+      if (s != cfg.master && !(env.model.flush_acked.exists(
+              epoch
+          ) && env.model.flush_acked[epoch][s]))
+        env.error($sformatf("%s: socket %0d never flushed before Resume %0d", what, s, epoch));
+    expect_resumed(epoch, what);
+    expect_lock_ok(requester, tb_mem_addr(RegionUncached, requester.socket, 13, 0), what);
+  endtask
+
+  // Page-split lock of a cacheable line into a device register (DR15). A hold
+  // timeout after the first write completes both writes and poisons nothing. A
+  // poisoned cacheable read stops the lock before the register is read.
+  task split_mmio(bit poisoned);
+    tb_cluster requester;
+    fab_req_t req;
+    paddr_t high;
+    rsp_status_e status;
+    int epoch;
+    tb_lock lock;
+    line_addr_t low_line;
+    line_addr_t high_line;
+    string what;
+    requester = env.clusters[base.non_master(0)][4];
+    what = poisoned ? "cacheable-to-MMIO split lock with a poisoned read" :
+        "cacheable-to-MMIO split lock held past the limit";
+    env.wait_cycles(1200);
+    req = base.locked(
+        tb_mem_addr(
+            RegionCacheable, requester.socket, 62, 60
+        ),
+        AttrWriteBack,
+        AmoAdd,
+        Size8,
+        128'h0a0b_0c0d_0e0f_1011,
+        '0
+    );
+    req.attr_hi = AttrMmio;
+    high = tb_mmio_addr(requester.socket, 1, 3, 0);
+    req.page_hi = high[PaW-1:PageOffsetW];
+    low_line = tb_line_of(req.addr);
+    high_line = tb_line_of(high);
+
+    if (poisoned) begin
+      env.mem.poisoned[low_line] = 1'b1;
+      run_lock(requester, req, 30000, status, epoch);
+    end else begin
+      run_slow_write(requester, req, status, epoch);
+    end
+    lock = lock_of(requester);
+    if (lock == null) return;
+
+    if (lock.read_issue_cycle.exists(
+            high_line
+        ) && !(lock.read_return_cycle.exists(
+            low_line
+        ) && lock.read_issue_cycle[high_line] > lock.read_return_cycle[low_line]))
+      env.error($sformatf("%s: the MMIO line was read before the cacheable read returned", what));
+    if (poisoned) begin
+      if (status != RspFaultPoison)
+        env.error($sformatf("%s: answered %s, expected RspFaultPoison", what, status.name()));
+      if (lock.read_seen.exists(high_line))
+        env.error($sformatf("%s: the device register was read", what));
+      if (lock.writes_seen != 0) env.error($sformatf("%s: a line was written", what));
+      env.mem.poisoned.delete(low_line);
+    end else begin
+      if (status != RspOk)
+        env.error($sformatf("%s: answered %s, expected RspOk", what, status.name()));
+      if (lock.writes_seen != 2)
+        env.error($sformatf("%s: %0d lines written, expected both", what, lock.writes_seen));
+      if (env.mem.poisoned.exists(low_line))
+        env.error($sformatf("%s: the cacheable line was poisoned", what));
+      expect_abort(epoch, CauseHoldTimeout, what);
+      if (epoch >= 0) expect_committed(epoch, requester.socket, 1'b1, what);
+    end
+    if (epoch >= 0) expect_resumed(epoch, what);
+    expect_lock_ok(requester, tb_mem_addr(RegionUncached, requester.socket, 14, 0), what);
+  endtask
+
+  // Raised hold limit on the master, another copy reset alone, then a long hold:
+  // the reset copy is not released before Resume (DR16).
+  task hold_limit_reset();
+    logic [31:0] rdata;
+    bit error;
+    env.wait_cycles(1200);
+    apb_access(cfg.master, 1'b0, '0, '0, rdata, error);
+    if (error)
+      env.error(
+          "the hold limit cannot be raised: the register file is not present and APB answers PSLVERR");
+    else
+      env.error(
+          "the hold limit cannot be raised: the register map gives this test no hold-limit register yet");
+  endtask
+
+  // SNOOP OF A BLOCKED WRITEBACK
+  // A cluster evicts a dirty line after its port has drained. The executor's read
+  // snoops it, the snoop is answered with the data from the blocked writeback, and
+  // the home discards the writeback after Resume (R2).
+  task snoop_blocked_wb();
+    tb_cluster owner;
+    tb_cluster requester;
+    tb_home home;
+    tb_wb_entry entry;
+    fab_req_t req;
+    line_addr_t line;
+    rsp_status_e status;
+    int epoch;
+    int unsigned discarded;
+    int unsigned socket;
+    socket = base.non_master(0);
+    owner = env.clusters[socket][8];
+    requester = env.clusters[base.non_master(1)][12];
+    line = tb_line_of(tb_mem_addr(RegionCacheable, socket, 44, 0));
+    home = env.homes[socket][tb_slice_of(tb_line_base(line))];
+    env.wait_cycles(1200);
+
+    req = owner.blank_req();
+    req.op = OpReadUnique;
+    req.attr = AttrWriteBack;
+    req.addr = tb_line_base(line);
+    req.byte_en = '1;
+    void'(owner.issue(TxnStore, req));
+    while (!(owner.cache_owned.exists(
+        line
+    ) && owner.cache_owned[line]) && !env.finished)
+      env.wait_cycles(1);
+    discarded = home.discarded;
+
+    requester.push_locked(base.locked(
+                          tb_mem_addr(
+                              RegionCacheable, socket, 44, 60
+                          ),
+                          AttrWriteBack,
+                          AmoAdd,
+                          Size8,
+                          128'h0606_0606_0606_0606,
+                          '0
+                          ));
+    while (!env.model.socket_drained[socket] && !env.finished) env.wait_cycles(1);
+
+    entry = new();
+    entry.line = line;
+    entry.req = owner.blank_req();
+    entry.req.op = OpWriteBack;
+    entry.req.attr = AttrWriteBack;
+    entry.req.addr = tb_line_base(line);
+    entry.req.byte_en = '1;
+    entry.req.data = owner.cache_data[line];
+    entry.req.tag = tag_t'(owner.tag_alloc());
+    owner.cache_owned.delete(line);
+    owner.cache_data.delete(line);
+    owner.wb_q.push_back(entry);
+
+    base.wait_locks(requester, 1, 20000);
+    status = requester.last_lock_rsp.status;
+    epoch  = lock_of(requester).epoch;
+    if (status != RspOk)
+      env.error($sformatf("snoop of a blocked writeback: lock answered %s", status.name()));
+    if (!entry.snooped)
+      env.error("the executor's snoop was not answered from the writeback blocked at the port");
+    while (!owner.quiet() && !env.finished) env.wait_cycles(1);
+    if (home.discarded != discarded + 1)
+      env.error($sformatf(
+                "the home discarded %0d writebacks after Resume, expected the one snooped",
+                home.discarded - discarded
+                ));
+    if (env.model.aborted.num() != 0) env.error("snoop of a blocked writeback: a stop aborted");
+  endtask
+
+  // DIRECTORY OVERFLOW DURING A STOP
+  // Home slices with a two-entry directory back-invalidate for the reads that
+  // are in flight when they stop (R4).
+  task dir_overflow_stop();
+    int unsigned forced;
+    env.wait_cycles(1200);
+    base.random_traffic(150, 3);
+    env.set_traffic(1'b1);
+    env.wait_cycles(6000);
+    base.wait_lock_budgets(60000);
+    env.set_traffic(1'b0);
+    forced = 0;
+    for (int s = 0; s < cfg.num_sockets; s++)
+      for (int h = 0; h < NumHomeSlices; h++) forced += env.homes[s][h].stopped_back_invalidations;
+    $display("back-invalidations needed by a request while the slice was stopped: %0d", forced);
+    if (forced == 0) env.error("no back-invalidation was needed while a home slice was stopped");
+    if (env.model.aborted.num() != 0)
+      env.error("a directory overflow during a stop caused an abort");
+  endtask
+
+  // CONFIGURATION
+  function void configure();
+    case (cfg.test_name)
+      "stop_stuck_cluster", "stop_stuck_root_port", "stop_stuck_home", "hold_stuck_single",
+          "hold_stuck_split", "flush_stuck", "mmio_commit", "mmio_dead", "mmio_debt_abort",
+          "split_mmio_abort", "split_mmio_poison", "link_loss_stale":
+      cfg.max_cycles = 60000;
+      "stop_offer": begin
+        foreach (cfg.link_latency_fixed[i, j]) cfg.link_latency_fixed[i][j] = 60;
+        cfg.valid_gap_pct = 0;
+        cfg.scrub_permille = 0;
+        cfg.max_cycles = 60000;
+      end
+      "evict_storm": begin
+        cfg.valid_gap_pct = 0;
+        cfg.max_cycles = 60000;
+      end
+      "dir_overflow_stop": begin
+        cfg.dir_capacity = 2;
+        cfg.lock_permille = 20;
+        cfg.lock_mmio = 1'b0;
+        cfg.active_clusters = 8;
+        cfg.weight_uc_read = 0;
+        cfg.weight_uc_write = 0;
+        cfg.weight_mmio_read = 0;
+        cfg.weight_mmio_write = 0;
+        cfg.max_cycles = 100000;
+      end
+      default: ;
+    endcase
+  endfunction
+endclass
