@@ -31,6 +31,10 @@ elab:
 test:
 	@bash scripts/test.sh $(BUILD)
 
+# Fresh seeds of the stop, reset and link-fault tests, outside CI
+seeds:
+	@bash scripts/seeds.sh $(BUILD)
+
 model:
 	@bash model/run.sh $(BUILD)/model
 

@@ -3,6 +3,7 @@ package tb_pkg;
 
   typedef class tb_env;
   typedef class tb_ref;
+  typedef class tb_test;
 
   `include "tb_amo.svh"
   `include "tb_cfg.svh"
@@ -16,5 +17,6 @@ package tb_pkg;
   `include "tb_ref.svh"
   `include "tb_env.svh"
   `include "tb_test_far.svh"
+  `include "tb_test_recovery.svh"
   `include "tb_test.svh"
 endpackage
