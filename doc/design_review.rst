@@ -4,7 +4,8 @@ Design review
 The plan was reviewed before any design work by reviewers who had only the
 requirements and the plan. They worked concrete cases through it and reported
 faults they could show. A second reading of the plan later added the cases
-marked R. Each row gives the failing case against the plan, its severity, the
+marked R, and a review of the later units and of the rules changed after the
+code review added DR12 to DR16. Each row gives the failing case against the plan, its severity, the
 fix now in the design, and the test or run that covers it. A covering test
 marked *planned* is not yet in the suite, and the known issues in the README list
 it.
@@ -25,7 +26,7 @@ it.
      - high
      - Home slices and far-atomics engines are targets and are never stopped. A
        slice stops only its own traffic.
-     - *planned* (far-atomics engine not yet present)
+     - ``far_quiesce``
    * - DR2
      - A chain capped at 16 atomics makes back-to-back adds to one line run at one
        every 3 to 4 cycles, and an add arriving as a chain closes can join a chain
@@ -33,13 +34,14 @@ it.
      - high
      - No cap. A chain closes when nothing waits or the home wants the line, and
        its tag is closed in the cycle the close is decided.
-     - *planned* (far-atomics engine not yet present)
+     - ``far_close`` and ``far_chain``, the far unit tests ``close_cycle`` and
+       ``chain_rate``, and the engine's bound checker
    * - DR3
      - One request channel to the home cannot carry a line read and a write-back
        per cycle, so distinct-line atomics run at half rate.
      - high
      - Separate read and write-back channels, one of each per cycle.
-     - *planned* (far-atomics engine not yet present)
+     - ``far_rate``, ``far_close`` and the far unit test ``distinct_rate``
    * - DR4
      - A completion passes a held posted write after the stop, and a core reads
        stale data from its own cache.
@@ -83,7 +85,7 @@ it.
        the master never sends ``Resume``.
      - high
      - Flush watchdog with its own abort cause, and a stated order of all timers.
-     - ``fault_flush_abort`` (lost and duplicated ``FlushAck``); a flush write that never completes is *planned*
+     - ``fault_flush_abort`` (lost and duplicated ``FlushAck``), ``flush_stuck``
    * - DR10
      - With weighted budgets a tenant with many requesters and a small share waits
        far longer than 64 tenures, and a 5% relative tolerance is out of reach for
@@ -91,7 +93,7 @@ it.
      - medium
      - Fairness and weighted shares are tested in separate runs, the weighted run
        with a few tenants of at least 5% share each.
-     - *planned* (regulator not yet present)
+     - ``contention`` and ``fairness`` (all tenants eligible), ``weighted_share``
    * - DR11
      - The latency budget left out broadcast serialization and the split lock's
        second write.
@@ -116,7 +118,7 @@ it.
      - high
      - A snoop that hits a blocked writeback is answered with its data, and the
        home discards a writeback from a node that no longer owns the line.
-     - *planned*
+     - ``snoop_blocked_wb``
    * - R3
      - The read that confirms an MMIO lock's write reads the written address and
        clears a read-to-clear register or pops a FIFO port.
@@ -129,7 +131,7 @@ it.
      - high
      - A slice stops only spontaneous traffic. Back-invalidations that an
        accepted request needs always proceed.
-     - *planned*
+     - ``dir_overflow_stop``
    * - R5
      - An aborted lock's single write is still in flight at ``AbortAck``. The next
        lock reads the line, the old write lands, and atomicity breaks silently.
@@ -145,4 +147,48 @@ it.
      - The home slice records each atomic's requester and tag. On the copy's
        reset it answers unfinished atomics with a poison fault, poisons the lines
        held for write-back and releases them.
-     - *planned* (far-atomics engine not yet present)
+     - ``far_reset``
+   * - DR12
+     - A cluster with nothing outstanding offers an uncacheable write in the
+       cycle stop arrives while the fabric holds ready low. The port acknowledges
+       with the offer open, and the write lands inside the lock.
+     - high
+     - An offer held open to the fabric counts as outstanding, and both the
+       writeback close and the acknowledgement wait for it. An offer held open
+       to the intake is not waited on.
+     - ``stop_offer``
+   * - DR13
+     - A locked read of a FIFO-pop register has executed at the device when
+       ``Abort`` arrives. The popped entry is lost, or the core gets a second
+       response, and a committed tail with a stuck device has no time bound.
+     - high
+     - Issuing the MMIO read is the commit point. The executor finishes the lock
+       under an abort, each MMIO access has its own timeout with an error status
+       and a log entry, and the abort-ack limit exceeds two access timeouts plus
+       two link latencies.
+     - ``mmio_commit``, ``mmio_dead``
+   * - DR14
+     - A committed MMIO lock whose completion passed a held posted write meets
+       an abort. No ``Unlock`` carries the debt, ``Resume`` follows without a
+       flush, and the core reads stale DMA data.
+     - high
+     - ``AbortAck`` reports order debt, the sequencer runs the flush before
+       ``Resume``, and the executor keeps the result until ``Resume``.
+     - ``mmio_debt_abort``
+   * - DR15
+     - A split lock of a cacheable line and an MMIO line is aborted after the
+       cacheable line is written, and the split rule poisons a correctly written
+       line of a lock that committed at the device.
+     - high
+     - The MMIO read is issued only after the other line's read returned clean.
+       After it both writes complete in address order and nothing is poisoned.
+     - ``split_mmio_abort``, ``split_mmio_poison``
+   * - DR16
+     - The master's hold limit is raised, then another copy is reset alone and
+       its local watchdog returns to the default. A long hold outlasts it and a
+       cluster of that socket writes the locked line.
+     - high
+     - The master latches its limits at ``StopReq``, which carries the derived
+       local-watchdog limit, and each socket arms its watchdog with the larger of
+       that and its own register.
+     - ``hold_limit_reset``
