@@ -34,14 +34,14 @@ it.
      - high
      - No cap. A chain closes when nothing waits or the home wants the line, and
        its tag is closed in the cycle the close is decided.
-     - ``far_close`` and ``far_chain``, the far unit tests ``close_cycle`` and
-       ``chain_rate``, and the engine's bound checker
+     - ``far_close`` and ``far_chain``, the far unit tests ``close`` and
+       ``chain``, and the engine's bound checker
    * - DR3
      - One request channel to the home cannot carry a line read and a write-back
        per cycle, so distinct-line atomics run at half rate.
      - high
      - Separate read and write-back channels, one of each per cycle.
-     - ``far_rate``, ``far_close`` and the far unit test ``distinct_rate``
+     - ``far_rate``, ``far_close`` and the far unit tests ``rate`` and ``same_cycle``
    * - DR4
      - A completion passes a held posted write after the stop, and a core reads
        stale data from its own cache.
