@@ -35,6 +35,10 @@ test:
 seeds:
 	@bash scripts/seeds.sh $(BUILD)
 
+# Line and branch coverage of the last test run made with COVERAGE=1
+coverage:
+	@python3 scripts/coverage.py $(BUILD)/tb/coverage
+
 model:
 	@bash model/run.sh $(BUILD)/model
 

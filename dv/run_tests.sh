@@ -1,7 +1,8 @@
 #!/usr/bin/env bash
 # Build the system testbench at 2 and 4 sockets and run a test list.
 # Usage: dv/run_tests.sh [test list]
-# Environment: BUILD_DIR (default build/tb), SOCKETS (default "2 4"), JOBS, TEST_JOBS, TEST_TIMEOUT
+# Environment: BUILD_DIR (default build/tb), SOCKETS (default "2 4"), JOBS, TEST_JOBS, TEST_TIMEOUT,
+# COVERAGE (1 builds with line, branch and cover-point coverage and keeps one data file per test)
 set -u
 
 repo="$(cd "$(dirname "$0")/.." && pwd)"
@@ -10,7 +11,7 @@ build="${BUILD_DIR:-$repo/build/tb}"
 jobs="${JOBS:-4}"
 test_jobs="${TEST_JOBS:-1}"
 timeout_s="${TEST_TIMEOUT:-120}"
-mkdir -p "$build"
+mkdir -p "$build/coverage"
 build="$(cd "$build" && pwd)"
 
 passed=0
@@ -27,14 +28,8 @@ variant_params() {
   esac
 }
 
-# Until the far-atomics engine is in the file list, the block behaves as a build
-# with FAR_ENABLE at 0, and the testbench is built to expect that.
-rtl_list="${PLS_RTL:-$repo/rtl}/pls.f"
-far_default=""
-if ! grep -q 'pls_far\.sv' "$rtl_list"; then
-  far_default="-GFAR_ENABLE=0"
-  echo "pls_far is not in $rtl_list, every build expects FAR_ENABLE at 0" >&2
-fi
+coverage=()
+[[ "${COVERAGE:-0}" == 1 ]] && coverage=(--coverage-line --coverage-user)
 
 build_one() {
   local config="$1"
@@ -55,7 +50,7 @@ build_one() {
   # shellcheck disable=SC2086
   (cd "$repo" && verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
       -O2 -j "$jobs" --x-assign unique --x-initial unique \
-      -GNUM_SOCKETS="$sockets" $far_default $params --top-module tb_top \
+      -GNUM_SOCKETS="$sockets" $params "${coverage[@]}" --top-module tb_top \
       -Irtl -Idv/tb -Idv/unit/far \
       -F "${PLS_RTL:-$repo/rtl}/pls.f" "${checkers[@]}" -f dv/tb/tb.f \
       --Mdir "$out" -o tb_top) > "$out/build.log" 2>&1
@@ -88,9 +83,11 @@ run_one() {
   local label="$1" sockets="$2" seed="$3" name="$4" extra="$5"
   local log="$build/$label.log"
   local status reason
+  local data=()
+  [[ "${COVERAGE:-0}" == 1 ]] && data=(+verilator+coverage+file+"$build/coverage/$label.dat")
   # shellcheck disable=SC2086
   timeout "$timeout_s" "$build/s${sockets/:/_}/tb_top" +verilator+rand+reset+2 \
-      +verilator+seed+"$seed" +seed="$seed" +test="$name" ${extra:-} > "$log" 2>&1
+      +verilator+seed+"$seed" +seed="$seed" +test="$name" ${extra:-} "${data[@]}" > "$log" 2>&1
   status=$?
   if [[ $status -eq 124 ]]; then
     echo "FAIL $label: timed out after ${timeout_s}s"

@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# Run lint, elab, test and mutants, and print one closing count over all of them.
+# Run lint, elab, test, coverage, formal and mutants, and print one closing count over all of them.
 set -uo pipefail
 build=${BUILD:-build}
 mkdir -p "$build"
@@ -43,7 +43,11 @@ counted() {
 
 stage lint make --no-print-directory BUILD="$build" lint
 stage elab make --no-print-directory BUILD="$build" elab
+export COVERAGE=1
 counted test make --no-print-directory BUILD="$build" test
+unset COVERAGE
+counted coverage make --no-print-directory BUILD="$build" coverage
+counted formal make --no-print-directory BUILD="$build" formal
 counted mutants make --no-print-directory BUILD="$build" mutants
 
 echo "$passed passed, $failed failed"
