@@ -1,4 +1,11 @@
 // Recovery and review-fix tests, chosen by name from tb_test
+// Registers of the register map used here
+localparam logic [ApbAddrW-1:0] RegTimerHold = 12'h010;
+localparam logic [ApbAddrW-1:0] RegIrqEnable = 12'h044;
+localparam logic [ApbAddrW-1:0] RegErrStatus = 12'h050;
+localparam logic [ApbAddrW-1:0] RegErrInfo = 12'h054;
+localparam abort_cause_e AccessTimeoutCause = abort_cause_e'(3'd7);  // an expired MMIO access
+
 class tb_test_recovery;
   tb_env env;
   tb_cfg cfg;
@@ -177,13 +184,64 @@ class tb_test_recovery;
   endtask
 
   // ERROR LOG
-  // The log is read through APB once the register file is present: its cause,
-  // epoch, socket and agent are then compared here. Until then the interrupt and
-  // the Abort messages on the links are what can be checked.
-  function void expect_logged(int unsigned socket, string what);
+  // The first error is read from the register file. A build without one answers
+  // PSLVERR, and there the interrupt follows the first logged error, so only the
+  // interrupt is checked.
+  task expect_logged(int unsigned socket, abort_cause_e cause, int epoch, int agent, string what);
+    logic [31:0] status;
+    logic [31:0] info;
+    bit error;
     if (!env.vif[socket].irq)
       env.error($sformatf("%s: the interrupt of socket %0d did not rise", what, socket));
-  endfunction
+    apb_access(socket, 1'b0, RegErrStatus, '0, status, error);
+    if (error) begin
+      $display("%s: no register file, the error log is checked through the interrupt", what);
+      return;
+    end
+    apb_access(socket, 1'b0, RegErrInfo, '0, info, error);
+    if (error || !status[0]) begin
+      env.error($sformatf("%s: the error log of socket %0d is empty", what, socket));
+      return;
+    end
+    if (info[2:0] != cause)
+      env.error(
+          $sformatf(
+          "%s: socket %0d logged cause %0d, expected %s", what, socket, info[2:0], cause.name()));
+    if (epoch >= 0 && info[23:16] != epoch_t'(epoch))
+      env.error($sformatf(
+                "%s: socket %0d logged epoch %0d, expected %0d", what, socket, info[23:16], epoch));
+    if (agent >= 0 && (!info[31] || info[28:24] != agent_t'(agent)))
+      env.error($sformatf(
+                "%s: socket %0d logged agent %0d (valid %0b), expected %0d",
+                what,
+                socket,
+                info[28:24],
+                info[31],
+                agent
+                ));
+  endtask
+
+  // The master latches its hold limit at the next StopReq.
+  task set_hold_limit(int unsigned cycles, output bit done);
+    logic [31:0] rdata;
+    bit error;
+    apb_access(cfg.master, 1'b1, RegTimerHold, 32'(cycles), rdata, error);
+    if (error)
+      env.error($sformatf(
+                "the hold limit cannot be set to %0d: APB answers PSLVERR without the register file",
+                cycles
+                ));
+    done = !error;
+  endtask
+
+  // Start of every test: the error interrupt is enabled where a register file exists.
+  task prepare();
+    logic [31:0] rdata;
+    bit error;
+    env.wait_cycles(1200);
+    for (int s = 0; s < cfg.num_sockets; s++)
+      apb_access(s, 1'b1, RegIrqEnable, 32'h1, rdata, error);
+  endtask
 
   task apb_access(int unsigned socket, bit write, logic [ApbAddrW-1:0] addr, logic [31:0] wdata,
                   output logic [31:0] rdata, output bit error);
@@ -233,7 +291,7 @@ class tb_test_recovery;
     victim = base.non_master(0);
     requester = env.clusters[base.non_master(1)][3];
     what = $sformatf("stuck %s", kind == 0 ? "cluster" : kind == 1 ? "root port" : "home slice");
-    env.wait_cycles(1200);
+    prepare();
 
     case (kind)
       0: begin
@@ -284,7 +342,7 @@ class tb_test_recovery;
       expect_abort_acks(epoch, victim, expected, what);
       expect_resumed(epoch, what);
     end
-    expect_logged(cfg.master, what);
+    expect_logged(cfg.master, CauseStopTimeout, epoch, expected, what);
 
     // the agent recovers
     foreach (stalled[i]) env.line_stalled.delete(stalled[i]);
@@ -305,7 +363,7 @@ class tb_test_recovery;
     string what;
     requester = env.clusters[base.non_master(0)][6];
     what = split ? "split lock held past the limit" : "single write held past the limit";
-    env.wait_cycles(1200);
+    prepare();
     if (split)
       req = base.locked(
           tb_mem_addr(
@@ -352,7 +410,7 @@ class tb_test_recovery;
       end
     end
     if (epoch >= 0) expect_resumed(epoch, what);
-    expect_logged(cfg.master, what);
+    expect_logged(cfg.master, CauseHoldTimeout, epoch, -1, what);
     expect_lock_ok(requester, tb_mem_addr(RegionUncached, requester.socket, 10, 0), what);
   endtask
 
@@ -448,7 +506,7 @@ class tb_test_recovery;
     int unsigned socket;
     int unsigned grants;
     socket = base.non_master(0);
-    env.wait_cycles(1200);
+    prepare();
 
     start_issuing(socket, 8);
     env.wait_cycles(2000);
@@ -501,7 +559,7 @@ class tb_test_recovery;
     cfg.device_latency_min = 60;
     cfg.device_latency_max = 80;
     stalled = tb_line_of(tb_mem_addr(RegionCacheable, device.socket, DmaLineBase + 1, 0));
-    env.wait_cycles(1200);
+    prepare();
 
     done = requester.locks_done;
     requester.push_locked(
@@ -522,7 +580,7 @@ class tb_test_recovery;
       env.error($sformatf("%s: epoch %0d ran no flush", what, epoch));
     expect_abort(epoch, CauseFlushTimeout, what);
     expect_resumed(epoch, what);
-    expect_logged(cfg.master, what);
+    expect_logged(cfg.master, CauseFlushTimeout, epoch, -1, what);
 
     env.line_stalled.delete(stalled);
     env.wait_cycles(500);
@@ -540,7 +598,7 @@ class tb_test_recovery;
     victim = env.clusters[base.non_master(0)][7];
     requester = env.clusters[base.non_master(1)][2];
     target = tb_mem_addr(RegionUncached, victim.socket, 3, 0);
-    env.wait_cycles(1200);
+    prepare();
 
     for (int round = 0; round < 8; round++) begin
       int offset;
@@ -605,7 +663,7 @@ class tb_test_recovery;
     requester = env.clusters[base.non_master(1)][10];
     for (int c = 0; c < 4; c++) storm.push_back(env.clusters[base.non_master(0)][c]);
     for (int c = 4; c < 6; c++) storm.push_back(env.clusters[cfg.master][c]);
-    env.wait_cycles(1200);
+    prepare();
 
     storm_on  = 1'b1;
     evictions = 0;
@@ -671,18 +729,22 @@ class tb_test_recovery;
     int unsigned reads;
     int unsigned writes;
     string what;
+    bit limit_set;
     what = "hold timeout after the locked MMIO read";
     device = env.devices[base.non_master(0)][3];
-    requester = env.clusters[base.non_master(1)][11];
-    env.wait_cycles(1200);
+    requester = env.clusters[device.socket][11];
+    prepare();
+    set_hold_limit(700, limit_set);
+    if (!limit_set) return;
     reads = device.mmio_reads;
     writes = device.mmio_writes;
-    cfg.rmw_mmio_latency = 5000;
+    cfg.rmw_mmio_latency = 900;
     run_lock(
         requester, base.locked(
         tb_mmio_addr(device.socket, 3, RegReadClear, 4), AttrMmio, AmoOr, Size4, 128'h8000_0001, '0
         ), 30000, status, epoch);
     cfg.rmw_mmio_latency = 0;
+    set_hold_limit(4096, limit_set);
     if (status != RspOk)
       env.error($sformatf("%s: answered %s, expected RspOk", what, status.name()));
     expect_abort(epoch, CauseHoldTimeout, what);
@@ -695,7 +757,7 @@ class tb_test_recovery;
                 device.mmio_writes - writes
                 ));
     if (epoch >= 0) expect_resumed(epoch, what);
-    expect_logged(cfg.master, what);
+    expect_logged(cfg.master, CauseHoldTimeout, epoch, -1, what);
     expect_lock_ok(requester, tb_mem_addr(RegionUncached, requester.socket, 11, 0), what);
   endtask
 
@@ -711,7 +773,7 @@ class tb_test_recovery;
     what = "device that never answers the locked read";
     device = env.devices[base.non_master(0)][2];
     requester = env.clusters[base.non_master(1)][11];
-    env.wait_cycles(1200);
+    prepare();
     writes = device.mmio_writes;
     cfg.rmw_mmio_dead = 1'b1;
     run_lock(requester, base.locked(
@@ -720,7 +782,7 @@ class tb_test_recovery;
     cfg.rmw_mmio_dead = 1'b0;
     if (device.mmio_writes != writes) env.error($sformatf("%s: the device was written", what));
     if (epoch >= 0) expect_resumed(epoch, what);
-    expect_logged(requester.socket, what);
+    expect_logged(requester.socket, AccessTimeoutCause, -1, -1, what);
 
     // The device model forgets the read it never answered.
     for (int i = 0; i < device.targets.size(); i++)
@@ -741,15 +803,18 @@ class tb_test_recovery;
     int unsigned last_seq;
     int epoch;
     string what;
+    bit limit_set;
     what = "committed MMIO lock with debt under an abort";
     device = env.devices[base.non_master(0)][0];
-    requester = env.clusters[base.non_master(1)][9];
+    requester = env.clusters[device.socket][9];
     cfg.device_latency_min = 60;
     cfg.device_latency_max = 80;
-    env.wait_cycles(1200);
+    prepare();
+    set_hold_limit(700, limit_set);
+    if (!limit_set) return;
 
     done = requester.locks_done;
-    cfg.rmw_confirm_latency = 5000;
+    cfg.rmw_confirm_latency = 900;
     requester.push_locked(
         base.locked(tb_mmio_addr(device.socket, 0, 1, 8), AttrMmio, AmoAdd, Size8, 128'h51, '0));
     while (env.model.holder == null && !env.finished) env.wait_cycles(1);
@@ -765,6 +830,7 @@ class tb_test_recovery;
       if (env.cycle > requester.last_accept_cycle + 30000) break;
     end
     cfg.rmw_confirm_latency = 0;
+    set_hold_limit(4096, limit_set);
     epoch = lock_of(requester).epoch;
     if (requester.locks_done == done) begin
       env.error($sformatf("%s: the lock was never answered", what));
@@ -791,6 +857,7 @@ class tb_test_recovery;
           ) && env.model.flush_acked[epoch][s]))
         env.error($sformatf("%s: socket %0d never flushed before Resume %0d", what, s, epoch));
     expect_resumed(epoch, what);
+    expect_logged(cfg.master, CauseHoldTimeout, epoch, -1, what);
     expect_lock_ok(requester, tb_mem_addr(RegionUncached, requester.socket, 13, 0), what);
   endtask
 
@@ -810,7 +877,7 @@ class tb_test_recovery;
     requester = env.clusters[base.non_master(0)][4];
     what = poisoned ? "cacheable-to-MMIO split lock with a poisoned read" :
         "cacheable-to-MMIO split lock held past the limit";
-    env.wait_cycles(1200);
+    prepare();
     req = base.locked(
         tb_mem_addr(
             RegionCacheable, requester.socket, 62, 60
@@ -858,6 +925,7 @@ class tb_test_recovery;
         env.error($sformatf("%s: the cacheable line was poisoned", what));
       expect_abort(epoch, CauseHoldTimeout, what);
       if (epoch >= 0) expect_committed(epoch, requester.socket, 1'b1, what);
+      expect_logged(cfg.master, CauseHoldTimeout, epoch, -1, what);
     end
     if (epoch >= 0) expect_resumed(epoch, what);
     expect_lock_ok(requester, tb_mem_addr(RegionUncached, requester.socket, 14, 0), what);
@@ -866,16 +934,46 @@ class tb_test_recovery;
   // Raised hold limit on the master, another copy reset alone, then a long hold:
   // the reset copy is not released before Resume (DR16).
   task hold_limit_reset();
-    logic [31:0] rdata;
-    bit error;
-    env.wait_cycles(1200);
-    apb_access(cfg.master, 1'b0, '0, '0, rdata, error);
-    if (error)
-      env.error(
-          "the hold limit cannot be raised: the register file is not present and APB answers PSLVERR");
-    else
-      env.error(
-          "the hold limit cannot be raised: the register map gives this test no hold-limit register yet");
+    bit limit_set;
+    int unsigned target;
+    int epoch;
+    tb_cluster requester;
+    target = base.non_master(0);
+    requester = env.clusters[(cfg.num_sockets>2)?base.non_master(1) : cfg.master][2];
+    prepare();
+    set_hold_limit(100000, limit_set);
+    if (!limit_set) return;
+
+    env.reset_socket(target, 8);
+    env.wait_cycles(3000);
+    cfg.active_sockets_mask = 1 << target;
+    base.random_traffic(100, 0);
+    env.set_traffic(1'b1);
+    cfg.rmw_write_latency = 40000;
+    requester.push_locked(
+        base.locked(
+        tb_mem_addr(RegionUncached, target, 1, 0), AttrUncached, AmoAdd, Size8, 128'h61, '0));
+    while (!(env.model.holder != null && env.model.holder.write_issued) && !env.finished)
+      env.wait_cycles(1);
+    epoch = env.model.holder.epoch;
+    env.wait_cycles(100);
+    cfg.rmw_write_latency = 0;
+
+    // The reset copy stays stopped until Resume.
+    while (!(env.model.resume_sent.exists(
+        epoch
+    ) && env.model.resume_sent[epoch][target]) && !env.finished) begin
+      env.wait_cycles(1);
+      if (env.vif[target].cl_req_ready != '0) begin
+        env.error($sformatf("socket %0d was released during the hold of epoch %0d", target, epoch));
+        break;
+      end
+    end
+    base.wait_locks(requester, 1, 60000);
+    env.set_traffic(1'b0);
+    if (requester.last_lock_rsp.status != RspOk)
+      env.error($sformatf("the long hold was answered %s", requester.last_lock_rsp.status.name()));
+    if (env.model.aborted.num() != 0) env.error("the long hold ended in an abort");
   endtask
 
   // SNOOP OF A BLOCKED WRITEBACK
@@ -898,7 +996,7 @@ class tb_test_recovery;
     requester = env.clusters[base.non_master(1)][12];
     line = tb_line_of(tb_mem_addr(RegionCacheable, socket, 44, 0));
     home = env.homes[socket][tb_slice_of(tb_line_base(line))];
-    env.wait_cycles(1200);
+    prepare();
 
     req = owner.blank_req();
     req.op = OpReadUnique;
@@ -958,7 +1056,7 @@ class tb_test_recovery;
   // are in flight when they stop (R4).
   task dir_overflow_stop();
     int unsigned forced;
-    env.wait_cycles(1200);
+    prepare();
     base.random_traffic(150, 3);
     env.set_traffic(1'b1);
     env.wait_cycles(6000);
@@ -980,6 +1078,10 @@ class tb_test_recovery;
           "hold_stuck_split", "flush_stuck", "mmio_commit", "mmio_dead", "mmio_debt_abort",
           "split_mmio_abort", "split_mmio_poison", "link_loss_stale":
       cfg.max_cycles = 60000;
+      "hold_limit_reset": begin
+        cfg.lock_permille = 0;
+        cfg.max_cycles = 80000;
+      end
       "stop_offer": begin
         foreach (cfg.link_latency_fixed[i, j]) cfg.link_latency_fixed[i][j] = 60;
         cfg.valid_gap_pct = 0;
