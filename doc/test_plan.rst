@@ -56,8 +56,11 @@ locked_mmio_flush  A locked MMIO read behind a held posted write, with the flush
                    (DR4).
 full_wb_stop       A full writeback buffer at ``StopReq`` (DR5).
 abort_unlock       ``Abort`` crossing ``Unlock`` with exactly one response (DR6).
-link_fault         Drop and duplicate one message of each type, abort only for an
-                   open epoch, every stop ending in ``Resume`` (DR7).
+link_fault         Drop and duplicate one message of each type. A lost ``StopReq``,
+                   ``StopAck``, ``Grant`` or ``Unlock`` aborts its epoch with
+                   ``CauseLinkLoss``, a lost ``LockReq`` or ``Resume`` and every
+                   repeated message abort nothing, every stop ends in ``Resume``,
+                   and a lock after the fault succeeds (DR7, use case 6).
 reset_master       Reset of the master alone in mid-traffic (DR8).
 reset_holder       Reset of the holder alone in mid-traffic (DR8).
 reset_other        Reset of a non-holder socket alone in mid-traffic (DR8).
@@ -74,6 +77,90 @@ resume_credits     Acknowledgements from one socket are withheld until its
                    window fills. The other links' ``Resume`` leaves at once and
                    the starved copy arrives once acknowledgements flow.
 ================== ==============================================================
+
+Recovery tests
+--------------
+
+These tests run use case 6 and the later review rows with one fault each, at two
+and four sockets. A fault is placed on a socket other than the master, so that
+its ``AbortAck`` is seen on a link. Each test ends with a lock that must succeed,
+and the invariants below are checked throughout. Each test enables the error
+interrupt, and a logged error is checked through the interrupt, the cause carried
+by ``Abort`` and the first entry of the error log read over APB (cause, epoch and,
+after a stop timeout, the stuck agent). A build without the register file answers
+every APB access with ``PSLVERR``, and there only the interrupt is checked.
+
+==================== ============================================================
+test                 what it shows
+==================== ============================================================
+stop_stuck_cluster   Clusters 9 and 5 of one socket have reads that never
+                     complete. The stop times out, ``AbortAck`` names agent 5,
+                     every agent resumes and the next lock succeeds once the
+                     reads complete.
+stop_stuck_root_port Root ports 3 and 1 have DMA reads that never complete.
+                     ``AbortAck`` names agent 17.
+stop_stuck_home      Home slices 3 and 1 never acknowledge the stop.
+                     ``AbortAck`` names agent 21.
+hold_stuck_single    The executor's single write stays at the home past the
+                     hold limit. The lock commits (``RspOk``, ``AbortAck``
+                     committed) and the next lock succeeds.
+hold_stuck_split     A cacheable split-line lock whose first write outlasts the
+                     hold limit. The core gets ``RspFaultPoison``, exactly the
+                     first line is written and both lines are poisoned.
+flush_stuck          A posted write forwarded by the flush never completes. The
+                     flush times out, ``Resume`` follows, the committed lock is
+                     answered ``RspOk`` and the next lock succeeds (DR9).
+stop_offer           A cluster with nothing outstanding offers an uncached write
+                     to the locked line from 4 cycles before to 3 cycles after
+                     the stop arrives, while the fabric holds ready low. The
+                     write never lands inside the lock (DR12).
+evict_storm          Six clusters evict in every cycle through three locks. No
+                     stop times out and no writeback enters the fabric after
+                     ``StopAck``.
+mmio_commit          The master's hold limit is set to 700 cycles over APB and the
+                     device answers the locked read of a read-to-clear register
+                     after 900, inside the access timeout. The hold timeout fires
+                     between the read and its completion. One read, one write and
+                     one zero-length read reach the device, the core gets
+                     ``RspOk`` and ``AbortAck`` says committed (DR13).
+mmio_dead            The device never answers the locked read. The core gets
+                     ``RspError``, nothing is written, the holder's interrupt
+                     rises and the next lock succeeds (DR13).
+mmio_debt_abort      Posted writes are held behind the lock's MMIO completion,
+                     then the hold timeout (700 cycles, set over APB) fires during
+                     a confirming read that takes 900.
+                     Every socket flushes before ``Resume`` and the core's result
+                     leaves only once those writes are visible (DR14).
+split_mmio_abort     A page-split lock from a cacheable line into a device
+                     register, whose first write outlasts the hold limit. Both
+                     writes complete, nothing is poisoned, and the register is
+                     read only after the cacheable read returned (DR15).
+split_mmio_poison    The same lock with a poisoned cacheable line. The register
+                     is never read and nothing is written (DR15).
+hold_limit_reset     The master's hold limit is raised to 100,000 cycles over APB,
+                     another copy is reset alone, and a hold of about 40,000
+                     cycles runs with traffic on the reset copy. Its ports stay
+                     closed until ``Resume`` (DR16).
+snoop_blocked_wb     A cluster evicts a dirty line after its port has drained.
+                     The executor's snoop is answered from the blocked writeback
+                     and the home discards the writeback after ``Resume`` (R2).
+dir_overflow_stop    Home slices with a two-entry directory back-invalidate for
+                     reads in flight while they are stopped, and no stop times
+                     out (R4).
+link_loss_stale      Both directions of one socket's link to the master are cut
+                     until the link goes down, while eight clusters of that
+                     socket issue locks back to back. Once the link is back, a
+                     ``LockReq`` of an entry already answered is never executed,
+                     its ``Grant`` ends in an ``Unlock`` and ``Resume``, and no
+                     core gets a second response. The test prints how many such
+                     ``LockReq`` messages reached the master, because the window
+                     is a race.
+==================== ============================================================
+
+``make seeds`` runs ``traffic_quiesce``, ``contention``, ``reset_other``,
+``reset_holder``, ``link_fault`` and ``lock_mid_quiesce`` on 20 fresh seeds each
+at two and four sockets. It is not part of CI. The seeds it drew are kept in its
+list in the build folder, and a failing seed is copied into ``system.list``.
 
 Invariants
 ----------
