@@ -157,6 +157,11 @@ link_loss_stale      Both directions of one socket's link to the master are cut
                      is a race.
 ==================== ============================================================
 
+The recovery tests and the new checks of ``link_fault`` pass Verilator's
+elaboration of the system testbench but have not yet been run, so their entries
+in the known-failure list name the rules that are known to be missing rather than
+observed results.
+
 ``make seeds`` runs ``traffic_quiesce``, ``contention``, ``reset_other``,
 ``reset_holder``, ``link_fault`` and ``lock_mid_quiesce`` on 20 fresh seeds each
 at two and four sockets. It is not part of CI. The seeds it drew are kept in its
