@@ -397,8 +397,9 @@ module pls_csr
     end
   end
 
-  assign pready  = done_q;
-  assign pslverr = error_q;
+  // Gated so that no transfer completes in the first cycle of a reset
+  assign pready  = done_q && rst_n;
+  assign pslverr = error_q && rst_n;
   assign prdata  = rdata_q;
 
   // SETTINGS
@@ -447,7 +448,7 @@ module pls_csr
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       quiesced_hi_q <= '0;
-    end else if (access && !pwrite && addr == TenantQuiescedLoOffset) begin
+    end else if (access && !pwrite && !failed && addr == TenantQuiescedLoOffset) begin
       quiesced_hi_q <= quiesced_data[63:32];
     end
   end
