@@ -185,3 +185,91 @@ stopped for the local limit and the executor has no access outstanding. The
 error log keeps the first error in full and counts the rest. When several errors
 arrive in one cycle the first is chosen in this order: abort, torn write, local
 watchdog, replay, stuck agent.
+
+Regulator
+---------
+
+``pls_reg`` keeps a lock bucket and a quiesce bucket per tenant. Levels, rates,
+depths and modes are all flops. A sweep visits one tenant per cycle in three
+stages: it samples the tenant's levels and settings, computes the refill as the
+smaller of the rate and the room below the depth, and adds the refill to the
+level. A charge that lands between the sample and the add only lowers the level,
+so the refill can never lift a level past its depth. Each bucket kind has one
+adder for the sweep and one for the charge (a grant for the lock bucket, the end
+of a tenure for the quiesce bucket). When the charge names the tenant that the
+sweep is adding to in that cycle, the charge joins the sweep's adder as a third
+operand, so the two never write one level in the same cycle and neither is lost.
+The charges from the sequencer are registered before use.
+
+The levels carry six fraction bits, one 64th of a token, because the sweep comes
+back to a tenant every 64 cycles. A rate is then added once per visit unscaled,
+and a rate of R is R/4096 tokens per cycle. Levels are 32-bit signed and
+saturate at both ends, which covers a full-depth quiesce bucket charged a
+maximal tenure twice.
+
+Eligibility and deny are registered from the levels and modes. The arbiter
+registers eligibility once more, so a level change reaches the pick two cycles
+later, which the arbitration rules allow.
+
+We keep the rates and depths in flops rather than in a RAM because the sweep
+reads one tenant's settings in every cycle. A one-port read would leave no slot
+for register reads within the slave's single wait state, and a second copy of a
+5,376-bit table costs more than the flops save. The register file reads one
+tenant at a time through a registered view of the tenant selected by its index
+register.
+
+With ``REG_ENABLE`` at 0 the module keeps no state: every tenant is eligible, none
+is denied, and the view reads zero.
+
+Register file
+-------------
+
+``pls_csr`` answers every APB transfer in exactly one wait state. The first
+access cycle decodes the address and acts on a write, and a read's value is
+registered for the second cycle, where ``pready`` is high. ``pready`` is gated
+with ``rst_n``, so a transfer cannot complete in the first cycle of a reset. Offsets
+and field positions come from the generated map package, while the decode and
+the reset values are written by hand. Timers, lock policies, the interrupt, the
+error log and the 30 global counters are flops.
+
+The per-tenant counters (granted, denied, trapped, counted and the 64-bit
+quiesced cycles) sit in ``pls_ram_1r1w``. Each kind has its own pair of arrays,
+because several kinds can count in one cycle. An event reads its count in the
+cycle it arrives and writes the sum in the next. A second event of the same
+tenant in that next cycle reads the old count, so the last sum is forwarded to
+it. Register reads use the second array of the pair, written with the same sums
+and read in the APB setup cycle at the index register, so a read never waits for
+an event and no event is ever delayed. The arrays are not cleared at reset. A
+64-bit vector per kind marks the tenants written since reset, and an unwritten
+tenant reads as zero.
+
+.. list-table:: Port schedule of one per-tenant counter kind
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - array
+     - read port
+     - write port
+   * - update copy
+     - the event's tenant, in the event's cycle
+     - the sum, one cycle later
+   * - register copy
+     - ``TENANT_INDEX``, in the APB setup cycle
+     - the same sum as the update copy
+
+.. list-table:: Storage
+   :header-rows: 1
+   :widths: 30 20 50
+
+   * - unit
+     - flops
+     - arrays
+   * - ``pls_reg``
+     - 10,014
+     - none
+   * - ``pls_csr``
+     - 2,722, of which 384 are the arrays' read registers
+     - eight of 64 x 32 bits and two of 64 x 64 bits
+
+The flop counts are the flop bits under each instance in the RTLIL that
+``make elab`` writes for the default build.

@@ -357,7 +357,7 @@ attribute encoding other than the three defined is answered ``RspError``. A
 policy entry with the undefined encoding traps. The tenant's policy for the class (``PolicyAllow``,
 ``PolicyCount``, ``PolicyTrap``) is applied next. Trap answers ``RspFaultTrap``
 at once and nothing leaves the socket. Count increments the tenant's counter and
-proceeds. Until the register file is present every policy is Allow.
+proceeds. The policies are set in the register file and are Allow after reset.
 
 The operation runs while every agent of the system is stopped:
 
@@ -446,7 +446,7 @@ within two cycles), and a grant is made only
 while no lock is held, so there is at most one holder. With every tenant eligible
 a request is granted within 64 tenures of its arrival. A tenant in deny mode with
 an exhausted budget has its arriving ``LockReq`` answered with ``Deny``, which
-the intake turns into ``RspFaultDeny``. Until the regulator is present every
+the intake turns into ``RspFaultDeny``. In a build without the regulator every
 tenant is eligible and none is denied.
 
 Flush
