@@ -29,3 +29,7 @@ lint_off -rule UNUSEDSIGNAL -file "*/pls_top.sv" -match "*'pprot_i'*"
 // register, and the register file reads some of them only through its own
 // decode.
 lint_off -rule UNUSEDPARAM -file "*/pls_csr_map_pkg.sv"
+
+// The executor's access timeout is a register here before the recovery unit
+// reads it to derive the local watchdog limit.
+lint_off -rule UNUSEDSIGNAL -file "*/pls_ras.sv" -match "*'timers'*"

@@ -257,6 +257,7 @@ module pls_csr
         TimerStopOffset: read_value = word_t'(timers_q.stop_timeout);
         TimerHoldOffset: read_value = word_t'(timers_q.hold_timeout);
         TimerFlushOffset: read_value = word_t'(timers_q.flush_timeout);
+        TimerAccessOffset: read_value = word_t'(timers_q.access_timeout);
         TimerAbortAckOffset: read_value = word_t'(timers_q.abort_ack_timeout);
         TimerLocalOffset: read_value = word_t'(timers_q.local_timeout);
         TimerInitOffset: read_value = word_t'(timers_q.init_timeout);
@@ -422,6 +423,7 @@ module pls_csr
         TimerStopOffset: timers_q.stop_timeout <= timer_t'(written);
         TimerHoldOffset: timers_q.hold_timeout <= timer_t'(written);
         TimerFlushOffset: timers_q.flush_timeout <= timer_t'(written);
+        TimerAccessOffset: timers_q.access_timeout <= timer_t'(written);
         TimerAbortAckOffset: timers_q.abort_ack_timeout <= timer_t'(written);
         TimerLocalOffset: timers_q.local_timeout <= timer_t'(written);
         TimerInitOffset: timers_q.init_timeout <= timer_t'(written);

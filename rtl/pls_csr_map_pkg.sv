@@ -15,6 +15,8 @@ package pls_csr_map_pkg;
   localparam int unsigned TimerHoldW = 20;
   localparam logic [RegAddrW-1:0] TimerFlushOffset = 12'h014;
   localparam int unsigned TimerFlushW = 20;
+  localparam logic [RegAddrW-1:0] TimerAccessOffset = 12'h028;
+  localparam int unsigned TimerAccessW = 20;
   localparam logic [RegAddrW-1:0] TimerAbortAckOffset = 12'h018;
   localparam int unsigned TimerAbortAckW = 20;
   localparam logic [RegAddrW-1:0] TimerLocalOffset = 12'h01C;

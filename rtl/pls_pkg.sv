@@ -336,6 +336,7 @@ package pls_pkg;
     timer_t stop_timeout;
     timer_t hold_timeout;
     timer_t flush_timeout;
+    timer_t access_timeout;
     timer_t abort_ack_timeout;
     timer_t local_timeout;
     timer_t init_timeout;
@@ -349,6 +350,7 @@ package pls_pkg;
       stop_timeout: 20'd4096,
       hold_timeout: 20'd4096,
       flush_timeout: 20'd4096,
+      access_timeout: 20'd1024,
       abort_ack_timeout: 20'd4096,
       local_timeout: 20'd32768,
       init_timeout: 20'd4096,
