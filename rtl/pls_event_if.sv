@@ -3,30 +3,30 @@ interface pls_event_if;
   import pls_pkg::*;
 
   // INTAKE
-  logic         trap_valid;        // locked request trapped by its tenant's policy
-  tenant_t      trap_tenant;
-  logic         count_valid;       // locked request counted by its tenant's policy
-  tenant_t      count_tenant;
-  logic         deny_valid;        // Deny turned into a fault response
-  tenant_t      deny_tenant;
-  logic         intake_stale;      // master message naming an entry it does not apply to
+  logic               trap_valid;  // locked request trapped by its tenant's policy
+  tenant_t            trap_tenant;
+  logic               count_valid;  // locked request counted by its tenant's policy
+  tenant_t            count_tenant;
+  logic               deny_valid;  // Deny turned into a fault response
+  tenant_t            deny_tenant;
+  logic               intake_stale;  // master message naming an entry it does not apply to
 
   // EXECUTOR
-  logic   [1:0] rmw_stray;         // stray completions this cycle, response and data
+  logic         [1:0] rmw_stray;  // stray completions this cycle, response and data
 
   // SEQUENCER AND LOCAL STOP CONTROLLER
-  logic   [2:0] seq_stale;         // messages of an epoch that is not open, this cycle
-  logic   [2:0] seq_unexpected;    // open epoch, wrong phase or sender, this cycle
-  logic         local_stale;
-  logic         local_unexpected;
-  logic         abort_valid;       // the master sent Abort
-  abort_cause_e abort_cause;
+  logic         [2:0] seq_stale;  // messages of an epoch that is not open, this cycle
+  logic         [2:0] seq_unexpected;  // open epoch, wrong phase or sender, this cycle
+  logic               local_stale;
+  logic               local_unexpected;
+  logic               abort_valid;  // the master sent Abort
+  abort_cause_e       abort_cause;
 
   // RECOVERY
-  logic         error_valid;       // at least one error detected, first or later
-  err_entry_t   error_entry;       // the highest-priority error of the cycle
-  logic   [3:0] error_more;        // further errors of the same cycle, counted only
-  logic         error_fill;        // error_entry names the stuck agent of its epoch's abort
+  logic               error_valid;  // at least one error detected, first or later
+  err_entry_t         error_entry;  // the highest-priority error of the cycle
+  logic         [3:0] error_more;  // further errors of the same cycle, counted only
+  logic               error_fill;  // error_entry names the stuck agent of its epoch's abort
 
   modport intake(
       output trap_valid,
