@@ -37,8 +37,11 @@ module pls_seq_fv
   seq_phase_e        phase;
   epoch_t            epoch;
   requester_t        holder;
-  logic       [15:0] stale_count;
-  logic       [15:0] unexpected_count;
+  logic       [ 2:0] stale;
+  logic       [ 2:0] unexpected;
+  logic              stop_latch;
+  logic              abort_sent;
+  abort_cause_e      abort_sent_cause;
   logic              rx_illegal;
 
   pls_quiesce_seq #(
@@ -72,8 +75,12 @@ module pls_seq_fv
       .abort_req       (abort_req),
       .abort_cause     (abort_cause),
       .link_up         (link_up),
-      .stale_count     (stale_count),
-      .unexpected_count(unexpected_count),
+      .local_limit     ('0),
+      .stop_latch      (stop_latch),
+      .stale           (stale),
+      .unexpected      (unexpected),
+      .abort_sent      (abort_sent),
+      .abort_sent_cause(abort_sent_cause),
       .rx_illegal      (rx_illegal)
   );
 
