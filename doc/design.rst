@@ -260,9 +260,11 @@ one read per cycle, and on one line one write per cycle and one read every
 2 cycles, so a second bank is not needed.
 
 Line-wide registers are the two read-data entries, the ALU and merge stage
-lines and the two write-back queue entries. We estimate about 9,100 flops per
-engine: 4,200 in the tracker (2,944 of them tags), 3,200 in the execute pipeline
-and 1,700 in the queues and the response register.
+lines and the two write-back queue entries. An engine elaborated alone in Yosys
+has 9,423 flops besides the payload array: 3,117 in registers and 6,306 in small
+flop arrays (tags 2,944, write-back queue 1,118, read-data buffer 1,038, links
+and free list 768, result, read and reject queues 438). Four engines come to
+about 37,700.
 
 Reset clears the open bits, the links, the free list, the pipeline valids and
 the queues, so no chain is open after reset. Ready stays low on

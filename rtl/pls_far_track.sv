@@ -50,9 +50,9 @@ module pls_far_track
   logic         close;
 
   // ARRIVAL
-  // Every cycle of the arrival stage is one compare against the open tails.
-  // The allocation does not wait for the compare, so ready never depends on
-  // it, and a read slot is required even by an atomic that will join.
+  // The compare, the link and the allocation share the arrival cycle. Ready
+  // comes from flops only, so an atomic that will join still needs room in
+  // the read queue.
   assign arrival_status = far_status(
       arrival_q.op,
       arrival_q.payload.amo,
