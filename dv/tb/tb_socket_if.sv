@@ -218,6 +218,9 @@ interface tb_socket_if (
   logic pready;
   logic pslverr;
   logic irq;
+  logic apb_done_q;
+  logic [31:0] prdata_q;
+  logic pslverr_q;
 
   // CAPTURE AT THE CLOCK EDGE
   always @(posedge clk) begin
@@ -274,5 +277,8 @@ interface tb_socket_if (
     rmw_din_fire_q <= rmw_din_valid & rmw_din_ready;
     link_tx_valid_q <= link_tx_valid;
     link_tx_flit_q <= link_tx_flit;
+    apb_done_q <= psel && penable && pready;
+    prdata_q <= prdata;
+    pslverr_q <= pslverr;
   end
 endinterface
