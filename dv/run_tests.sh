@@ -2,6 +2,7 @@
 # Build the system testbench at 2 and 4 sockets and run a test list.
 # Usage: dv/run_tests.sh [test list]
 # Environment: BUILD_DIR (default build/tb), SOCKETS (default "2 4"), JOBS, TEST_JOBS, TEST_TIMEOUT
+# A list line may name a build variant after its socket count, as in 4:reg_off.
 set -u
 
 repo="$(cd "$(dirname "$0")/.." && pwd)"
@@ -18,34 +19,53 @@ failed=0
 declare -A built
 
 # BUILD
+# One build per socket count and variant named in the list
 build_one() {
-  local sockets="$1"
-  local out="$build/s$sockets"
+  local target="$1"
+  local sockets="${target%%:*}"
+  local variant=""
+  local options=()
+  local out="$build/s${target/:/_}"
   local checkers=()
+  [[ "$target" == *:* ]] && variant="${target#*:}"
+  case "$variant" in
+    "") ;;
+    reg_off) options+=(-GREG_ENABLE=0) ;;
+    *)
+      echo "unknown build variant $variant" >&2
+      return 1
+      ;;
+  esac
   if compgen -G "$repo/dv/chk/*.sv" > /dev/null; then
     checkers=("$repo"/dv/chk/*.sv)
   fi
   mkdir -p "$out"
   (cd "$repo" && verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
       -O2 -j "$jobs" --x-assign unique --x-initial unique \
-      -GNUM_SOCKETS="$sockets" --top-module tb_top \
+      -GNUM_SOCKETS="$sockets" "${options[@]}" --top-module tb_top \
       -Irtl -Idv/tb \
       -F "${PLS_RTL:-$repo/rtl}/pls.f" "${checkers[@]}" -f dv/tb/tb.f \
       --Mdir "$out" -o tb_top) > "$out/build.log" 2>&1
 }
 
-# Both socket counts build at once.
+targets=()
+while read -r name target _; do
+  [[ -z "${name:-}" || "$name" == \#* ]] && continue
+  [[ " ${SOCKETS:-2 4} " == *" ${target%%:*} "* ]] || continue
+  [[ " ${targets[*]} " == *" $target "* ]] || targets+=("$target")
+done < "$list"
+
 declare -A build_pid
-for sockets in ${SOCKETS:-2 4}; do
-  build_one "$sockets" &
-  build_pid[$sockets]=$!
+for target in "${targets[@]}"; do
+  build_one "$target" &
+  build_pid[$target]=$!
 done
-for sockets in ${SOCKETS:-2 4}; do
-  if wait "${build_pid[$sockets]}"; then
-    built[$sockets]=1
+for target in "${targets[@]}"; do
+  if wait "${build_pid[$target]}"; then
+    built[$target]=1
   else
-    built[$sockets]=0
-    echo "build at $sockets sockets failed, see $build/s$sockets/build.log" >&2
+    built[$target]=0
+    echo "build $target failed, see $build/s${target/:/_}/build.log" >&2
   fi
 done
 
@@ -56,7 +76,7 @@ run_one() {
   local log="$build/$label.log"
   local status reason
   # shellcheck disable=SC2086
-  timeout "$timeout_s" "$build/s$sockets/tb_top" +verilator+rand+reset+2 \
+  timeout "$timeout_s" "$build/s${sockets/:/_}/tb_top" +verilator+rand+reset+2 \
       +verilator+seed+"$seed" +seed="$seed" +test="$name" ${extra:-} > "$log" 2>&1
   status=$?
   if [[ $status -eq 124 ]]; then
@@ -74,10 +94,10 @@ run_one() {
 labels=()
 while read -r name sockets seed extra; do
   [[ -z "${name:-}" || "$name" == \#* ]] && continue
-  label="$name.s$sockets.seed$seed"
+  label="$name.s${sockets/:/_}.seed$seed"
   labels+=("$label")
   if [[ "${built[$sockets]:-0}" != 1 ]]; then
-    echo "FAIL $label: testbench did not build at $sockets sockets" > "$build/$label.result"
+    echo "FAIL $label: testbench did not build for $sockets" > "$build/$label.result"
     continue
   fi
   while [[ $(jobs -rp | wc -l) -ge $test_jobs ]]; do

@@ -3,6 +3,7 @@ module tb_top;
   import tb_pkg::*;
 
   parameter int unsigned NUM_SOCKETS = 4;
+  parameter bit REG_ENABLE = 1'b1;
 
   logic clk;
   socket_t master_socket;
@@ -25,7 +26,8 @@ module tb_top;
     assign sif.master_socket = master_socket;
 
     pls_top #(
-        .NUM_SOCKETS(NUM_SOCKETS)
+        .NUM_SOCKETS(NUM_SOCKETS),
+        .REG_ENABLE (REG_ENABLE)
     ) u_top (
         .clk(clk),
         .rst_n(sif.rst_n),
@@ -268,6 +270,7 @@ module tb_top;
 
     #1;
     env = new(NUM_SOCKETS, master, seed, test_name);
+    env.cfg.reg_enable = REG_ENABLE;
     for (int s = 0; s < NUM_SOCKETS; s++) env.vif[s] = socket_vif[s];
     test = new(env);
     test.run();
