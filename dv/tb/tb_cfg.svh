@@ -79,6 +79,7 @@ class tb_cfg;
   int unsigned master;
   string test_name;
   longint max_cycles = 200000;
+  bit reg_enable = 1'b1;  // build option of the copies
 
   // latencies in cycles
   int unsigned link_latency_min = 20;
@@ -116,6 +117,7 @@ class tb_cfg;
   int unsigned mmio_pool = 4;  // plain registers per root port
   bit lock_mmio = 1'b1;
   bit lock_split = 1'b1;
+  int unsigned lock_tenants = NumTenants;  // random locks use tenants 0 to this minus one
   bit remote_traffic = 1'b1;
 
   // root ports, per mille per cycle

@@ -274,7 +274,7 @@ class tb_cluster;
     req.size = amo_size_e'(size_log);
     req.operand = {$urandom(), $urandom(), $urandom(), $urandom()};
     req.compare = {$urandom(), $urandom(), $urandom(), $urandom()};
-    req.tenant = tenant_t'($urandom_range(NumTenants - 1));
+    req.tenant = tenant_t'($urandom_range(cfg.lock_tenants - 1));
     target = pick_socket();
     choice = $urandom_range(9);
     if (!cfg.lock_split && choice >= 6) choice = 0;

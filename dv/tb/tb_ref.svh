@@ -26,6 +26,8 @@ class tb_lock;
   int epoch = -1;
   longint grant_cycle;
   bit lost = 1'b0;  // intake or master reset took it
+  bit expect_trap = 1'b0;
+  bit expect_deny = 1'b0;
 
   // execution
   line_addr_t lines[$];
@@ -60,6 +62,30 @@ class tb_ref;
   longint last_stop_cycle = -1;
   int unsigned locks_ok = 0;
   int unsigned locks_faulted = 0;
+
+  // GRANT STATISTICS
+  // The 64-tenure bound and the age order across tenants hold only while every
+  // tenant is eligible, so tests with limited budgets switch both checks off.
+  bit check_grant_bound = 1'b1;
+  bit check_age_all_tenants = 1'b1;
+  int unsigned worst_wait_tenures = 0;
+  longint waiting_at_grant_sum = 0;
+  int unsigned grants_measured = 0;
+
+  // TENANT POLICY AND BUDGETS
+  // Policies as written to each copy. A deny-mode tenant whose lock bucket never
+  // refills has a known number of tokens, so its Deny answers are exact.
+  int unsigned policy[MaxSockets][NumTenants][NumLockClasses];
+  bit frozen_deny[NumTenants];
+  int frozen_tokens[NumTenants];
+  int unsigned trapped[MaxSockets][NumTenants];
+  int unsigned counted[MaxSockets][NumTenants];
+  int unsigned denied[MaxSockets][NumTenants];
+  int unsigned granted[NumTenants];
+  longint quiesced[NumTenants];  // StopReq to Resume, charged at Resume
+  int unsigned epoch_tenant[int];
+  int unsigned aborts_by_cause[int];
+  int unsigned replays_on_link[MaxSockets][MaxSockets];
 
   // LINK MONITOR
   bit tx_synced[MaxSockets][MaxSockets];
@@ -122,6 +148,19 @@ class tb_ref;
       socket_flushing[i] = 1'b0;
       restart_cycle[i] = -1;
     end
+    foreach (policy[s, t, k]) policy[s][t][k] = PolicyAllow;
+    foreach (frozen_deny[t]) begin
+      frozen_deny[t] = 1'b0;
+      frozen_tokens[t] = 0;
+      granted[t] = 0;
+      quiesced[t] = 0;
+    end
+    foreach (replays_on_link[s, d]) replays_on_link[s][d] = 0;
+    foreach (trapped[s, t]) begin
+      trapped[s][t] = 0;
+      counted[s][t] = 0;
+      denied[s][t] = 0;
+    end
   endfunction
 
   function int master();
@@ -165,7 +204,18 @@ class tb_ref;
       else if (req.attr == AttrUncached || req.attr == AttrMmio) lock.lclass = ClassUncached;
       else lock.expect_error = 1'b1;
     end
+    // policy of the requester's own copy, the undefined encoding trapping
     if (!lock.expect_error) begin
+      case (policy[socket][req.tenant][lock.lclass])
+        PolicyAllow: ;
+        PolicyCount: counted[socket][req.tenant]++;
+        default: begin
+          lock.expect_trap = 1'b1;
+          trapped[socket][req.tenant]++;
+        end
+      endcase
+    end
+    if (!lock.expect_error && !lock.expect_trap) begin
       for (int k = 0; k < lock.size_bytes; k++) begin
         line_addr_t line;
         bit seen;
@@ -421,6 +471,18 @@ class tb_ref;
     lock = active[index];
     active.delete(index);
     if (holder == lock) holder = null;
+    if (lock.expect_trap || lock.expect_deny) begin
+      if (rsp.status != (lock.expect_trap ? RspFaultTrap : RspFaultDeny))
+        env.error($sformatf(
+                  "locked request of requester %0d answered %s, expected %s",
+                  index,
+                  rsp.status.name(),
+                  lock.expect_trap ? "RspFaultTrap" : "RspFaultDeny"
+                  ));
+      if (lock.expect_deny) denied[socket][lock.req.tenant]++;
+      locks_faulted++;
+      return;
+    end
     if (lock.expect_error) begin
       if (rsp.status != RspError)
         env.error($sformatf(
@@ -567,6 +629,7 @@ class tb_ref;
       message_sent(source, destination, flit.msg);
     end else if (flit.replayed) begin
       replays++;
+      replays_on_link[source][destination]++;
     end else begin
       env.error($sformatf(
                 "link %0d to %0d sent sequence %0d, expected %0d",
@@ -611,6 +674,7 @@ class tb_ref;
     if (source == master()) begin
       case (msg.mtype)
         MsgStopReq: begin
+          if (open_epoch != epoch && resume_time.exists(epoch)) recycle_epoch(epoch);
           if (link_open[destination])
             env.error($sformatf(
                       "StopReq %0d to socket %0d before Resume of epoch %0d",
@@ -623,6 +687,7 @@ class tb_ref;
           stop_sent[epoch][destination] = 1'b1;
           if (!epoch_holder.exists(epoch)) begin
             epoch_holder[epoch] = msg.requester;
+            epoch_tenant[epoch] = int'(msg.tenant);
             stop_time[epoch] = env.cycle;
             grant_event(epoch, msg.requester);
             grants_since_reset++;
@@ -650,6 +715,7 @@ class tb_ref;
         MsgAbort: begin
           if (open_epoch != epoch)
             env.error($sformatf("Abort of epoch %0d, which is not open", epoch));
+          if (!aborted.exists(epoch)) aborts_by_cause[int'(msg.cause)]++;
           aborted[epoch] = 1'b1;
           if (!abort_time.exists(epoch)) abort_time[epoch] = env.cycle;
         end
@@ -668,6 +734,8 @@ class tb_ref;
           resume_sent[epoch][destination] = 1'b1;
           resume_cycle[epoch][destination] = env.cycle;
           if (resume_sent_all(epoch)) begin
+            if (!resume_time.exists(epoch) && epoch_tenant.exists(epoch))
+              quiesced[epoch_tenant[epoch]] += env.cycle - stop_time[epoch];
             resume_time[epoch] = env.cycle;
             if (open_epoch == epoch) open_epoch = -1;
             socket_stopped[master()] = 1'b0;
@@ -685,6 +753,28 @@ class tb_ref;
         if (msg.debt) debt_owed[epoch] = 1'b1;
       end
     end
+  endfunction
+
+  // Epoch numbers wrap after 256 tenures, so a closed epoch's records are
+  // dropped when its number is opened again.
+  function void recycle_epoch(int epoch);
+    stop_sent.delete(epoch);
+    resume_sent.delete(epoch);
+    resume_cycle.delete(epoch);
+    flush_sent.delete(epoch);
+    flush_acked.delete(epoch);
+    abort_acked.delete(epoch);
+    abort_time.delete(epoch);
+    stop_acked.delete(epoch);
+    aborted.delete(epoch);
+    flushed.delete(epoch);
+    debt_owed.delete(epoch);
+    unlock_seen.delete(epoch);
+    unlock_cycle.delete(epoch);
+    epoch_holder.delete(epoch);
+    epoch_tenant.delete(epoch);
+    stop_time.delete(epoch);
+    resume_time.delete(epoch);
   endfunction
 
   function void message_delivered(int unsigned source, int unsigned destination, lock_msg_t msg);
@@ -767,6 +857,12 @@ class tb_ref;
     end
     lock = active[index];
     if (lock.lost) return;
+    if (lock.expect_trap) begin
+      env.error($sformatf("trapped request of requester %0d sent LockReq", index));
+      return;
+    end
+    if (frozen_deny[lock.req.tenant] && frozen_tokens[lock.req.tenant] <= 0)
+      lock.expect_deny = 1'b1;
     if (lock.arrived) begin
       env.error($sformatf("second LockReq of requester %0d", index));
       return;
@@ -796,10 +892,18 @@ class tb_ref;
     end
     lock = active[index];
     if (lock.expect_error) env.error($sformatf("invalid locked request of %0d was granted", index));
+    if (lock.expect_trap || lock.expect_deny)
+      env.error($sformatf("requester %0d granted although %s", index,
+                          lock.expect_trap ? "trapped" : "its tenant was exhausted in deny mode"));
+    granted[lock.req.tenant]++;
+    if (frozen_deny[lock.req.tenant]) frozen_tokens[lock.req.tenant]--;
     if (lock.granted) env.error($sformatf("requester %0d granted twice", index));
     if (!lock.arrived)
       env.error($sformatf("requester %0d granted before its LockReq arrived", index));
-    if (tenures - lock.tenures_at_arrival > FairnessTenures)
+    if (tenures - lock.tenures_at_arrival > worst_wait_tenures)
+      worst_wait_tenures = tenures - lock.tenures_at_arrival;
+    grants_measured++;
+    if (check_grant_bound && tenures - lock.tenures_at_arrival > FairnessTenures)
       env.error($sformatf(
                 "requester %0d waited %0d tenures", index, tenures - lock.tenures_at_arrival));
     foreach (active[other]) begin
@@ -808,6 +912,8 @@ class tb_ref;
       if (waiting == lock || waiting.granted || !waiting.arrived || waiting.expect_error ||
           waiting.lost)
         continue;
+      waiting_at_grant_sum++;
+      if (!check_age_all_tenants && waiting.req.tenant != lock.req.tenant) continue;
       if (waiting.arrival_max < lock.arrival_min)
         env.error($sformatf(
                   "epoch %0d granted requester %0d (arrived %0d) ahead of requester %0d (arrived %0d)",
