@@ -3,6 +3,7 @@ package tb_pkg;
 
   typedef class tb_env;
   typedef class tb_ref;
+  typedef class tb_test;
 
   `include "tb_amo.svh"
   `include "tb_cfg.svh"
@@ -14,5 +15,7 @@ package tb_pkg;
   `include "tb_home.svh"
   `include "tb_ref.svh"
   `include "tb_env.svh"
+  `include "tb_apb.svh"
+  `include "tb_test_regs.svh"
   `include "tb_test.svh"
 endpackage

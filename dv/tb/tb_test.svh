@@ -2,10 +2,12 @@
 class tb_test;
   tb_env env;
   tb_cfg cfg;
+  tb_test_regs regs;
 
   function new(tb_env env);
     this.env = env;
     this.cfg = env.cfg;
+    regs = new(this);
   endfunction
 
   function int unsigned non_master(int unsigned pick);
@@ -709,6 +711,14 @@ class tb_test;
       "flush_restart": flush_restart();
       "fault_flush_abort": fault_flush_abort();
       "resume_credits": resume_credits();
+      "fairness": regs.fairness();
+      "regs_reset_rw": regs.regs_reset_rw();
+      "policy": regs.policy();
+      "deny": regs.deny();
+      "weighted_share": regs.weighted_share();
+      "isolation": regs.isolation();
+      "counters_irq": regs.counters_irq();
+      "reg_off": regs.reg_off();
       default: env.error($sformatf("unknown test %s", cfg.test_name));
     endcase
     // Home scrubs are background traffic too. One that starts after the quiet
@@ -772,6 +782,7 @@ class tb_test;
       end
       default: cfg.max_cycles = 80000;
     endcase
+    regs.configure();
     void'($value$plusargs("max_cycles=%d", cfg.max_cycles));
     void'($value$plusargs("lock_permille=%d", cfg.lock_permille));
     void'($value$plusargs("dma_permille=%d", cfg.dma_permille));

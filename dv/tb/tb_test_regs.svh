@@ -1,0 +1,668 @@
+`include "tb_regs.svh"
+
+// Top-level tests of the regulator, the register file and the use cases on tenant budgets
+class tb_test_regs;
+  tb_env env;
+  tb_cfg cfg;
+  tb_test base;
+  tb_apb apb;
+
+  // Register image each copy should hold, for the registers that only software changes
+  logic [31:0] shadow[MaxSockets][TbNumRegs];
+
+  function new(tb_test base);
+    this.base = base;
+    this.env = base.env;
+    this.cfg = base.cfg;
+    apb = new(env);
+    foreach (shadow[s, i]) shadow[s][i] = TbRegReset[i];
+  endfunction
+
+  // REGISTER TABLE
+  function int reg_index(string name);
+    for (int i = 0; i < TbNumRegs; i++) if (TbRegName[i] == name) return i;
+    env.error($sformatf("register %s is not in the register table", name));
+    return 0;
+  endfunction
+
+  function int unsigned offset(string name);
+    return TbRegOffset[reg_index(name)];
+  endfunction
+
+  function bit is_window(int i);
+    return TbRegFlags[i][0];
+  endfunction
+
+  function bit is_regulator(int i);
+    return TbRegFlags[i][1];
+  endfunction
+
+  function bit is_volatile(int i);
+    return TbRegFlags[i][2];
+  endfunction
+
+  function logic [31:0] strobe_mask(logic [3:0] strb);
+    return {{8{strb[3]}}, {8{strb[2]}}, {8{strb[1]}}, {8{strb[0]}}};
+  endfunction
+
+  // Value a register reads on this build, given what software last left in it
+  function logic [31:0] expected_value(int unsigned socket, int i);
+    if (is_regulator(i) && !cfg.reg_enable) return '0;
+    return shadow[socket][i];
+  endfunction
+
+  // ACCESS HELPERS
+  task write_reg(int unsigned socket, string name, logic [31:0] data);
+    int i;
+    i = reg_index(name);
+    apb.write_ok(socket, TbRegOffset[i], data);
+    if (TbRegAccess[i] == 0) shadow[socket][i] = data & TbRegWritable[i];
+  endtask
+
+  task read_reg(int unsigned socket, string name, output logic [31:0] data);
+    apb.read_ok(socket, offset(name), data);
+  endtask
+
+  task select_tenant(int unsigned socket, int unsigned tenant);
+    write_reg(socket, "TENANT_INDEX", tenant);
+  endtask
+
+  task window_read(int unsigned socket, int unsigned tenant, string name, output logic [31:0] data);
+    select_tenant(socket, tenant);
+    read_reg(socket, name, data);
+  endtask
+
+  // Policy codes per class, with the model told before the first request sees them
+  task set_policy(int unsigned socket, int unsigned tenant, int unsigned uncached,
+                  int unsigned split_line, int unsigned split_page);
+    write_reg(socket, $sformatf("POLICY[%0d]", tenant),
+              32'(uncached) | 32'(split_line) << 2 | 32'(split_page) << 4);
+    env.model.policy[socket][tenant][ClassUncached] = uncached;
+    env.model.policy[socket][tenant][ClassSplitLine] = split_line;
+    env.model.policy[socket][tenant][ClassSplitPage] = split_page;
+  endtask
+
+  // Buckets of one tenant on the master, where the regulator acts
+  task set_buckets(int unsigned tenant, int unsigned lock_rate, int unsigned lock_depth,
+                   int unsigned quiesce_rate, int unsigned quiesce_depth, int unsigned lock_mode,
+                   int unsigned quiesce_mode);
+    select_tenant(cfg.master, tenant);
+    write_reg(cfg.master, "LOCK_RATE", lock_rate);
+    write_reg(cfg.master, "LOCK_DEPTH", lock_depth);
+    write_reg(cfg.master, "QUIESCE_RATE", quiesce_rate);
+    write_reg(cfg.master, "QUIESCE_DEPTH", quiesce_depth);
+    write_reg(cfg.master, "BUCKET_MODE", 32'(lock_mode) | 32'(quiesce_mode) << 8);
+  endtask
+
+  function fab_req_t lock_of_class(int unsigned socket, lock_class_e lclass, int unsigned tenant,
+                                   int unsigned line);
+    fab_req_t req;
+    paddr_t high;
+    case (lclass)
+      ClassUncached:
+      req = base.locked(tb_mem_addr(RegionUncached, socket, line % 6, 8), AttrUncached, AmoAdd,
+                        Size8, 128'h1, '0);
+      ClassSplitLine:
+      req = base.locked(tb_mem_addr(RegionUncached, socket, line % 6, 60), AttrUncached, AmoAdd,
+                        Size8, 128'h1, '0);
+      default: begin
+        req = base.locked(tb_mem_addr(RegionUncached, socket, 63, 60), AttrUncached, AmoAdd,
+                          Size8, 128'h1, '0);
+        req.attr_hi = AttrUncached;
+        high = tb_mem_addr(RegionUncached, socket, 128, 0);
+        req.page_hi = high[PaW-1:PageOffsetW];
+      end
+    endcase
+    req.tenant = tenant_t'(tenant);
+    return req;
+  endfunction
+
+  task lock_and_wait(tb_cluster cluster, fab_req_t req);
+    int unsigned done;
+    done = cluster.locks_done;
+    cluster.push_locked(req);
+    base.wait_locks(cluster, done + 1, 30000);
+  endtask
+
+  function void configure();
+    case (cfg.test_name)
+      "fairness", "weighted_share": begin
+        cfg.link_latency_min = 8;
+        cfg.link_latency_max = 24;
+        cfg.lock_permille = 1000;
+        cfg.lock_mmio = 1'b0;
+        cfg.lock_tenants = cfg.test_name == "weighted_share" ? 4 : NumTenants;
+        cfg.max_cycles = 400000;
+      end
+      "isolation": begin
+        cfg.link_latency_min = 8;
+        cfg.link_latency_max = 24;
+        cfg.weight_mmio_read = 0;
+        cfg.weight_mmio_write = 0;
+        cfg.weight_atomic = 0;
+        cfg.remote_traffic = 1'b0;
+        cfg.max_cycles = 400000;
+      end
+      "regs_reset_rw": cfg.max_cycles = 300000;
+      "counters_irq", "reg_off": begin
+        cfg.link_latency_min = 8;
+        cfg.link_latency_max = 24;
+        cfg.lock_mmio = 1'b0;
+        cfg.max_cycles = 200000;
+      end
+      default: ;
+    endcase
+  endfunction
+
+  // USE CASE 2, FAIRNESS
+  // Every cluster of every socket asks again as soon as its lock is answered.
+  task fairness();
+    int unsigned locks_per_cluster;
+    real mean_waiting;
+    longint quiesced;
+    longint started;
+    locks_per_cluster = 8;
+    void'($value$plusargs("locks=%d", locks_per_cluster));
+    env.wait_cycles(1200);
+    started = env.cycle;
+    base.random_traffic(0, locks_per_cluster);
+    env.set_traffic(1'b1);
+    base.wait_lock_budgets(cfg.max_cycles);
+    env.set_traffic(1'b0);
+
+    quiesced = 0;
+    foreach (env.model.quiesced[t]) quiesced += env.model.quiesced[t];
+    mean_waiting = env.model.grants_measured == 0 ? 0.0 :
+        real'(env.model.waiting_at_grant_sum) / real'(env.model.grants_measured);
+    $display("fairness: requesters %0d, grants %0d, worst wait %0d tenures, bound %0d, mean waiting at grant %0.1f, quiesced %0.1f%% of %0d cycles",
+             cfg.num_sockets * NumClusters, env.model.grants_measured,
+             env.model.worst_wait_tenures, FairnessTenures, mean_waiting,
+             100.0 * real'(quiesced) / real'(env.cycle - started), env.cycle - started);
+    if (env.model.grants_measured < cfg.num_sockets * NumClusters * locks_per_cluster)
+      env.error($sformatf("only %0d of %0d locks were granted", env.model.grants_measured,
+                          cfg.num_sockets * NumClusters * locks_per_cluster));
+    if (env.model.worst_wait_tenures > FairnessTenures)
+      env.error($sformatf("worst wait of %0d tenures is above %0d",
+                          env.model.worst_wait_tenures, FairnessTenures));
+
+    // The bound means little unless nearly every requester is waiting.
+    if (mean_waiting < 0.75 * real'(cfg.num_sockets * NumClusters))
+      env.error($sformatf("only %0.1f requests waited at a grant on average, not saturated",
+                          mean_waiting));
+  endtask
+
+  // REGISTER ACCESS
+  // Every mapped register against its reset value, window registers for a few tenants
+  task check_all(int unsigned socket, bit include_volatile, string when);
+    logic [31:0] data;
+    int unsigned tenants[3];
+    tenants = '{0, 1 + $urandom_range(61), 63};
+    foreach (tenants[k]) begin
+      select_tenant(socket, tenants[k]);
+      for (int i = 0; i < TbNumRegs; i++) begin
+        if (TbRegName[i] == "TENANT_INDEX") continue;
+        if (k != 0 && !is_window(i)) continue;
+        if (is_volatile(i) && !include_volatile) continue;
+        apb.read_ok(socket, TbRegOffset[i], data);
+        if (data !== expected_value(socket, i))
+          env.error($sformatf("%s of socket %0d (tenant %0d) read %h %s, expected %h", TbRegName[i],
+                              socket, tenants[k], data, when, expected_value(socket, i)));
+      end
+    end
+    select_tenant(socket, 0);
+  endtask
+
+  // Write every writable register with random data and strobes, and read it back
+  task write_sweep(int unsigned socket);
+    logic [31:0] data;
+    logic [31:0] value;
+    logic [ 3:0] strb;
+    for (int i = 0; i < TbNumRegs; i++) begin
+      if (TbRegAccess[i] == 1 || TbRegName[i] == "TENANT_INDEX") continue;
+      for (int round = 0; round < 3; round++) begin
+        bit error;
+        value = $urandom;
+        strb = round == 0 ? 4'hf : 4'($urandom_range(15));
+        apb.write(socket, TbRegOffset[i], value, error, strb);
+        if (error) env.error($sformatf("write of %s on socket %0d got PSLVERR", TbRegName[i], socket));
+        if (TbRegAccess[i] == 0)
+          shadow[socket][i] = (shadow[socket][i] & ~strobe_mask(strb)) |
+              (value & strobe_mask(strb) & TbRegWritable[i]);
+        else shadow[socket][i] = shadow[socket][i] & ~(value & strobe_mask(strb) & TbRegWritable[i]);
+        apb.read_ok(socket, TbRegOffset[i], data);
+        if (data !== expected_value(socket, i))
+          env.error($sformatf("%s of socket %0d read %h after writing %h with strobes %b, expected %h",
+                              TbRegName[i], socket, data, value, strb, expected_value(socket, i)));
+      end
+    end
+  endtask
+
+  // Back to the reset image, so the lock path runs on default timers afterwards
+  task restore(int unsigned socket);
+    for (int i = 0; i < TbNumRegs; i++) begin
+      if (TbRegAccess[i] != 0 || TbRegName[i] == "TENANT_INDEX") continue;
+      if (is_window(i)) continue;
+      apb.write_ok(socket, TbRegOffset[i], TbRegReset[i]);
+      shadow[socket][i] = TbRegReset[i];
+    end
+    for (int t = 0; t < NumTenants; t++) begin
+      select_tenant(socket, t);
+      for (int i = 0; i < TbNumRegs; i++)
+      if (is_window(i) && TbRegAccess[i] == 0) begin
+        apb.write_ok(socket, TbRegOffset[i], TbRegReset[i]);
+        shadow[socket][i] = TbRegReset[i];
+      end
+    end
+    select_tenant(socket, 0);
+  endtask
+
+  // Unmapped and unaligned addresses and writes to read-only registers
+  task error_sweep(int unsigned socket);
+    bit mapped[int unsigned];
+    logic [31:0] data;
+    bit error;
+    int unsigned errors_seen;
+    errors_seen = 0;
+    for (int i = 0; i < TbNumRegs; i++) mapped[TbRegOffset[i]] = 1'b1;
+    for (int unsigned address = 0; address < (1 << ApbAddrW); address += 4) begin
+      if (mapped.exists(address)) begin
+        apb.read(socket, address + 1 + $urandom_range(2), data, error);
+        if (!error || data !== '0)
+          env.error($sformatf("unaligned read at %03h+ on socket %0d: PSLVERR %0b, data %h",
+                              address, socket, error, data));
+        continue;
+      end
+      apb.read(socket, address, data, error);
+      if (!error || data !== '0)
+        env.error($sformatf("unmapped read at %03h on socket %0d: PSLVERR %0b, data %h", address,
+                            socket, error, data));
+      apb.write(socket, address, $urandom, error, 4'($urandom_range(1, 15)));
+      if (!error) env.error($sformatf("unmapped write at %03h on socket %0d took no PSLVERR", address,
+                                      socket));
+      errors_seen++;
+    end
+    for (int i = 0; i < TbNumRegs; i++) begin
+      if (TbRegAccess[i] != 1) continue;
+      apb.write(socket, TbRegOffset[i], $urandom, error);
+      if (!error)
+        env.error($sformatf("write to read-only %s on socket %0d took no PSLVERR", TbRegName[i],
+                            socket));
+    end
+    if (errors_seen == 0) env.error("no unmapped address was tried");
+  endtask
+
+  task regs_reset_rw();
+    logic [31:0] data;
+    int unsigned target;
+    virtual tb_socket_if v;
+
+    // An access in the first cycle after reset
+    apb.read_ok(cfg.master, offset("TIMER_LINK"), data);
+    if (data !== TbRegReset[reg_index("TIMER_LINK")])
+      env.error($sformatf("TIMER_LINK read %h in the first cycle after reset", data));
+    env.wait_cycles(1200);
+
+    foreach (env.vif[s]) begin
+      if (s >= cfg.num_sockets) continue;
+      check_all(s, 1'b1, "after reset");
+      write_sweep(s);
+      check_all(s, 1'b0, "after the write sweep");
+      error_sweep(s);
+      check_all(s, 1'b0, "after the refused writes");
+      restore(s);
+    end
+
+    // Reset of one copy in mid-traffic, with a write started inside the reset
+    target = base.non_master(0);
+    v = env.vif[target];
+    write_reg(target, "IRQ_ENABLE", 32'h3);
+    write_reg(target, "TIMER_SETTLE", 32'h500);
+    write_reg(target, "POLICY[9]", 32'h15);
+    base.random_traffic(100, 2);
+    env.set_traffic(1'b1);
+    env.wait_cycles(2000);
+    v.rst_n = 1'b0;
+    env.in_reset[target] = 1'b1;
+    env.model.socket_reset(target);
+    env.reset_losses(target);
+    v.psel = 1'b1;
+    v.pwrite = 1'b1;
+    v.paddr = ApbAddrW'(offset("POLICY[5]"));
+    v.pwdata = 32'h2a;
+    v.pstrb = 4'hf;
+    env.wait_cycles(1);
+    v.penable = 1'b1;
+    env.wait_cycles(4);
+    v.psel = 1'b0;
+    v.penable = 1'b0;
+    env.wait_cycles(3);
+    v.rst_n = 1'b1;
+    env.in_reset[target] = 1'b0;
+    foreach (shadow[target][i]) shadow[target][i] = TbRegReset[i];
+    apb.read_ok(target, offset("IRQ_ENABLE"), data);
+    if (data !== '0) env.error($sformatf("IRQ_ENABLE read %h in the first cycle after a reset", data));
+    check_all(target, 1'b0, "after a reset in mid-traffic");
+    base.wait_lock_budgets(60000);
+    env.set_traffic(1'b0);
+  endtask
+
+  // POLICY
+  // Each class under allow, count and trap, then the undefined encoding
+  task policy();
+    int unsigned socket;
+    int unsigned tenant;
+    tb_cluster requester;
+    int unsigned tenures;
+    logic [31:0] data;
+    socket = base.non_master(0);
+    requester = env.clusters[socket][5];
+    env.wait_cycles(1200);
+    for (int k = 0; k < NumLockClasses; k++) begin
+      lock_class_e lclass;
+      lclass = lock_class_e'(k);
+      for (int code = 0; code < 4; code++) begin
+        int unsigned codes[NumLockClasses];
+        tenant = 8 + 4 * k + code;
+        codes = '{PolicyAllow, PolicyAllow, PolicyAllow};
+        codes[k] = code;
+        set_policy(socket, tenant, codes[0], codes[1], codes[2]);
+        tenures = env.model.tenures;
+        lock_and_wait(requester, lock_of_class(socket, lclass, tenant, code));
+        if (code >= PolicyTrap && env.model.tenures != tenures)
+          env.error($sformatf("trapped %s lock of tenant %0d ran a tenure", lclass.name(), tenant));
+        if (code < PolicyTrap && env.model.tenures == tenures)
+          env.error($sformatf("%s lock of tenant %0d under policy %0d ran no tenure", lclass.name(),
+                              tenant, code));
+
+        // The other classes stay allowed.
+        lock_and_wait(requester, lock_of_class(socket, lock_class_e'((k + 1) % NumLockClasses),
+                                               tenant, code));
+      end
+    end
+    for (int t = 8; t < 8 + 4 * NumLockClasses; t++) begin
+      window_read(socket, t, "TENANT_COUNTED", data);
+      if (data != env.model.counted[socket][t])
+        env.error($sformatf("TENANT_COUNTED of tenant %0d read %0d, expected %0d", t, data,
+                            env.model.counted[socket][t]));
+      window_read(socket, t, "TENANT_TRAPPED", data);
+      if (data != env.model.trapped[socket][t])
+        env.error($sformatf("TENANT_TRAPPED of tenant %0d read %0d, expected %0d", t, data,
+                            env.model.trapped[socket][t]));
+    end
+  endtask
+
+  // DENY
+  // Tenant 20 gets two lock tokens and a rate of zero, then deny mode.
+  task deny();
+    tb_cluster victim;
+    tb_cluster other;
+    int unsigned socket;
+    logic [31:0] data;
+    socket = base.non_master(0);
+    victim = env.clusters[socket][2];
+    other = env.clusters[base.non_master(1)][3];
+    env.wait_cycles(1200);
+    set_buckets(20, 128, 2, 0, 0, 0, 0);
+    env.wait_cycles(200);
+    set_buckets(20, 0, 2, 0, 0, 0, 0);
+    env.wait_cycles(200);
+    env.model.frozen_deny[20] = 1'b1;
+    env.model.frozen_tokens[20] = 2;
+    set_buckets(20, 0, 2, 0, 0, 2, 0);
+    env.wait_cycles(10);
+    for (int i = 0; i < 5; i++) begin
+      lock_and_wait(victim, lock_of_class(socket, ClassUncached, 20, i));
+      lock_and_wait(other, lock_of_class(other.socket, ClassSplitLine, 21, i));
+    end
+    if (env.model.granted[20] != 2)
+      env.error($sformatf("tenant 20 was granted %0d locks on two tokens", env.model.granted[20]));
+    if (env.model.denied[socket][20] != 3)
+      env.error($sformatf("tenant 20 was denied %0d of 5 locks", env.model.denied[socket][20]));
+    window_read(socket, 20, "TENANT_DENIED", data);
+    if (data != env.model.denied[socket][20])
+      env.error($sformatf("TENANT_DENIED read %0d, expected %0d", data, env.model.denied[socket][20]));
+    window_read(cfg.master, 20, "TENANT_GRANTED", data);
+    if (data != env.model.granted[20])
+      env.error($sformatf("TENANT_GRANTED read %0d, expected %0d", data, env.model.granted[20]));
+  endtask
+
+  // USE CASE 2, WEIGHTED SHARES
+  // Four tenants share 70% of all cycles as quiesce budget. Every requester
+  // saturates the lock with a random one of them, so each tenant is held to its
+  // rate and its share of the quiesced cycles follows the programmed share.
+  task weighted_share();
+    int unsigned shares[4] = '{40, 25, 20, 15};
+    int unsigned rates[4];
+    int unsigned rate_sum;
+    longint start[4];
+    longint got[4];
+    longint total;
+    longint window;
+    logic [31:0] low;
+    logic [31:0] high;
+    window = 200000;
+    void'($value$plusargs("window=%d", window));
+    env.model.check_grant_bound = 1'b0;
+    env.model.check_age_all_tenants = 1'b0;
+    env.wait_cycles(1200);
+    rate_sum = 0;
+    foreach (shares[i]) begin
+      rates[i] = (4096 * 70 / 100) * shares[i] / 100;
+      rate_sum += rates[i];
+      set_buckets(i, 0, 0, rates[i], 128, 0, 1);
+    end
+    base.random_traffic(0, 1000000);
+    env.set_traffic(1'b1);
+    env.wait_cycles(5000);
+    foreach (start[i]) start[i] = env.model.quiesced[i];
+    env.wait_cycles(int'(window));
+    total = 0;
+    foreach (got[i]) begin
+      got[i] = env.model.quiesced[i] - start[i];
+      total += got[i];
+    end
+    $display("weighted_share: window %0d cycles, quiesced %0d cycles (%0.1f%%)", window, total,
+             100.0 * real'(total) / real'(window));
+    foreach (got[i]) begin
+      real expected;
+      real measured;
+      expected = real'(rates[i]) / real'(rate_sum);
+      measured = total == 0 ? 0.0 : real'(got[i]) / real'(total);
+      $display("weighted_share: tenant %0d programmed %0.2f%% measured %0.2f%% error %0.2f%%", i,
+               100.0 * expected, 100.0 * measured, 100.0 * (measured - expected) / expected);
+      if (measured < 0.95 * expected || measured > 1.05 * expected)
+        env.error($sformatf("tenant %0d took %0.2f%% of the quiesced cycles, programmed %0.2f%%", i,
+                            100.0 * measured, 100.0 * expected));
+    end
+
+    // Drain with the budgets off, then the quiesce counters against the model
+    foreach (env.clusters[s, c]) env.clusters[s][c].lock_budget = 0;
+    foreach (shares[i]) set_buckets(i, 0, 0, 0, 0, 0, 0);
+    base.wait_lock_budgets(60000);
+    env.set_traffic(1'b0);
+    env.wait_cycles(200);
+    foreach (shares[i]) begin
+      longint counted;
+      window_read(cfg.master, i, "TENANT_QUIESCED_LO", low);
+      read_reg(cfg.master, "TENANT_QUIESCED_HI", high);
+      counted = longint'({high, low});
+      if (counted < env.model.quiesced[i] - 8 * env.model.granted[i] ||
+          counted > env.model.quiesced[i] + 8 * env.model.granted[i])
+        env.error($sformatf("TENANT_QUIESCED of tenant %0d reads %0d, the links show %0d over %0d tenures",
+                            i, counted, env.model.quiesced[i], env.model.granted[i]));
+    end
+  endtask
+
+  // USE CASE 3, ISOLATION
+  // Victim throughput alone, beside an aggressor on a 1% quiesce budget, beside the
+  // same aggressor without a budget, and with its split locks trapped.
+  task isolation();
+    const int unsigned aggressor_tenant = 30;
+    const int unsigned victim_tenant = 31;
+    tb_cluster aggressor;
+    tb_cluster victim;
+    longint window;
+    real alone;
+    real budgeted;
+    real unbudgeted;
+    real trapped;
+    int unsigned tenures;
+    window = 40000;
+    void'($value$plusargs("window=%d", window));
+    aggressor = env.clusters[base.non_master(0)][1];
+    victim = env.clusters[base.non_master(1)][4];
+    env.wait_cycles(1200);
+    set_buckets(aggressor_tenant, 0, 0, 41, 256, 0, 1);
+    set_buckets(victim_tenant, 0, 0, 0, 0, 0, 0);
+    cfg.traffic_permille = 1000;
+    victim.traffic_on = 1'b1;
+    env.wait_cycles(2000);
+
+    measure_victim(victim, null, window, alone);
+    measure_victim(victim, aggressor, window, budgeted);
+    set_buckets(aggressor_tenant, 0, 0, 0, 0, 0, 0);
+    measure_victim(victim, aggressor, window, unbudgeted);
+    set_policy(aggressor.socket, aggressor_tenant, PolicyAllow, PolicyTrap, PolicyTrap);
+    tenures = env.model.tenures;
+    measure_victim(victim, aggressor, window / 4, trapped);
+    if (env.model.tenures != tenures)
+      env.error($sformatf("%0d tenures ran while every lock was a trapped split lock",
+                          env.model.tenures - tenures));
+
+    $display("isolation: victim %0.4f requests per cycle alone, ratio %0.4f beside a 1%% budget, %0.4f without a budget, %0.4f with split locks trapped",
+             alone, budgeted / alone, unbudgeted / alone, trapped / alone);
+    if (budgeted < 0.97 * alone)
+      env.error($sformatf("victim kept %0.2f%% of its throughput beside a 1%% budget", 100.0 * budgeted / alone));
+    if (trapped < 0.97 * alone)
+      env.error($sformatf("victim kept %0.2f%% of its throughput beside trapped locks", 100.0 * trapped / alone));
+
+    // The aggressor must hurt when it is not held back, or the test shows nothing.
+    if (unbudgeted >= 0.97 * alone)
+      env.error("the aggressor without a budget did not slow the victim, so the test cannot fail");
+    victim.traffic_on = 1'b0;
+  endtask
+
+  // Completed requests of the victim per cycle, with the aggressor issuing split
+  // locks back to back when it is given
+  task measure_victim(tb_cluster victim, tb_cluster aggressor, longint window, output real rate);
+    int unsigned first;
+    int unsigned line;
+    first = victim.completed;
+    line = 0;
+    for (longint c = 0; c < window && !env.finished; c++) begin
+      if (aggressor != null && !aggressor.lock_outstanding && aggressor.directed_q.size() == 0) begin
+        aggressor.push_locked(lock_of_class(aggressor.socket, (line % 2) ? ClassSplitLine :
+                                            ClassSplitPage, 30, line));
+        line++;
+      end
+      env.wait_cycles(1);
+    end
+    rate = real'(victim.completed - first) / real'(window);
+    if (aggressor != null) begin
+      while (aggressor.lock_outstanding || aggressor.directed_q.size() != 0) env.wait_cycles(16);
+    end
+  endtask
+
+  // EVENT COUNTERS AND INTERRUPT
+  task counters_irq();
+    tb_cluster requester;
+    int unsigned master;
+    logic [31:0] data;
+    logic [31:0] count;
+    master = cfg.master;
+    requester = env.clusters[base.non_master(0)][6];
+    env.wait_cycles(1200);
+    write_reg(master, "IRQ_ENABLE", 0);
+
+    // A hold timeout logs the first error and raises the status, masked
+    cfg.rmw_write_latency = 4500;
+    lock_and_wait(requester, lock_of_class(requester.socket, ClassUncached, 3, 0));
+    cfg.rmw_write_latency = 0;
+    env.wait_cycles(100);
+    read_reg(master, "ERR_STATUS", data);
+    if (data[0] !== 1'b1) env.error("the hold timeout left no entry in the error log");
+    read_reg(master, "ERR_INFO", data);
+    if (data[2:0] != CauseHoldTimeout)
+      env.error($sformatf("error log cause %0d, expected the hold timeout", data[2:0]));
+    if (data[13:8] != requester_of(socket_t'(requester.socket), cluster_t'(requester.index)))
+      env.error($sformatf("error log requester %0d", data[13:8]));
+    read_reg(master, "IRQ_STATUS", data);
+    if (data[0] !== 1'b1) env.error("IRQ_STATUS.ERROR not set by the logged error");
+    read_reg(master, "IRQ_PENDING", data);
+    if (data !== '0 || env.vif[master].irq !== 1'b0) env.error("a masked error raised the interrupt");
+    write_reg(master, "IRQ_ENABLE", 1);
+    env.wait_cycles(2);
+    if (env.vif[master].irq !== 1'b1) env.error("the enabled error did not raise the interrupt");
+
+    // A second error is counted
+    cfg.rmw_write_latency = 4500;
+    lock_and_wait(requester, lock_of_class(requester.socket, ClassUncached, 3, 1));
+    cfg.rmw_write_latency = 0;
+    env.wait_cycles(100);
+    read_reg(master, "ERR_COUNT", count);
+    if (count == 0) env.error("the second error was not counted");
+    read_reg(master, "ERR_INFO", data);
+    if (data[2:0] != CauseHoldTimeout) env.error("a later error replaced the first entry");
+    read_reg(master, "ABORT_HOLD_TIMEOUT", data);
+    if (data != env.model.aborts_by_cause[int'(CauseHoldTimeout)])
+      env.error($sformatf("ABORT_HOLD_TIMEOUT read %0d, the links show %0d", data,
+                          env.model.aborts_by_cause[int'(CauseHoldTimeout)]));
+
+    // Write one to clear
+    apb.write_ok(master, offset("IRQ_STATUS"), 32'h1);
+    env.wait_cycles(2);
+    if (env.vif[master].irq !== 1'b0) env.error("clearing IRQ_STATUS left the interrupt high");
+    apb.write_ok(master, offset("ERR_STATUS"), 32'h1);
+    read_reg(master, "ERR_STATUS", data);
+    if (data[0] !== 1'b0) env.error("ERR_STATUS.VALID stayed set after writing one");
+    read_reg(master, "ERR_COUNT", data);
+    if (data !== '0) env.error("ERR_COUNT kept its count after the clear");
+
+    // Grant and quiesce counters of ordinary traffic
+    base.random_traffic(0, 3);
+    cfg.lock_permille = 200;
+    cfg.lock_tenants = 4;
+    env.set_traffic(1'b1);
+    base.wait_lock_budgets(80000);
+    env.set_traffic(1'b0);
+    env.wait_cycles(200);
+    for (int t = 0; t < 4; t++) begin
+      window_read(master, t, "TENANT_GRANTED", data);
+      if (data != env.model.granted[t])
+        env.error($sformatf("TENANT_GRANTED of tenant %0d read %0d, expected %0d", t, data,
+                            env.model.granted[t]));
+    end
+
+    // Replays per link, moved only where the links saw one
+    for (int s = 0; s < cfg.num_sockets; s++)
+    for (int d = 0; d < cfg.num_sockets; d++) begin
+      if (s == d) continue;
+      read_reg(s, $sformatf("REPLAY_COUNT[%0d]", d), data);
+      if ((data != 0) != (env.model.replays_on_link[s][d] != 0))
+        env.error($sformatf("REPLAY_COUNT[%0d] of socket %0d reads %0d, the link saw %0d replays", d,
+                            s, data, env.model.replays_on_link[s][d]));
+    end
+  endtask
+
+  // BUILD WITHOUT THE REGULATOR
+  // Every bucket set to throttle or deny with nothing in it, which would stop
+  // every tenant with the regulator present. Every lock is still granted.
+  task reg_off();
+    logic [31:0] data;
+    env.wait_cycles(1200);
+    if (cfg.reg_enable) env.error("reg_off runs only on the build without the regulator");
+    check_all(cfg.master, 1'b1, "without the regulator");
+    for (int t = 0; t < 8; t++) begin
+      set_buckets(t, 0, 1, 0, 1, t % 2 ? 2 : 1, t % 2 ? 1 : 2);
+      window_read(cfg.master, t, "BUCKET_MODE", data);
+      if (data !== '0) env.error($sformatf("BUCKET_MODE of tenant %0d reads %h without the regulator", t, data));
+    end
+    cfg.lock_tenants = 8;
+    base.random_traffic(0, 3);
+    env.set_traffic(1'b1);
+    base.wait_lock_budgets(100000);
+    env.set_traffic(1'b0);
+    for (int t = 0; t < 8; t++)
+    if (env.model.granted[t] == 0) env.error($sformatf("tenant %0d was never granted", t));
+  endtask
+endclass
