@@ -2,7 +2,8 @@
 # Build the system testbench at 2 and 4 sockets and run a test list.
 # Usage: dv/run_tests.sh [test list]
 # Environment: BUILD_DIR (default build/tb), SOCKETS (default "2 4"), JOBS, TEST_JOBS, TEST_TIMEOUT
-# A list line may name a build variant after its socket count, as in 4:reg_off.
+# A list line may name a build variant after its socket count, as in 4:reg_off,
+# and a longer time limit in seconds as the option +time_limit=N.
 set -u
 
 repo="$(cd "$(dirname "$0")/.." && pwd)"
@@ -75,12 +76,14 @@ run_one() {
   local label="$1" sockets="$2" seed="$3" name="$4" extra="$5"
   local log="$build/$label.log"
   local status reason
+  local limit="$timeout_s"
+  [[ "$extra" =~ \+time_limit=([0-9]+) ]] && limit="${BASH_REMATCH[1]}"
   # shellcheck disable=SC2086
-  timeout "$timeout_s" "$build/s${sockets/:/_}/tb_top" +verilator+rand+reset+2 \
+  timeout "$limit" "$build/s${sockets/:/_}/tb_top" +verilator+rand+reset+2 \
       +verilator+seed+"$seed" +seed="$seed" +test="$name" ${extra:-} > "$log" 2>&1
   status=$?
   if [[ $status -eq 124 ]]; then
-    echo "FAIL $label: timed out after ${timeout_s}s"
+    echo "FAIL $label: timed out after ${limit}s"
   elif grep -q "^TEST PASSED" "$log" && ! grep -q "%Error\|ERROR:" "$log" && [[ $status -eq 0 ]]; then
     echo "PASS $label"
   else
