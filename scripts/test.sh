@@ -31,7 +31,7 @@ run() {
 }
 
 run alu bash dv/unit/alu/run.sh "$build/unit/alu"
-for unit in ioshim arb xmsg; do
+for unit in ioshim arb xmsg reg; do
   run "unit_$unit" bash dv/unit/run_unit.sh "$unit" "$build/unit/$unit"
 done
 run system env BUILD_DIR="$build/tb" TEST_JOBS="${TEST_JOBS:-$(nproc)}" bash dv/run_tests.sh

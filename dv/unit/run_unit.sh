@@ -18,6 +18,7 @@ case $unit in
   ioshim) tests="order drain_hold drain_push hold_debt link_order mmio reset_settle" ;;
   arb) tests="order same_cycle deny eligible drop_init fairness non_master back_to_back" ;;
   xmsg) tests="deliver loss dup replay credits broadcast idle_ack link_down per_source init_wait both_restart" ;;
+  reg) tests="refill debit charge eligibility collide reprogram" ;;
   *) echo "FAIL $unit: unknown unit"; echo "0 passed, 1 failed"; exit 1 ;;
 esac
 seeds=${UNIT_SEEDS:-"1 2"}
@@ -53,6 +54,7 @@ fi
 
 # BUILD
 sources=("$rtl/pls_pkg.sv")
+for f in "$rtl"/pls_*_pkg.sv; do [ -f "$f" ] && sources+=("$f"); done
 for f in "$rtl"/pls_*_if.sv; do sources+=("$f"); done
 sources+=("$unit_file")
 checker=$root/dv/chk/pls_${unit}_chk.sv
