@@ -28,7 +28,25 @@ pls_arb     order, same_cycle, deny, eligible, drop_init, fairness,
             non_master, back_to_back
 pls_xmsg    deliver, loss, dup, replay, credits, broadcast, idle_ack,
             link_down, per_source, init_wait
+pls_reg     refill, debit, charge, eligibility, collide, reprogram
 =========== ===================================================================
+
+The regulator testbench keeps its own model of both buckets of every tenant: the
+refill of one tenant per cycle by its rate up to 64 times its depth, the lock
+taken at a grant, the quiesced cycles taken at the end of a tenure (going
+negative and saturating), the modes, and new rates and depths loading at the
+tenant's next sweep. The specification fixes the sweep period but not the order
+of the tenants or the lag from an input to the level, so the testbench learns
+them once through the view port after reset and holds the design to them from
+then on, across a reset in mid-run. Each cycle it compares the level and the
+settings of a random tenant in the view with the model, and every tenant's
+eligibility and deny outputs, which may lead or lag the level by up to four
+cycles. A second copy built without the regulator sees the same inputs and must
+keep every tenant eligible and show zeros. Every test also writes and charges
+during reset (ignored), writes a mode in the first cycle after reset, and resets
+in mid-run. The collide test aims grants and tenure charges at the cycle in
+which the sweep reaches their tenant. The reprogram test rewrites every setting
+of one tenant under traffic while the others are checked against the model.
 
 System tests
 ------------
@@ -73,7 +91,55 @@ fault_flush_abort  Drop and duplicate ``Flush``, ``FlushAck``, ``Abort`` and
 resume_credits     Acknowledgements from one socket are withheld until its
                    window fills. The other links' ``Resume`` leaves at once and
                    the starved copy arrives once acknowledgements flow.
+regs_reset_rw      Every register's reset value from the register table on every
+                   copy, an access in the first cycle after reset, each writable
+                   register written with random byte strobes and read back,
+                   ``PSLVERR`` on every unmapped and unaligned address and on
+                   writes to read-only registers with nothing changed, and a
+                   reset of one copy in mid-traffic with a write started inside
+                   the reset.
+policy             Allow, count and trap for each class and the undefined code:
+                   the counted lock proceeds and its counter moves, the trapped
+                   one gets ``RspFaultTrap`` with no ``LockReq`` and no tenure.
+deny               A tenant with two lock tokens and no refill in deny mode gets
+                   two grants and then ``RspFaultDeny``, while another tenant
+                   proceeds. The deny and grant counters match.
+fairness           Use case 2: all 64 requesters ask again as soon as they are
+                   answered, every tenant eligible. Every request is granted
+                   within 64 tenures of its arrival. Prints the worst wait and
+                   checks that on average at least 48 requests wait at a grant.
+weighted_share     Use case 2 and DR10: four tenants hold 40, 25, 20 and 15% of
+                   a quiesce budget of 70% of all cycles, and every requester
+                   saturates the lock. Over 200,000 cycles each tenant's share
+                   of the quiesced cycles, measured on the links, is within 5% of
+                   its programmed share. Prints each share, and compares the
+                   quiesce counters with the links.
+isolation          Use case 3: a victim streams ordinary traffic alone, then
+                   beside an aggressor that issues split locks back to back on
+                   a 1% quiesce budget (within 3% of alone), then beside the
+                   same aggressor without a budget (must fall below 97%, so the
+                   test can fail), then with the split locks trapped (no
+                   tenure). Prints the ratios.
+counters_irq       Two hold timeouts: the first error in the log, the later one
+                   counted, the interrupt masked by its enable and cleared by
+                   writing one, the abort counter by cause. Grant counters per
+                   tenant and replay counters per link against the model.
+reg_off            The build without the regulator (list socket token
+                   ``4:reg_off``): the regulator's registers read zero and
+                   ignore writes, and tenants whose buckets would block are
+                   all granted.
 ================== ==============================================================
+
+The register tests take expected values from the generated register table of
+the register description, and the lock-path expectations from the reference
+model, which mirrors the policies written to each copy and counts the quiesced
+cycles of each tenure from ``StopReq`` to the last ``Resume`` on the links. With
+budgets in force the model checks the age order only within one tenant and does
+not apply the 64-tenure bound, because the two cannot hold together (DR10).
+
+A bound checker on each copy's APB port holds the testbench to setup then access
+with every request signal stable, and the slave to at most one wait state,
+``PSLVERR`` only with ``PREADY`` and no completion while the copy is in reset.
 
 Invariants
 ----------
@@ -114,6 +180,10 @@ named in the row. A build error or a wall-clock time-out is not a kill.
 Not yet covered
 ---------------
 
-* Far atomics beyond the unsupported-operation answer, weighted tenant shares and
-  the register file, because those units are not yet built.
+* Far atomics beyond the unsupported-operation answer, because the engine is not
+  yet built.
+* The counters of stale messages, stray completions, link-down events and far
+  atomics per slice and status are read by no test yet.
+* A charge that meets the sweep on a bucket at its cap, because the
+  specification does not order the cap and the charge.
 * Coverage collection and the formal run are not yet part of ``make test``.
