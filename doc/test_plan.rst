@@ -184,6 +184,9 @@ Not yet covered
   yet built.
 * The counters of stale messages, stray completions, link-down events and far
   atomics per slice and status are read by no test yet.
+* The system tests regs_reset_rw, policy, deny, fairness, weighted_share,
+  isolation, counters_irq and reg_off have been compiled with the register file
+  but not yet run, so their thresholds and time limits are unmeasured.
 * A charge that meets the sweep on a bucket at its cap, because the
   specification does not order the cap and the charge.
 * Coverage collection and the formal run are not yet part of ``make test``.
