@@ -3,6 +3,8 @@
 # Usage: dv/run_tests.sh [test list]
 # Environment: BUILD_DIR (default build/tb), SOCKETS (default "2 4"), JOBS, TEST_JOBS, TEST_TIMEOUT,
 # COVERAGE (1 builds with line, branch and cover-point coverage and keeps one data file per test)
+# A list line may name a build variant after its socket count, as in 4:reg_off,
+# and a longer time limit in seconds as the option +time_limit=N.
 set -u
 
 repo="$(cd "$(dirname "$0")/.." && pwd)"
@@ -19,61 +21,57 @@ failed=0
 declare -A built
 
 # BUILD
-# A socket field such as 2:far_off names a variant with one parameter changed.
-variant_params() {
-  case "$1" in
-    "") ;;
-    far_off) echo "-GFAR_ENABLE=0" ;;
-    *) return 1 ;;
-  esac
-}
-
 coverage=()
 [[ "${COVERAGE:-0}" == 1 ]] && coverage=(--coverage-line --coverage-user)
 
+# One build per socket count and variant named in the list
 build_one() {
-  local config="$1"
-  local sockets="${config%%:*}"
+  local target="$1"
+  local sockets="${target%%:*}"
   local variant=""
-  [[ "$config" == *:* ]] && variant="${config#*:}"
-  local out="$build/s${config/:/_}"
-  local params
+  local options=()
+  local out="$build/s${target/:/_}"
   local checkers=()
-  if ! params="$(variant_params "$variant")"; then
-    echo "unknown build variant $variant" > "$out.error"
-    return 1
-  fi
+  [[ "$target" == *:* ]] && variant="${target#*:}"
+  case "$variant" in
+    "") ;;
+    far_off) options+=(-GFAR_ENABLE=0) ;;
+    reg_off) options+=(-GREG_ENABLE=0) ;;
+    *)
+      echo "unknown build variant $variant" >&2
+      return 1
+      ;;
+  esac
   if compgen -G "$repo/dv/chk/*.sv" > /dev/null; then
     checkers=("$repo"/dv/chk/*.sv)
   fi
   mkdir -p "$out"
-  # shellcheck disable=SC2086
   (cd "$repo" && verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
       -O2 -j "$jobs" --x-assign unique --x-initial unique \
-      -GNUM_SOCKETS="$sockets" $params "${coverage[@]}" --top-module tb_top \
+      -GNUM_SOCKETS="$sockets" "${options[@]}" "${coverage[@]}" --top-module tb_top \
       -Irtl -Idv/tb -Idv/unit/far \
       -F "${PLS_RTL:-$repo/rtl}/pls.f" "${checkers[@]}" -f dv/tb/tb.f \
       --Mdir "$out" -o tb_top) > "$out/build.log" 2>&1
 }
 
-# One build per socket count and variant that the list uses, all at once.
-declare -A build_pid
-configs=()
-while read -r name sockets seed extra; do
+targets=()
+while read -r name target _; do
   [[ -z "${name:-}" || "$name" == \#* ]] && continue
-  [[ " ${SOCKETS:-2 4} " == *" ${sockets%%:*} "* ]] || continue
-  [[ " ${configs[*]} " == *" $sockets "* ]] || configs+=("$sockets")
+  [[ " ${SOCKETS:-2 4} " == *" ${target%%:*} "* ]] || continue
+  [[ " ${targets[*]} " == *" $target "* ]] || targets+=("$target")
 done < "$list"
-for config in "${configs[@]}"; do
-  build_one "$config" &
-  build_pid[$config]=$!
+
+declare -A build_pid
+for target in "${targets[@]}"; do
+  build_one "$target" &
+  build_pid[$target]=$!
 done
-for config in "${configs[@]}"; do
-  if wait "${build_pid[$config]}"; then
-    built[$config]=1
+for target in "${targets[@]}"; do
+  if wait "${build_pid[$target]}"; then
+    built[$target]=1
   else
-    built[$config]=0
-    echo "build $config failed, see $build/s${config/:/_}/build.log" >&2
+    built[$target]=0
+    echo "build $target failed, see $build/s${target/:/_}/build.log" >&2
   fi
 done
 
@@ -83,14 +81,16 @@ run_one() {
   local label="$1" sockets="$2" seed="$3" name="$4" extra="$5"
   local log="$build/$label.log"
   local status reason
+  local limit="$timeout_s"
+  [[ "$extra" =~ \+time_limit=([0-9]+) ]] && limit="${BASH_REMATCH[1]}"
   local data=()
   [[ "${COVERAGE:-0}" == 1 ]] && data=(+verilator+coverage+file+"$build/coverage/$label.dat")
   # shellcheck disable=SC2086
-  timeout "$timeout_s" "$build/s${sockets/:/_}/tb_top" +verilator+rand+reset+2 \
+  timeout "$limit" "$build/s${sockets/:/_}/tb_top" +verilator+rand+reset+2 \
       +verilator+seed+"$seed" +seed="$seed" +test="$name" ${extra:-} "${data[@]}" > "$log" 2>&1
   status=$?
   if [[ $status -eq 124 ]]; then
-    echo "FAIL $label: timed out after ${timeout_s}s"
+    echo "FAIL $label: timed out after ${limit}s"
   elif grep -q "^TEST PASSED" "$log" && ! grep -q "%Error\|ERROR:" "$log" && [[ $status -eq 0 ]]; then
     echo "PASS $label"
   else
@@ -104,7 +104,7 @@ run_one() {
 labels=()
 while read -r name sockets seed extra; do
   [[ -z "${name:-}" || "$name" == \#* ]] && continue
-  label="$name.s${sockets/:/.}.seed$seed"
+  label="$name.s${sockets/:/_}.seed$seed"
   labels+=("$label")
   if [[ "${built[$sockets]:-0}" != 1 ]]; then
     echo "FAIL $label: testbench did not build for $sockets" > "$build/$label.result"

@@ -18,5 +18,7 @@ package tb_pkg;
   `include "tb_env.svh"
   `include "tb_test_far.svh"
   `include "tb_test_recovery.svh"
+  `include "tb_apb.svh"
+  `include "tb_test_regs.svh"
   `include "tb_test.svh"
 endpackage

@@ -221,6 +221,8 @@ interface tb_socket_if (
   logic apb_done_q;
   logic apb_error_q;
   logic [31:0] apb_rdata_q;
+  logic [31:0] prdata_q;
+  logic pslverr_q;
 
   // CAPTURE AT THE CLOCK EDGE
   always @(posedge clk) begin
@@ -280,5 +282,7 @@ interface tb_socket_if (
     apb_done_q <= psel && penable && pready;
     apb_error_q <= pslverr;
     apb_rdata_q <= prdata;
+    prdata_q <= prdata;
+    pslverr_q <= pslverr;
   end
 endinterface

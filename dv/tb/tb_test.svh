@@ -4,12 +4,14 @@ class tb_test;
   tb_cfg cfg;
   tb_test_far far;
   tb_test_recovery recovery;
+  tb_test_regs regs;
 
   function new(tb_env env);
     this.env = env;
     this.cfg = env.cfg;
     far = new(env);
     recovery = new(this);
+    regs = new(this);
   endfunction
 
   function int unsigned non_master(int unsigned pick);
@@ -739,6 +741,14 @@ class tb_test;
       "snoop_blocked_wb": recovery.snoop_blocked_wb();
       "dir_overflow_stop": recovery.dir_overflow_stop();
       "link_loss_stale": recovery.link_loss_stale();
+      "fairness": regs.fairness();
+      "regs_reset_rw": regs.regs_reset_rw();
+      "policy": regs.policy();
+      "deny": regs.deny();
+      "weighted_share": regs.weighted_share();
+      "isolation": regs.isolation();
+      "counters_irq": regs.counters_irq();
+      "reg_off": regs.reg_off();
       default: env.error($sformatf("unknown test %s", cfg.test_name));
     endcase
     // Home scrubs are background traffic too. One that starts after the quiet
@@ -804,6 +814,7 @@ class tb_test;
     endcase
     far.configure();
     recovery.configure();
+    regs.configure();
     void'($value$plusargs("max_cycles=%d", cfg.max_cycles));
     void'($value$plusargs("lock_permille=%d", cfg.lock_permille));
     void'($value$plusargs("dma_permille=%d", cfg.dma_permille));

@@ -4,6 +4,7 @@ module tb_top;
 
   parameter int unsigned NUM_SOCKETS = 4;
   parameter bit FAR_ENABLE = 1'b1;
+  parameter bit REG_ENABLE = 1'b1;
 
   logic clk;
   socket_t master_socket;
@@ -27,7 +28,8 @@ module tb_top;
 
     pls_top #(
         .NUM_SOCKETS(NUM_SOCKETS),
-        .FAR_ENABLE (FAR_ENABLE)
+        .FAR_ENABLE (FAR_ENABLE),
+        .REG_ENABLE (REG_ENABLE)
     ) u_top (
         .clk(clk),
         .rst_n(sif.rst_n),
@@ -270,6 +272,7 @@ module tb_top;
 
     #1;
     env = new(NUM_SOCKETS, master, seed, test_name);
+    env.cfg.reg_enable = REG_ENABLE;
     for (int s = 0; s < NUM_SOCKETS; s++) env.vif[s] = socket_vif[s];
     env.configure_far(FAR_ENABLE);
     test = new(env);

@@ -19,6 +19,7 @@ case $unit in
   arb) tests="order same_cycle deny eligible drop_init fairness non_master back_to_back" ;;
   far) tests="ops errors random backpressure rate chain close same_cycle reset" ;;
   xmsg) tests="deliver loss dup replay credits broadcast idle_ack link_down per_source init_wait both_restart" ;;
+  reg) tests="refill debit charge eligibility collide reprogram" ;;
   *) echo "FAIL $unit: unknown unit"; echo "0 passed, 1 failed"; exit 1 ;;
 esac
 seeds=${UNIT_SEEDS:-"1 2"}
