@@ -56,6 +56,17 @@ task automatic test_ops();
                dirty(
                    values[m] ^ operand_t'(1 << (o % 8)), bytes)
                ));
+          // a miss in the top byte of the size only
+          send(atomic(
+               addr,
+               AmoCas,
+               amo_size_e'(size_log),
+               dirty(
+                   values[o], bytes
+               ),
+               dirty(
+                   values[m] ^ (operand_t'(8'h80) << (bytes * 8 - 8)), bytes)
+               ));
           send(atomic(
                addr, AmoCas, amo_size_e'(size_log), dirty(values[o], bytes), dirty(values[m], bytes)
                ));

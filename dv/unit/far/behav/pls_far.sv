@@ -191,7 +191,6 @@ module pls_far
         end
         void'(wb_q.pop_front());
       end
-      while (lingering.size() != 0) open_chain.delete(lingering.pop_front());
       if (far_rdata.valid && far_rdata.ready) begin
         int c;
         c = int'(far_rdata.flit.id);
@@ -252,6 +251,8 @@ module pls_far
           rd_q.push_back(rd);
         end
       end
+
+      while (lingering.size() != 0) open_chain.delete(lingering.pop_front());
 
       // execution, one atomic per chain every 2 cycles
       for (int c = 0; c < FarTrackers; c++)
