@@ -77,11 +77,10 @@ with ``RATE``.
 
 The testbench itself is checked against a behavioural engine
 (``dv/unit/far/behav``). Each planted fault below is switched on by a plusarg, and
-the last column names the test meant to catch it. On seed 1, nine of the twelve
-pairs failed as meant. ``plant_join_closed`` passed close and random because the
-planted join could never happen, and ``plant_cas16`` passed ops because no
-16-byte compare differed only in its upper half. Both the fault and ops were
-then changed, and these three pairs have not been rerun.
+the last column names the test meant to catch it. On seed 1, eleven of the twelve
+pairs fail as meant. ``plant_join_closed`` is caught by random but passes close,
+whose sweep never lands an atomic in the cycle after a natural close of this
+engine.
 
 ======================== ====================================================== ======================
 plusarg                  fault                                                  meant to be caught by
