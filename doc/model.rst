@@ -74,9 +74,8 @@ number the copies, the link sessions and the messages of a session.
 size                        model hardware
 =========================== ===== ==========
 sequence number modulus     8     256
-replay window (credit)      2     8
-``Init`` and ``InitAck``    2     2
-  outside the window
+replay buffer, ``Init`` and 2     8
+  ``InitAck`` included
 replays before link down    2     8
 =========================== ===== ==========
 
@@ -86,7 +85,9 @@ Checked properties:
   was sent to;
 * within a session, messages are delivered in order with none lost or doubled;
 * from every reachable state, a state can be reached in which every message of
-  the current sessions has been delivered and both ends are up.
+  the current sessions has been delivered and both ends are up;
+* the replay buffer never holds more entries than it has, and never holds a
+  data message together with ``Init`` or ``InitAck``.
 
 Results
 -------
@@ -100,9 +101,15 @@ lock_timer      3 requests, 1 watchdog expiry              1,906,395  119 s
 lock_restart    3 requests, 1 socket restart               2,490,424  115 s
 link_faults     2 messages each way, 2 link faults         9,014      1 s
 link_restart    2 messages each way, 1 fault, 1 restart    5,947,183  121 s
+link_restart2   2 messages each way, one end restarts      100,616    12 s
+                twice, no fault
 =============== ========================================== ========== ========
 
-The times are on 8 shared threads and vary with load. The lock runs cover a
+The times are on 8 shared threads and vary with load. ``link_restart2`` was run
+on 2 threads with rule 6 in place, and without it the same configuration fails
+within 400 states (counterexample 7). The ``link_faults`` and ``link_restart``
+rows were measured before rule 6 and the shared replay buffer were added to the
+model and have not been run again since. The lock runs cover a
 grant, a flush, three requests outstanding at once, a denial, an abort, a commit
 seen during an abort, a write completing after an abort, a flush after an abort,
 and a master restart.
@@ -117,9 +124,12 @@ messenger must follow these rules, which the messenger model checks.
    replay buffer for every peer and sends nothing else on that link until the
    link is up. Its receiver drops every flit from that peer, and ignores its
    acknowledgements, until the link is up.
-2. ``Init`` and ``InitAck`` are sent outside the credit window, so the replay
-   buffer holds 8 messages plus one of each. The sequence number modulus must
-   exceed twice the number of messages that can be outstanding (10), which 256
+2. ``Init`` and ``InitAck`` take entries of the 8-entry replay buffer, and an
+   end answers an ``Init`` only when an entry is free. They never share the
+   buffer with data, because an end in ``Init`` mode sends no data and an end
+   sends no data while its own ``InitAck`` is unacknowledged (rule 6). The data
+   window is therefore 8 whenever data flows. The sequence number modulus must
+   exceed twice the number of messages that can be outstanding (8), which 256
    does.
 3. An ``Init`` is accepted whatever its sequence number and whether replayed or
    not, and is reported to the local stop controller as a restart of the peer.
@@ -130,13 +140,21 @@ messenger must follow these rules, which the messenger model checks.
    own ``Init`` and what it has already sent, and its receiver stays down.
 4. ``InitAck`` carries in its acknowledgement field the sequence number after the
    ``Init`` it answers. An end waiting for ``InitAck`` takes only one that is not
-   marked replayed and that answers its own ``Init``. It then sets the expected
+   marked replayed and that answers its own ``Init``, and none before its
+   ``Init`` has been sent. It then sets the expected
    number to the ``InitAck``'s plus one, removes its ``Init`` from the replay
    buffer and the link is up. An end that is up takes a fresh ``InitAck`` the
    same way, and a replayed one only when it is next in sequence.
 5. After the programmed number of replays without an acknowledgement that frees
    a message, the link is down. The end starts over as in rule 1, except that it
    numbers on, skipping 0, and reports the peer as restarted.
+6. An end that has answered an ``Init`` sends no data until its ``InitAck`` is
+   acknowledged. A copy that restarts twice before its first ``Init`` is
+   answered can take the answer to its earlier copy's ``Init``, since both are
+   numbered 0. Its acknowledgement of that answer reaches the other end after
+   its own ``Init``, which dropped the answer there, so it frees nothing, and
+   data leaves only once the answer to the later ``Init`` is acknowledged. That
+   data follows the later answer on the wire.
 
 A duplicated or replayed ``Init`` therefore reaches the peer as a second
 restart. The master answers it as it answers a restart (drop the queued
@@ -258,6 +276,19 @@ should become a directed top-level test.
    Fix: ``InitAck`` names the ``Init`` it answers, and a link-down ``Init`` never
    uses sequence number 0.
 
+7. A copy that restarted twice receives data meant for its earlier copy
+   (messenger model, ``link_restart2`` without rule 6).
+
+   * End B restarts and sends ``Init``, then restarts again before the answer
+     arrives. Its second ``Init`` is numbered 0 too.
+   * End A answers the first ``Init`` and sends data to B's earlier copy.
+   * B's later copy takes that ``InitAck``, which names the right number, comes
+     up and delivers the data.
+
+   Fix: rule 6. The same run found that the model, unlike the messenger, let an
+   end take an ``InitAck`` before its own ``Init`` had left, and rule 4 now says
+   so.
+
 What the models leave out
 -------------------------
 
@@ -272,11 +303,9 @@ What the models leave out
 * The protocol model does not double ``Init`` or take a link down. It relies on
   the messenger model for those, and on the master answering a second restart
   of the same socket as it answers the first.
-* A copy that restarts a second time before its first ``Init`` is answered. Both
-  ``Init`` messages are numbered 0, so an ``InitAck`` to the first can bring up
-  the second copy, which then receives what the master sent after answering the
-  first. Such messages are only the master's answer to a restart, so the
-  socket must drop, and count, a ``Grant`` or ``Deny`` that matches no intake
-  entry.
+* Two restarts of one copy are checked only without link faults and with the
+  other end running (``link_restart2``). With a duplicated ``InitAck`` the later
+  copy could still take a duplicate of the answer that its earlier copy had
+  acknowledged, if it restarted between the original and the duplicate.
 * One restart of each end of a link in one run, and two faults together with a
   restart, exceed the 5-minute limit and are not part of ``make model``.
