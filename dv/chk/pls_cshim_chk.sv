@@ -244,7 +244,7 @@ module pls_cshim_chk
   // to the intake does not.
   a_ack_drained :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ack |-> settled && outstanding == '0 && !fb_req_valid && wb_closed);
+      ack && stop |-> settled && outstanding == '0 && !fb_req_valid && wb_closed);
 
   a_quiet_after_ack :
   assert property (@(posedge clk) disable iff (!rst_n)
