@@ -385,13 +385,18 @@ module tb_pls_ioshim;
     return 1'b0;
   endfunction
 
-  // Highest link index of a non-executor completion waiting in the shim
+  // Highest link index of a non-executor completion presented or waiting in the shim
   function automatic int push_limit();
     int limit;
     limit = -1;
     foreach (rq_state[rq])
     if (!rq_write[rq] && !rq_exec[rq] && rq_state[rq] == RqCompleted && rq_cpl_idx[rq] > limit)
       limit = rq_cpl_idx[rq];
+
+    // A completion pushes from the cycle the device presents it, before the
+    // shim takes it
+    if (dev_cpl_presenting && !rq_exec[in_rq[dev_cpl_q[0]]] && dev_cpl_q[0] > limit)
+      limit = dev_cpl_q[0];
     return limit;
   endfunction
 
@@ -789,7 +794,7 @@ module tb_pls_ioshim;
     // New forwards while stopped
     allow_hist[2] = allow_hist[1];
     allow_hist[1] = allow_hist[0];
-    allow_hist[0] = non_exec_read_open();
+    allow_hist[0] = non_exec_read_open() && !stop_port.ack;
     push_hist[2]  = push_hist[1];
     push_hist[1]  = push_hist[0];
     push_hist[0]  = push_limit();
@@ -1172,6 +1177,76 @@ module tb_pls_ioshim;
     resume();
     fab_lat_min = 1;
     fab_lat_max = 20;
+    wait_quiet();
+
+    // A completion ordered behind more posted writes than the hold buffer
+    // takes can only arrive if the writes keep flowing while its read is out
+    flood_behind_read();
+    wait_quiet();
+
+    // A read that reaches the port after its ack releases no posted write, and
+    // only its completion pushes the older ones
+    push_after_ack();
+  endtask
+
+  task automatic wait_quiet();
+    int unsigned waited;
+    waited = 0;
+    while (!everything_done()) begin
+      cycles(1);
+      if (++waited > DrainBound) fail("traffic never settled between rounds");
+    end
+  endtask
+
+  task automatic flood_behind_read();
+    int rq;
+    int posts[$];
+    strict_order = 1'b1;
+    cpl_hold = 1'b1;
+    do rq = tgt_request(1'b0, 1'b0, 1'b0); while (rq < 0);
+    wait_rq(rq, RqSent, 400);
+    raise_stop();
+    cycles(4);
+    for (int i = 0; i < 24; i++) begin
+      posts.push_back(next_idx);
+      device_post();
+    end
+    cycles(2);
+    cpl_hold = 1'b0;
+    wait_rq(rq, RqDone, DrainBound);
+    foreach (posts[i])
+      if (in_state[posts[i]] != StCompleted) fail("completion delivered ahead of an older write");
+    wait_until_ack(DrainBound);
+    cycles(20);
+    resume();
+    strict_order = 1'b0;
+  endtask
+
+  task automatic push_after_ack();
+    int rq;
+    int held;
+    int posts[$];
+    raise_stop();
+    for (int i = 0; i < 4; i++) begin
+      posts.push_back(next_idx);
+      device_post();
+    end
+    wait_until_ack(DrainBound);
+    cycles(8);
+    held = held_posts();
+    if (held != posts.size())
+      fail($sformatf("%0d of %0d posted writes held at ack", held, posts.size()));
+    cpl_hold = 1'b1;
+    do rq = tgt_request(1'b0, 1'b0, 1'b0); while (rq < 0);
+    wait_rq(rq, RqSent, 400);
+    cycles(60);
+    if (held_posts() != held) fail("posted writes released by a read that arrived after the ack");
+    cpl_hold = 1'b0;
+    wait_rq(rq, RqDone, DrainBound);
+    foreach (posts[i])
+      if (in_state[posts[i]] != StCompleted) fail("completion after the ack passed an older write");
+    cycles(20);
+    resume();
   endtask
 
   // A device has at most 16 posted writes ahead of a locked MMIO completion
