@@ -69,13 +69,15 @@ Cluster shim
 ------------
 
 ``pls_cshim`` passes snoops, snoop responses, snoop data, completions and read
-data straight through. New requests go through a one-entry stage, so a request
-that is accepted just as stop rises is still forwarded in order and the drain
-waits for it, without ever withdrawing a valid from the fabric. Locked requests
-leave the same stage towards the intake. A 64-bit vector tracks forwarded
-requests and writebacks by tag, and the acknowledgement waits for it to empty and
-for the settle timer. Fabric completions and intake responses are merged round
-robin.
+data straight through. New requests are not staged. The cluster's flit is
+offered to the fabric or the intake in the cycle it is presented, through a mux
+and an AND gate, and a one-bit flag keeps an offer made before stop open until
+it is taken. Two 64-bit vectors track forwarded requests and writebacks by tag.
+The writeback channel closes once the settle timer has expired, no request is
+outstanding and no request offer is held open, in the first cycle with no
+writeback offer from an earlier cycle. The acknowledgement follows once the
+forwarded writebacks have completed. Fabric completions and intake responses
+are merged round robin.
 
 Root-port shim
 --------------

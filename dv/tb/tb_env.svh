@@ -19,6 +19,7 @@ class tb_env;
   virtual tb_socket_if vif[MaxSockets];
   tb_memory mem;
   tb_ref model;
+  longint req_offer_cycle[MaxSockets][NumClusters];  // cycle a cluster request was first offered
   tb_cluster clusters[MaxSockets][NumClusters];
   tb_device devices[MaxSockets][NumRootPorts];
   tb_home homes[MaxSockets][NumHomeSlices];
@@ -269,7 +270,9 @@ class tb_env;
     if (!vif[socket].hs_stop[h] || !vif[socket].hs_stop_ack[h])
       error($sformatf("StopAck of socket %0d while home slice %0d is not stopped", socket, h));
     for (int c = 0; c < NumClusters; c++)
-    if (vif[socket].cl_req_ready[c] || vif[socket].cl_wb_ready[c])
+    // A locked request held open to the intake is not waited on by the stop.
+    if (vif[socket].cl_wb_ready[c] || (vif[socket].cl_req_ready[c] &&
+        !(vif[socket].cl_req_valid[c] && vif[socket].cl_req_flit[c].op == OpLocked)))
       error($sformatf("StopAck of socket %0d while cluster port %0d is open", socket, c));
   endfunction
 
@@ -282,7 +285,7 @@ class tb_env;
       cl = clusters[s][c];
       if (v.cl_req_fire_q[c]) begin
         v.cl_req_valid[c] = 1'b0;
-        model.check_accept(s);
+        model.check_accept(s, req_offer_cycle[s][c]);
         if (cl.req_q[0].op != OpLocked) expect_fc_req[s][c].push(cl.req_q[0]);
         cl.on_req_fire();
       end
@@ -522,6 +525,7 @@ class tb_env;
     for (int c = 0; c < NumClusters; c++) begin
       tb_cluster cl;
       cl = clusters[s][c];
+      if (!v.cl_req_valid[c]) req_offer_cycle[s][c] = cycle;
       `TB_PRESENT_Q(v, cl_req, c, cl.req_q)
       if (!v.cl_wb_valid[c] && cl.wb_q.size() != 0 && !gap()) begin
         v.cl_wb_valid[c]  = 1'b1;

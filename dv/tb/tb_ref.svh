@@ -487,8 +487,10 @@ class tb_ref;
     if (open_epoch >= 0) debt_owed[open_epoch] = 1'b1;
   endfunction
 
-  function void check_accept(int unsigned socket);
-    if (socket_stopped[socket] && env.cycle > socket_stop_start[socket])
+  // An offer made before the port saw stop stays open and may be taken later.
+  function void check_accept(int unsigned socket, longint offered);
+    if (socket_stopped[socket] && env.cycle > socket_stop_start[socket] &&
+        offered > socket_stop_start[socket])
       env.error($sformatf("socket %0d accepted a new request while stopped", socket));
   endfunction
 
