@@ -14,6 +14,7 @@ module tb_pls_reg;
   localparam int unsigned Window = 4;  // eligibility may lead or lag the level by this much
   localparam int unsigned History = 2 * Window + 1;
   localparam int unsigned CfgSettle = 4;  // cycles before a written setting shows in the view
+  localparam int unsigned RefillLag = 2;  // sweep read to the cycle its refill shows
   localparam longint LevelMax = 64'sd2147483647;
   localparam longint LevelMin = -64'sd2147483648;
   localparam int unsigned WatchdogCycles = 200000;
@@ -95,6 +96,8 @@ module tb_pls_reg;
 
   bucket_t bucket[NumTenants][NumBuckets];
   int phase[NumTenants];  // sampled cycle of each tenant's refill, modulo the sweep
+  bit refilling[NumTenants];  // read by the sweep, refill not yet added
+  longint refilled[NumTenants][NumBuckets];  // level as if refilled at the read
   int grant_lag = -1;
   int tenure_lag = -1;
   event_t pending[$];
@@ -167,6 +170,7 @@ module tb_pls_reg;
       quiet_until[t] = 0;
       cfg_settle_until[t] = 0;
       mode_free_from[t] = 0;
+      refilling[t] = 1'b0;
     end
     pending.delete();
     directed.delete();
@@ -177,23 +181,33 @@ module tb_pls_reg;
     end
   endfunction
 
-  // Refill of one tenant: the written rate and depth load first.
-  function automatic void refill(int t);
+  // Sweep read of one tenant: the written rate and depth load first. The refill is
+  // the rate or the room below the depth, which is negative above the depth.
+  function automatic void sweep_read(int t);
     for (int b = 0; b < int'(NumBuckets); b++) begin
       longint cap;
+      longint amount;
       bucket[t][b].rate = bucket[t][b].next_rate;
       bucket[t][b].depth = bucket[t][b].next_depth;
       cap = longint'(bucket[t][b].depth) * Frac;
-      if (bucket[t][b].level > cap) begin
-        bucket[t][b].level = cap;
-      end else begin
-        bucket[t][b].level = bucket[t][b].level + bucket[t][b].rate;
-        if (bucket[t][b].level >= cap) begin
-          bucket[t][b].level = cap;
-          capped_seen++;
-        end
+      amount = longint'(bucket[t][b].rate);
+      if (cap - bucket[t][b].level <= amount) begin
+        amount = cap - bucket[t][b].level;
+        if (amount >= 0) capped_seen++;
       end
+      refilled[t][b] = bucket[t][b].level + amount;
+      if (trace_on)
+        $display("cycle %0d tenant %0d bucket %0d read %0d refill %0d", cycle, t, b,
+                 bucket[t][b].level, amount);
     end
+    refilling[t] = 1'b1;
+  endfunction
+
+  // The refill shows with every charge since the read taken from the refilled level.
+  function automatic void sweep_add(int t);
+    if (!refilling[t]) return;
+    for (int b = 0; b < int'(NumBuckets); b++) bucket[t][b].level = refilled[t][b];
+    refilling[t] = 1'b0;
   endfunction
 
   function automatic void apply_event(event_t item);
@@ -203,23 +217,33 @@ module tb_pls_reg;
     amount = item.kind == 0 ? longint'(Frac) : longint'(item.cycles) * Frac;
     if (!charged(bucket[item.tenant][b].mode)) return;
     bucket[item.tenant][b].level = saturate(bucket[item.tenant][b].level - amount);
+    if (refilling[item.tenant])
+      refilled[item.tenant][b] = saturate(refilled[item.tenant][b] - amount);
+    if (trace_on)
+      $display("cycle %0d tenant %0d bucket %0d charged %0d to %0d", cycle, item.tenant, b, amount,
+               bucket[item.tenant][b].level);
     if (bucket[item.tenant][b].level < 0) negative_seen++;
     if (bucket[item.tenant][b].level == LevelMin) saturated_seen++;
   endfunction
 
-  // Level state of the sampled cycle: sweep first, then the charges that land now.
-  // A charge only collides with the cap when the level is within one rate of the
-  // depth, which the collision test keeps away from.
+  // Level state of the sampled cycle. The read takes the level held through its
+  // cycle, so a charge that lands in the cycle of the read is taken from the
+  // refilled level like those of the next two cycles.
   function automatic void model_step();
     int slot;
+    int read_slot;
     slot = sweep_slot(cycle);
+    read_slot = sweep_slot(cycle + RefillLag);
     for (int t = 0; t < int'(NumTenants); t++) begin
       if (phase[t] == slot) begin
         foreach (pending[i])
         if (pending[i].cycle == cycle && pending[i].tenant == t) collisions++;
-        refill(t);
       end
     end
+
+    for (int t = 0; t < int'(NumTenants); t++) if (phase[t] == read_slot) sweep_read(t);
+
+    // Charges that land now
     for (int i = 0; i < pending.size(); i++) begin
       if (pending[i].cycle == cycle) begin
         apply_event(pending[i]);
@@ -227,6 +251,8 @@ module tb_pls_reg;
         i--;
       end
     end
+
+    for (int t = 0; t < int'(NumTenants); t++) if (phase[t] == slot) sweep_add(t);
   endfunction
 
   function automatic void model_outputs(output bit eligible[NumTenants], output bit deny[NumTenants]);
