@@ -24,7 +24,7 @@ def cell_counts(stat):
     # The last cell table of the Yosys statistics is the flattened top
     counts = {}
     for line in stat.splitlines():
-        match = re.match(r"^\s+(\d+)\s+(?:[\d.]+\s+)?(\S+_ASAP7_\S+|fake\S+)$", line)
+        match = re.match(r"^\s+(\d+)\s+(?:[-+.\dE]+\s+)?(\S+_ASAP7_\S+|fake\S+)$", line)
         if match:
             counts[match.group(2)] = int(match.group(1))
     if not counts:
@@ -69,7 +69,8 @@ def main():
     reports = Path(sys.argv[1])
     results = Path(sys.argv[2])
 
-    counts = cell_counts(read(reports / "synth_stat.txt"))
+    stat = read(reports / "synth_stat.txt")
+    counts = cell_counts(stat)
     timing = read(reports / "pls_sta.rpt")
     paths = worst_paths(read(reports / "pls_sta_paths.rpt"))
     arrays = unmapped_arrays(read(results / "mem.json"))
@@ -85,7 +86,10 @@ def main():
     macros = {name: n for name, n in counts.items() if name.startswith("fake")}
     flops = sum(n for name, n in counts.items() if re.match(r"^(A?SYNC_)?S?DFF|^SDF|^DHL|^DLL", name))
 
-    print(f"cells                {sum(counts.values())}")
+    total = re.search(r"^\s+(\d+)\s+[-+.\dE]+\s+cells$", stat, re.M)
+    if not total or int(total.group(1)) != sum(counts.values()):
+        fail("cell total of the synthesis statistics does not match its cell table")
+    print(f"cells                {total.group(1)}")
     print(f"flops                {flops}")
     print(f"area um^2            {area.group(1)}")
     for name in sorted(macros):
