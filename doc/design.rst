@@ -185,3 +185,71 @@ stopped for the local limit and the executor has no access outstanding. The
 error log keeps the first error in full and counts the rest. When several errors
 arrive in one cycle the first is chosen in this order: abort, torn write, local
 watchdog, replay, stuck agent.
+
+Synthesis and timing
+--------------------
+
+We synthesize the default build of ``pls_top`` at four sockets with the stock
+OpenROAD flow for ASAP7 (Yosys with the slang front end, no ABC in the coarse
+steps) and time the netlist at the slow corner. ``make synth`` runs the flow in
+``SYN_DIR``, outside the repository, and then ``make sta``, which prints the
+cells, flops, area, macros, worst and total negative slack and the 20 worst
+paths. A missing or unreadable report fails it. ``DESIGN`` and ``PLS_RTL`` on
+the make command line synthesize one unit alone from the same config and
+constraint file, behind a flat-port wrapper when the unit has interface ports.
+
+The constraint file has one 3,000 ps clock on ``clk``. Every input and output
+port carries a maximum delay of 20% and a minimum delay of 2% of the period.
+There are no false paths or multicycle paths in it.
+
+Before placement the reset net has no buffers, so ``make sta`` leaves out paths
+from ``rst_n``. The reset is still timed in layout, because every flop must
+leave reset in the same cycle.
+
+With ``PLS_RAM_MACROS`` defined, as the config does, ``pls_ram_1r1w`` places an
+array over 4,096 bits in ``fakeregfile`` macros: the smallest shape that holds
+the depth (32x46, 64x64 or 128x64), tiled across the width and banked past 128
+rows. The macros hold their read data while the read enable is low, which the
+FIFO's read-ahead head relies on. Simulation models of the three shapes are in
+``syn/models`` and behave as the wrapper's behavioural array does.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 20 30
+
+   * - figure
+     - value
+     - measured by
+   * - cells, ``pls_top``
+     - 326,845
+     - ``make synth``
+   * - flops, ``pls_top``
+     - 52,109
+     - ``make synth``
+   * - cell area incl. macros, ``pls_top``
+     - 48,842 um²
+     - ``make synth``
+   * - ``fakeregfile_32x46`` macros, ``pls_top``
+     - 65
+     - ``make synth``
+   * - arrays over 4,096 bits left in flops
+     - 0
+     - ``make synth``
+   * - worst slack, ``pls_arb`` alone
+     - +1,738 ps
+     - ``make synth DESIGN=pls_arb_syn``
+   * - slack of the oldest-eligible pick
+     - +1,978 ps
+     - ``sta``, paths to the pick register
+
+The 65 macros are the four root-port hold buffers (16 x 629 bits, 14 macros
+each) and the intake payload (16 x 378 bits, 9 macros). Most flops sit in the
+root-port shims (about 6,100 each, mostly flit FIFOs) and the cluster shims
+(about 1,050 each).
+
+The arbiter is timed alone, behind a flat-port wrapper (``pls_arb_syn``) that
+is kept with the build and not in the repository, because in the default build the regulator is left
+out and every tenant is eligible, so the eligibility lookup folds away in
+``pls_top``. Its two-cycle pick keeps more than half the period as slack, and
+its worst paths run from the ``msg_rx`` input through the arrival decode into
+the age matrix.
