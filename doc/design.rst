@@ -242,6 +242,11 @@ FIFO's read-ahead head relies on. Simulation models of the three shapes are in
      - +1,978 ps
      - ``sta``, paths to the pick register
 
+The slow-corner timing of the whole ``pls_top`` netlist has not yet completed,
+so no top-level slack is given here, and the far ALU, far tag compare, intake
+classification, messenger round robin and stop acknowledgement tree have not
+been checked against the period.
+
 The 65 macros are the four root-port hold buffers (16 x 629 bits, 14 macros
 each) and the intake payload (16 x 378 bits, 9 macros). Most flops sit in the
 root-port shims (about 6,100 each, mostly flit FIFOs) and the cluster shims
