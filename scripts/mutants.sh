@@ -8,7 +8,7 @@ set -uo pipefail
 out=${1:-build/mutants}
 table=${MUTANT_TABLE:-dv/mutants/mutants.tsv}
 limit=${MUTANT_TIMEOUT:-1500}
-jobs=${MUTANT_JOBS:-4}
+jobs=${MUTANT_JOBS:-3}
 export OBJCACHE=${OBJCACHE:-$(command -v ccache || true)}
 mkdir -p "$out"
 
@@ -26,7 +26,7 @@ run_one() {
   local name=${test#*:}
   local cmd
   case $runner in
-    system) cmd=(env SOCKETS=2 BUILD_DIR="$dir/build" bash dv/run_tests.sh "dv/tests/cases/$name") ;;
+    system) cmd=(env SOCKETS=2 JOBS=3 BUILD_DIR="$dir/build" bash dv/run_tests.sh "dv/tests/cases/$name") ;;
     unit) cmd=(bash dv/unit/run_unit.sh "$name" "$dir/build") ;;
     alu) cmd=(bash dv/unit/alu/run.sh "$dir/build") ;;
     *)

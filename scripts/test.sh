@@ -30,11 +30,17 @@ run() {
   fi
 }
 
-run alu bash dv/unit/alu/run.sh "$build/unit/alu"
-for unit in ioshim arb xmsg far reg; do
-  run "unit_$unit" bash dv/unit/run_unit.sh "$unit" "$build/unit/$unit"
-done
-run system env BUILD_DIR="$build/tb" TEST_JOBS="${TEST_JOBS:-$(nproc)}" bash dv/run_tests.sh
+# The unit tests build and run beside the system testbench builds. Each system
+# build compiles with two jobs, because four builds at once fill 24 GB otherwise.
+(
+  run alu bash dv/unit/alu/run.sh "$build/unit/alu"
+  for unit in ioshim arb xmsg far reg; do
+    run "unit_$unit" env JOBS=2 bash dv/unit/run_unit.sh "$unit" "$build/unit/$unit"
+  done
+) &
+units=$!
+run system env BUILD_DIR="$build/tb" JOBS="${JOBS:-2}" TEST_JOBS="${TEST_JOBS:-$(nproc)}" bash dv/run_tests.sh
+wait "$units"
 
 passed=0
 failed=0
