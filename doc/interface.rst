@@ -716,9 +716,8 @@ Errors
 
 Every error is detected by the recovery unit of one socket and reported to that
 copy's register file, which keeps the first error in full (cause, epoch, socket,
-agent, requester, address) and a count of later ones, and raises the interrupt.
-Until the register file is present the interrupt follows the first error until
-the copy is reset.
+agent, requester, address) and a count of later ones, and raises the interrupt
+as the register specification describes.
 
 ===================== ======================== ====================================
 error                 cause                    detected by
