@@ -717,7 +717,7 @@ Errors
 Every error is detected by the recovery unit of one socket and reported to that
 copy's register file, which keeps the first error in full (cause, epoch, socket,
 agent, requester, address) and a count of later ones, and raises the interrupt
-as the register specification describes.
+as the register specification says (Pereira-SLU registers, Error log and interrupt).
 
 ===================== ======================== ====================================
 error                 cause                    detected by
