@@ -22,7 +22,7 @@ declare -A built
 
 # BUILD
 coverage=()
-[[ "${COVERAGE:-0}" == 1 ]] && coverage=(--coverage-line --coverage-user)
+[[ "${COVERAGE:-0}" == 1 ]] && coverage=(--coverage-line --coverage-user "$repo/dv/tb/coverage.vlt")
 
 # One build per socket count and variant named in the list
 build_one() {
@@ -47,7 +47,7 @@ build_one() {
   fi
   mkdir -p "$out"
   (cd "$repo" && verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-      -O2 -j "$jobs" --x-assign unique --x-initial unique \
+      -O2 -j "$jobs" --output-groups $((jobs * 6)) --x-assign unique --x-initial unique \
       -GNUM_SOCKETS="$sockets" "${options[@]}" "${coverage[@]}" --top-module tb_top \
       -Irtl -Idv/tb -Idv/unit/far \
       -F "${PLS_RTL:-$repo/rtl}/pls.f" "${checkers[@]}" -f dv/tb/tb.f \
