@@ -2,7 +2,7 @@
 # Build the system testbench at 2 and 4 sockets and run a test list.
 # Usage: dv/run_tests.sh [test list]
 # Environment: BUILD_DIR (default build/tb), SOCKETS (default "2 4"), JOBS, TEST_JOBS, TEST_TIMEOUT,
-# COVERAGE (1 builds with line, branch and cover-point coverage and keeps one data file per test)
+# COVERAGE (1 instruments the RTL of the plain two-socket build and keeps one data file per test)
 # A list line may name a build variant after its socket count, as in 4:reg_off,
 # and a longer time limit in seconds as the option +time_limit=N.
 set -u
@@ -21,8 +21,12 @@ failed=0
 declare -A built
 
 # BUILD
-coverage=()
-[[ "${COVERAGE:-0}" == 1 ]] && coverage=(--coverage-line --coverage-user "$repo/dv/tb/coverage.vlt")
+# Coverage is collected on the plain two-socket build only, because the
+# instrumented four-socket build takes several times as long to compile.
+coverage_target=2
+covered() {
+  [[ "${COVERAGE:-0}" == 1 && "$1" == "$coverage_target" ]]
+}
 
 # One build per socket count and variant named in the list
 build_one() {
@@ -32,6 +36,8 @@ build_one() {
   local options=()
   local out="$build/s${target/:/_}"
   local checkers=()
+  local coverage=()
+  covered "$target" && coverage=(--coverage-line --coverage-user "$repo/dv/tb/coverage.vlt")
   [[ "$target" == *:* ]] && variant="${target#*:}"
   case "$variant" in
     "") ;;
@@ -84,7 +90,7 @@ run_one() {
   local limit="$timeout_s"
   [[ "$extra" =~ \+time_limit=([0-9]+) ]] && limit="${BASH_REMATCH[1]}"
   local data=()
-  [[ "${COVERAGE:-0}" == 1 ]] && data=(+verilator+coverage+file+"$build/coverage/$label.dat")
+  covered "$sockets" && data=(+verilator+coverage+file+"$build/coverage/$label.dat")
   # shellcheck disable=SC2086
   timeout "$limit" "$build/s${sockets/:/_}/tb_top" +verilator+rand+reset+2 \
       +verilator+seed+"$seed" +seed="$seed" +test="$name" ${extra:-} "${data[@]}" > "$log" 2>&1

@@ -78,7 +78,7 @@ The test command is `make ci` (CI runs it through `.ci/run`). It runs:
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the default build and the builds with far atomics and regulator left out, and a check that the files generated from the register description are up to date. Waivers are in `rtl/lint.vlt`, each with its reason. |
 | `make elab` | Yosys reads each build with `read_slang` and fails on a latch, a combinational loop, a multiply driven net or an undriven net. |
-| `make test` | Unit tests and the system tests at two and four sockets on fixed seeds, a build without the far-atomics engine at two sockets and one without the regulator at four. Prints `N passed, N failed`. A test named in `dv/tests/cases/known_failures.txt` that fails is reported as a known failure and does not count as failed. In CI the testbench is built with coverage. |
+| `make test` | Unit tests and the system tests at two and four sockets on fixed seeds, a build without the far-atomics engine at two sockets and one without the regulator at four. Prints `N passed, N failed`. A test named in `dv/tests/cases/known_failures.txt` that fails is reported as a known failure and does not count as failed. In CI the plain two-socket testbench is built with RTL coverage. |
 | `make coverage` | Merges the coverage of the last test run and reports RTL line and branch coverage against 90%. |
 | `make formal` | The SymbiYosys proofs of the arbiter's grant bound and single holder. |
 | `make mutants` | Applies each one-line RTL fault of the mutant table (`dv/mutants/mutants.tsv`, deliberate test bugs) to a copy of the RTL and runs its test. Waived rows are listed and not run. |
