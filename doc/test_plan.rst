@@ -278,10 +278,9 @@ link_loss_stale      Both directions of one socket's link to the master are cut
                      is a race.
 ==================== ============================================================
 
-The recovery tests and the new checks of ``link_fault`` pass Verilator's
-elaboration of the system testbench but have not yet been run, so their entries
-in the known-failure list name the rules that are known to be missing rather than
-observed results.
+The recovery tests have run once against the merged design. Most of them fail,
+and each failing line is in the known-failure list with the first error it
+showed.
 
 ``make seeds`` runs ``traffic_quiesce``, ``contention``, ``reset_other``,
 ``reset_holder``, ``link_fault`` and ``lock_mid_quiesce`` on 20 fresh seeds each
@@ -376,11 +375,12 @@ Not yet covered
   yet built.
 * The counters of stale messages, stray completions, link-down events and far
   atomics per slice and status are read by no test yet.
-* The system tests regs_reset_rw, policy, deny, fairness, weighted_share,
-  isolation, counters_irq and reg_off have been compiled with the register file
-  but not yet run, so their thresholds and time limits are unmeasured.
-* A charge that meets the sweep on a bucket at its cap, because the
-  specification does not order the cap and the charge.
+* The system tests fairness, weighted_share and isolation have not finished a
+  run, so their thresholds and time limits are unmeasured. policy, deny and
+  counters_irq pass, and regs_reset_rw and reg_off fail.
+* A charge that meets the sweep on a bucket at its cap. The specification now
+  takes such a charge from the refilled level, and the model follows it, but no
+  test aims at the cap.
 * Weighted tenant shares and the register file, because those units are not yet
   built.
 * Coverage collection and the formal run are not yet part of ``make test``.
