@@ -114,7 +114,7 @@ Debian to cache the testbench builds.
 | use case 3, victim throughput with the aggressor | not measured: `isolation` has not completed a run | within 3% | `make test` (`isolation`) |
 | unit and system tests | system: 63 passed, 37 failed (all listed as known), 5 not finished; units: every unit test passed except the regulator's `charge` on seed 2 | all pass | `make test` |
 | RTL line and branch coverage | not measured: the CI run with coverage did not reach that stage | 90% | `make coverage` |
-| mutants drawn (24 of the 30) | not run after the draw of the far-atomics rows and the replacement rows | every one killed or proved equivalent, at most two waived | `make mutants` |
+| mutants drawn (24 of the 30) | the six far-atomics rows killed by the far unit tests; the others not run since the last merges | every one killed or proved equivalent, at most two waived | `make mutants` |
 | whole CI run (`make ci`) | not measured: one run was stopped after 90 minutes in the test stage, and the run made after the build changes had not finished its tests after 40 minutes | 30 minutes on 8 cores | `.ci/run` |
 | arbiter grant bound and single holder | 3 proofs, unbounded (abc pdr) | proved | `make formal` |
 | messenger models with the shared replay buffer and the InitAck wait | 3 configurations: 9,014, 480,583 and 100,616 states in 1, 29 and 5 s | pass, each under 5 minutes | `make model` |
@@ -142,6 +142,7 @@ Failing tests, listed in `dv/tests/cases/known_failures.txt`, which do not fail 
 - `traffic_quiesce` at 4 sockets, seed 41 (strict posted ordering, master on socket 3): the device holds the locked MMIO read's completion behind its posted writes while its root port is stopped, the access timeout ends the lock with `RspError`, and the late completion passes held writes with debt in a later epoch, which is resumed without a flush.
 - `stop_offer` and `evict_storm` do not reach their stimulus (no write was held at the fabric across the stop, and fewer evictions than required were offered), so DR12 and the writeback close rule have no passing top-level test.
 - `link_loss_stale` leaves locks of one socket open.
+- `reset_other` at 2 sockets, seed 32 (until now run only in the mutant list): a lock of requester 1 is answered `RspFaultAbort` where the reference model expects `RspOk`. It and `link_fault` at 2 sockets, seed 16, were taken out of the mutant list because they fail unmutated, so the system mutants run the other four tests of that list.
 - The regulator's unit test `charge` fails on seed 2: a charge that lands between the sweep's read and its refill of a level saturated at the 32-bit minimum is clipped before the refill is added, so the level ends one refill too high.
 
 Weaknesses found by probes and reasoning:
