@@ -129,7 +129,7 @@ Targets missed or not yet measured:
 
 - `make synth` completed only for the lock path (before the far-atomics engine, the regulator and the register file were added), and the slow-corner timing of the whole `pls_top` netlist did not finish, so the block has no slack figure. Only the arbiter was timed alone (+1,738 ps). The far ALU and tag compare, the intake's classification, the messenger's round robin, the stop acknowledgement tree, `pls_far`, `pls_reg` and `pls_csr` have no timing figure. `make pnr` has not been run.
 - CI is far over its 30-minute aim. The instrumented testbench builds dominate: coverage is now collected on the plain two-socket build only, and that change has not been through a full CI run.
-- RTL coverage has not been measured, because no CI run reached the coverage stage. The three proofs of `make formal` pass on the final sequencer and arbiter (run through `formal/run.sh`), and `make mutants` was run only on the rows reported below.
+- RTL coverage has not been measured, because no CI run reached the coverage stage. The three proofs of `make formal` pass on the final sequencer and arbiter (run through `formal/run.sh`), and `make mutants` was run only on the rows that the results table names.
 - The mutants of `pls_reg` and `pls_csr` are not drawn yet, because the regulator's unit test `charge` fails on seed 2 and the register tests have not all passed. 24 of the 30 rows are drawn.
 
 Failing tests, listed in `dv/tests/cases/known_failures.txt`, which do not fail CI:
