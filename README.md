@@ -114,7 +114,7 @@ Debian to cache the testbench builds.
 | use case 3, victim throughput with the aggressor | not measured: `isolation` has not completed a run | within 3% | `make test` (`isolation`) |
 | unit and system tests | system: 63 passed, 37 failed (all listed as known), 5 not finished; units: every unit test passed except the regulator's `charge` on seed 2 | all pass | `make test` |
 | RTL line and branch coverage | not measured: the CI run with coverage did not reach that stage | 90% | `make coverage` |
-| mutants drawn (24 of the 30) | 22 killed (far, root-port shim, messenger and arbiter rows by their unit tests, eight lock-path rows by the system mutant list), M18 not finished when the run was stopped, M13 waived | every one killed or proved equivalent, at most two waived | every one killed or proved equivalent, at most two waived | `make mutants` |
+| mutants drawn (24 of the 30) | 23 killed (far, root-port shim, messenger and arbiter rows by their unit tests, nine lock-path rows by the system mutant list), M13 waived | every one killed or proved equivalent, at most two waived | every one killed or proved equivalent, at most two waived | `make mutants` |
 | whole CI run (`make ci`) | not measured: one run was stopped after 90 minutes in the test stage, and the run made after the build changes had not finished its tests after 40 minutes | 30 minutes on 8 cores | `.ci/run` |
 | arbiter grant bound and single holder | 3 proofs, unbounded (abc pdr) | proved | `make formal` |
 | messenger models with the shared replay buffer and the InitAck wait | 3 configurations: 9,014, 480,583 and 100,616 states in 1, 29 and 5 s | pass, each under 5 minutes | `make model` |
