@@ -6,7 +6,7 @@ export TMPDIR := /tmp
 # Files written by scripts/regmap.py from doc/registers.toml
 REGMAP_OUTPUTS = include/pls_regs.h doc/registers.rst rtl/pls_csr_map_pkg.sv dv/tb/tb_regs.svh
 
-.PHONY: all ci lint elab test model formal mutants synth sta seeds coverage clean
+.PHONY: all ci lint elab test model formal mutants synth sta seeds long coverage clean
 
 all: lint elab test
 
@@ -34,6 +34,10 @@ test:
 # Fresh seeds of the stop, reset and link-fault tests, outside CI
 seeds:
 	@bash scripts/seeds.sh $(BUILD)
+
+# Use cases 2 and 3 (fairness, weighted shares, isolation), outside CI
+long:
+	@BUILD_DIR=$(BUILD)/long SOCKETS=4 JOBS=$${JOBS:-4} TEST_JOBS=$${TEST_JOBS:-3} bash dv/run_tests.sh dv/tests/cases/long.list
 
 # Line and branch coverage of the last test run made with COVERAGE=1
 coverage:
