@@ -104,8 +104,11 @@ class tb_test_recovery;
                 ));
   endfunction
 
-  // AbortAck of every peer, with the stuck agent expected of one socket (or none)
-  function void expect_abort_acks(int epoch, int stuck_socket, int stuck_agent, string what);
+  // AbortAck of every peer, with the stuck agent expected of one socket (or
+  // none). The core's response and AbortAck are not ordered, so both checks
+  // wait for the Resume that follows the last AbortAck.
+  task expect_abort_acks(int epoch, int stuck_socket, int stuck_agent, string what);
+    wait_resume(epoch);
     for (int s = 0; s < cfg.num_sockets; s++) begin
       lock_msg_t msg;
       if (s == cfg.master) continue;
@@ -139,10 +142,11 @@ class tb_test_recovery;
                   ));
       end
     end
-  endfunction
+  endtask
 
-  function void expect_committed(int epoch, int unsigned socket, bit committed, string what);
+  task expect_committed(int epoch, int unsigned socket, bit committed, string what);
     if (socket == cfg.master) return;
+    wait_resume(epoch);
     if (!(env.model.abort_ack_msg.exists(epoch) && env.model.abort_ack_msg[epoch].exists(socket)))
       env.error($sformatf("%s: holder socket %0d sent no AbortAck(%0d)", what, socket, epoch));
     else if (env.model.abort_ack_msg[epoch][socket].committed != committed)
@@ -153,12 +157,11 @@ class tb_test_recovery;
                 env.model.abort_ack_msg[epoch][socket].committed,
                 committed
                 ));
-  endfunction
+  endtask
 
-  // Resume reaches every socket and every agent opens again
-  task expect_resumed(int epoch, string what);
+  // The master sends Resume only after every AbortAck or the abort-ack timeout
+  task wait_resume(int epoch);
     int unsigned waited;
-    bit closed;
     waited = 0;
     while (!env.model.resume_time.exists(
         epoch
@@ -166,21 +169,48 @@ class tb_test_recovery;
       env.wait_cycles(8);
       waited += 8;
     end
+  endtask
+
+  // Resume reaches every socket and every agent opens again. The fabric drops
+  // its ready at random, so a cluster port counts as open once its cl_req_ready
+  // has been seen high. The intake raises ready only for a request it has
+  // picked, so a port whose last flit was a locked request shows instead that
+  // its writeback channel, closed through the stop, is open again.
+  task expect_resumed(int epoch, string what);
+    int unsigned waited;
+    bit closed;
+    bit [NumClusters-1:0] opened[MaxSockets];
+    wait_resume(epoch);
     if (!env.model.resume_time.exists(epoch)) begin
       env.error($sformatf("%s: epoch %0d never ended in Resume", what, epoch));
       return;
     end
+    foreach (opened[s]) opened[s] = '0;
     waited = 0;
     do begin
       closed = 1'b0;
-      for (int s = 0; s < cfg.num_sockets; s++)
-      if (env.vif[s].cl_req_ready != '1 || env.vif[s].hs_stop != '0) closed = 1'b1;
+      for (int s = 0; s < cfg.num_sockets; s++) begin
+        bit [NumClusters-1:0] locked_flit;
+        for (int c = 0; c < NumClusters; c++)
+          locked_flit[c] = !env.vif[s].cl_req_valid[c] && env.vif[s].cl_req_flit[c].op == OpLocked;
+        opened[s] |= env.vif[s].cl_req_ready | (env.vif[s].cl_wb_ready & locked_flit);
+        if (opened[s] != '1 || env.vif[s].hs_stop != '0) closed = 1'b1;
+      end
       if (closed) begin
-        env.wait_cycles(4);
-        waited += 4;
+        env.wait_cycles(1);
+        waited++;
       end
     end while (closed && waited < 2000 && !env.finished);
-    if (closed) env.error($sformatf("%s: some agent stayed stopped after Resume %0d", what, epoch));
+    for (int s = 0; s < cfg.num_sockets && closed; s++)
+    if (opened[s] != '1 || env.vif[s].hs_stop != '0)
+      env.error($sformatf(
+                "%s: socket %0d kept agents stopped after Resume %0d (clusters never open %h, home stop %b)",
+                what,
+                s,
+                epoch,
+                ~opened[s],
+                env.vif[s].hs_stop
+                ));
   endtask
 
   // ERROR LOG
@@ -880,7 +910,7 @@ class tb_test_recovery;
     prepare();
     req = base.locked(
         tb_mem_addr(
-            RegionCacheable, requester.socket, 62, 60
+            RegionCacheable, requester.socket, 63, 60
         ),
         AttrWriteBack,
         AmoAdd,
