@@ -321,8 +321,11 @@ Recovery
 ``pls_ras`` times the sequencer's phases against the stop, hold, flush and
 abort-ack limits and requests an abort combinationally in the cycle a limit is
 passed, so the request always refers to the phase and epoch the sequencer shows
-in that cycle. A replay report of the open epoch requests an abort with the
-link-loss cause. The local watchdog releases the agents once the socket has been
+in that cycle. A replay report of a message of the open epoch requests an abort
+with the link-loss cause, except for ``Unlock``. A replayed ``Unlock`` is the
+commit itself, and aborting on it would make the outcome depend on whether the
+hold ended in a flush, so it is only logged, like a replayed ``LockReq`` or
+``Deny``. The local watchdog releases the agents once the socket has been
 stopped for the local limit and the executor has no access outstanding. The
 error log keeps the first error in full and counts the rest. When several errors
 arrive in one cycle the first is chosen in this order: abort, torn write, local

@@ -31,8 +31,8 @@ module pls_ras
 
   typedef logic [EventCountW-1:0] event_count_t;
 
-  function automatic logic has_epoch(msg_type_e mtype);
-    return !(mtype inside {MsgLockReq, MsgDeny, MsgInit, MsgInitAck});
+  function automatic logic aborts_epoch(msg_type_e mtype);
+    return !(mtype inside {MsgLockReq, MsgDeny, MsgUnlock, MsgInit, MsgInitAck});
   endfunction
 
   // The access, init and settle timers belong to the executor, the messenger
@@ -147,8 +147,8 @@ module pls_ras
 
   assign phase_expired = master && watched && !phase_changed && phase_elapsed_q >= phase_limit;
 
-  // A replayed LockReq or Deny, or a replay of an ended epoch, is only logged
-  assign replay_open = has_epoch(linkstat.replay_type) && linkstat.replay_epoch == watch.epoch;
+  // A replayed LockReq, Deny or Unlock (the commit), or a replay of an ended epoch, is only logged
+  assign replay_open = aborts_epoch(linkstat.replay_type) && linkstat.replay_epoch == watch.epoch;
   assign link_loss = master && linkstat.replay_valid && replay_open &&
       watch.phase inside {PhaseStop, PhaseHold, PhaseFlush};
 
