@@ -706,10 +706,15 @@ link_down_replays  8         Replays without progress before a link is down.
 ================== ========= =========================================================
 
 The defaults assume a link latency of at most 200 cycles one way. The abort-ack
-and init timeouts must also exceed the longest fabric access other than MMIO,
-because only MMIO accesses have their own limit, so that ``Resume`` never leaves
-while an executor still has a write outstanding. The local watchdog
-releases a socket's agents only while its own executor is idle.
+rule covers the committed tail of an MMIO lock: ``Abort`` can reach the holder
+just after its MMIO read was issued, and the read, the write and the confirming
+read may each take up to ``access_timeout`` before ``AbortAck`` travels back.
+With the defaults this is 3 x 1,024 + 2 x 200 = 3,472 cycles, below the 4,096 of
+the abort-ack limit. The abort-ack and init timeouts must also exceed the
+longest fabric access other than MMIO, because only MMIO accesses have their own
+limit, so that ``Resume`` never leaves while an executor still has a write
+outstanding. The local watchdog releases a socket's agents only while its own
+executor is idle.
 
 Errors
 ~~~~~~

@@ -212,7 +212,8 @@ by ``Abort`` and the first entry of the error log read over APB (cause, epoch an
 after a stop timeout, the stuck agent). A build without the register file answers
 every APB access with ``PSLVERR``, and there only the interrupt is checked.
 
-==================== =====================================================test                 what it shows
+==================== ============================================================
+test                 what it shows
 ==================== ============================================================
 stop_stuck_cluster   Clusters 9 and 5 of one socket have reads that never
                      complete. The stop times out, ``AbortAck`` names agent 5,
