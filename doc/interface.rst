@@ -359,8 +359,10 @@ Stop at a root port runs as follows.
   treated as during the drain: it pushes the older writes and is delivered once
   they have completed. The port keeps accepting posted writes into a 16-entry hold
   buffer while stopped. A device may have at most 16 posted writes ahead of the
-  completion of a locked MMIO read. Beyond that the completion cannot arrive and
-  the lock ends in a hold timeout.
+  completion of a locked MMIO read. Beyond that the completion cannot arrive
+  before ``Resume``, so the read expires after ``access_timeout`` and the core
+  gets ``RspError`` (see MMIO lines). This holds whether or not the hold watchdog
+  fires first, because an issued MMIO read is past the commit point.
 * Flush. When the lock master runs a flush (see below), a port with debt forwards
   the held posted writes older than the last completion it delivered with debt, in
   stamp order, and reports done once they have completed. Later writes stay held
