@@ -259,10 +259,12 @@ split_mmio_abort     A page-split lock from a cacheable line into a device
                      read only after the cacheable read returned (DR15).
 split_mmio_poison    The same lock with a poisoned cacheable line. The register
                      is never read and nothing is written (DR15).
-hold_limit_reset     The master's hold limit is raised to 100,000 cycles over APB,
-                     another copy is reset alone, and a hold of about 40,000
-                     cycles runs with traffic on the reset copy. Its ports stay
-                     closed until ``Resume`` (DR16).
+hold_limit_reset     The master's hold limit is raised to 24,000 cycles over APB,
+                     another copy is reset alone and its own local limit is then
+                     lowered to 8,192, and a hold of about 12,000 cycles runs
+                     with traffic on the reset copy. Its ports stay closed until
+                     ``Resume``, so it used the limit carried by ``StopReq``
+                     (DR16).
 snoop_blocked_wb     A cluster evicts a dirty line after its port has drained.
                      The executor's snoop is answered from the blocked writeback
                      and the home discards the writeback after ``Resume`` (R2).
@@ -279,9 +281,17 @@ link_loss_stale      Both directions of one socket's link to the master are cut
                      is a race.
 ==================== ============================================================
 
-The recovery tests have run once against the merged design. Most of them fail,
-and each failing line is in the known-failure list with the first error it
-showed.
+After ``Resume`` every agent must open again within 2,000 cycles. A home slice
+shows it by its stop falling. A cluster port shows it by ``cl_req_ready`` seen
+high once, because the fabric model drops its ready at random, or by its
+writeback ready when its last flit was a locked request, whose ready the intake
+raises only for a request it has picked. The ``AbortAck`` checks run after the
+epoch's ``Resume``, because the core's response and ``AbortAck`` are not
+ordered.
+
+The lines from ``stop_stuck_cluster`` to ``hold_limit_reset`` above, except
+``stop_offer`` and ``evict_storm``, pass at two and four sockets on their listed
+seeds.
 
 ``make seeds`` runs ``traffic_quiesce``, ``contention``, ``reset_other``,
 ``reset_holder``, ``link_fault`` and ``lock_mid_quiesce`` on 20 fresh seeds each

@@ -1,6 +1,7 @@
 // Recovery and review-fix tests, chosen by name from tb_test
 // Registers of the register map used here
 localparam logic [ApbAddrW-1:0] RegTimerHold = 12'h010;
+localparam logic [ApbAddrW-1:0] RegTimerLocal = 12'h01C;
 localparam logic [ApbAddrW-1:0] RegIrqEnable = 12'h044;
 localparam logic [ApbAddrW-1:0] RegErrStatus = 12'h050;
 localparam logic [ApbAddrW-1:0] RegErrInfo = 12'h054;
@@ -962,30 +963,48 @@ class tb_test_recovery;
   endtask
 
   // Raised hold limit on the master, another copy reset alone, then a long hold:
-  // the reset copy is not released before Resume (DR16).
+  // the reset copy is not released before Resume (DR16). The reset copy's own
+  // local limit is lowered below the hold, so only the limit carried by StopReq
+  // keeps it stopped. A hold longer than the default local limit would take
+  // over two minutes at four sockets.
   task hold_limit_reset();
+    localparam int unsigned OwnLocalLimit = 8192;
+    localparam int unsigned HoldCycles = 12000;
     bit limit_set;
+    bit error;
+    logic [31:0] rdata;
     int unsigned target;
     int epoch;
+    longint stopped_from;
     tb_cluster requester;
     target = base.non_master(0);
     requester = env.clusters[(cfg.num_sockets>2)?base.non_master(1) : cfg.master][2];
     prepare();
-    set_hold_limit(100000, limit_set);
+    set_hold_limit(2 * HoldCycles, limit_set);
     if (!limit_set) return;
 
     env.reset_socket(target, 8);
     env.wait_cycles(3000);
+    apb_access(target, 1'b1, RegTimerLocal, 32'(OwnLocalLimit), rdata, error);
+    if (error) begin
+      env.error("the local limit of the reset copy cannot be lowered over APB");
+      return;
+    end
     cfg.active_sockets_mask = 1 << target;
     base.random_traffic(100, 0);
     env.set_traffic(1'b1);
-    cfg.rmw_write_latency = 40000;
+    cfg.rmw_write_latency = HoldCycles;
     requester.push_locked(
         base.locked(
         tb_mem_addr(RegionUncached, target, 1, 0), AttrUncached, AmoAdd, Size8, 128'h61, '0));
     while (!(env.model.holder != null && env.model.holder.write_issued) && !env.finished)
       env.wait_cycles(1);
+    if (env.model.holder == null) begin
+      env.error("the long hold never reached its write");
+      return;
+    end
     epoch = env.model.holder.epoch;
+    stopped_from = env.model.stop_time[epoch];
     env.wait_cycles(100);
     cfg.rmw_write_latency = 0;
 
@@ -999,7 +1018,13 @@ class tb_test_recovery;
         break;
       end
     end
-    base.wait_locks(requester, 1, 60000);
+    if (env.cycle - stopped_from <= OwnLocalLimit)
+      env.error($sformatf(
+                "socket %0d was stopped for %0d cycles only, not past its own local limit",
+                target,
+                env.cycle - stopped_from
+                ));
+    base.wait_locks(requester, 1, 4 * HoldCycles);
     env.set_traffic(1'b0);
     if (requester.last_lock_rsp.status != RspOk)
       env.error($sformatf("the long hold was answered %s", requester.last_lock_rsp.status.name()));
