@@ -540,7 +540,9 @@ After every ``AbortAck(E)`` the master sends ``Resume(E)``, unless a flush is
 owed. A flush is owed when an ``AbortAck(E)`` carries ``debt``, or when an
 ``Unlock(E)`` with ``debt`` reached the master during the abort. The master then
 runs the flush phase of E (``Flush(E)``, every ``FlushAck(E)``, under the flush
-watchdog) and sends ``Resume(E)`` after it. After the abort-ack timeout the
+watchdog) and sends ``Resume(E)`` after it. A flush phase of E that had already
+begun before the abort is not run again, whether the abort came from its
+watchdog or from a lost message. After the abort-ack timeout the
 master sends ``Resume(E)`` at once, without a flush. Every stop therefore ends
 in ``Resume``.
 
