@@ -193,7 +193,7 @@ class tb_test_recovery;
       for (int s = 0; s < cfg.num_sockets; s++) begin
         bit [NumClusters-1:0] locked_flit;
         for (int c = 0; c < NumClusters; c++)
-          locked_flit[c] = !env.vif[s].cl_req_valid[c] && env.vif[s].cl_req_flit[c].op == OpLocked;
+        locked_flit[c] = !env.vif[s].cl_req_valid[c] && env.vif[s].cl_req_flit[c].op == OpLocked;
         opened[s] |= env.vif[s].cl_req_ready | (env.vif[s].cl_wb_ready & locked_flit);
         if (opened[s] != '1 || env.vif[s].hs_stop != '0) closed = 1'b1;
       end
@@ -203,15 +203,15 @@ class tb_test_recovery;
       end
     end while (closed && waited < 2000 && !env.finished);
     for (int s = 0; s < cfg.num_sockets && closed; s++)
-    if (opened[s] != '1 || env.vif[s].hs_stop != '0)
-      env.error($sformatf(
-                "%s: socket %0d kept agents stopped after Resume %0d (clusters never open %h, home stop %b)",
-                what,
-                s,
-                epoch,
-                ~opened[s],
-                env.vif[s].hs_stop
-                ));
+      if (opened[s] != '1 || env.vif[s].hs_stop != '0)
+        env.error($sformatf(
+                  "%s: socket %0d kept agents stopped after Resume %0d (clusters never open %h, home stop %b)",
+                  what,
+                  s,
+                  epoch,
+                  ~opened[s],
+                  env.vif[s].hs_stop
+                  ));
   endtask
 
   // ERROR LOG
