@@ -359,8 +359,10 @@ Stop at a root port runs as follows.
   treated as during the drain: it pushes the older writes and is delivered once
   they have completed. The port keeps accepting posted writes into a 16-entry hold
   buffer while stopped. A device may have at most 16 posted writes ahead of the
-  completion of a locked MMIO read. Beyond that the completion cannot arrive and
-  the lock ends in a hold timeout.
+  completion of a locked MMIO read. Beyond that the completion cannot arrive
+  before ``Resume``, so the read expires after ``access_timeout`` and the core
+  gets ``RspError`` (see MMIO lines). This holds whether or not the hold watchdog
+  fires first, because an issued MMIO read is past the commit point.
 * Flush. When the lock master runs a flush (see below), a port with debt forwards
   the held posted writes older than the last completion it delivered with debt, in
   stamp order, and reports done once they have completed. Later writes stay held
@@ -538,7 +540,9 @@ After every ``AbortAck(E)`` the master sends ``Resume(E)``, unless a flush is
 owed. A flush is owed when an ``AbortAck(E)`` carries ``debt``, or when an
 ``Unlock(E)`` with ``debt`` reached the master during the abort. The master then
 runs the flush phase of E (``Flush(E)``, every ``FlushAck(E)``, under the flush
-watchdog) and sends ``Resume(E)`` after it. After the abort-ack timeout the
+watchdog) and sends ``Resume(E)`` after it. A flush phase of E that had already
+begun before the abort is not run again, whether the abort came from its
+watchdog or from a lost message. After the abort-ack timeout the
 master sends ``Resume(E)`` at once, without a flush. Every stop therefore ends
 in ``Resume``.
 
@@ -706,10 +710,15 @@ link_down_replays  8         Replays without progress before a link is down.
 ================== ========= =========================================================
 
 The defaults assume a link latency of at most 200 cycles one way. The abort-ack
-and init timeouts must also exceed the longest fabric access other than MMIO,
-because only MMIO accesses have their own limit, so that ``Resume`` never leaves
-while an executor still has a write outstanding. The local watchdog
-releases a socket's agents only while its own executor is idle.
+rule covers the committed tail of an MMIO lock: ``Abort`` can reach the holder
+just after its MMIO read was issued, and the read, the write and the confirming
+read may each take up to ``access_timeout`` before ``AbortAck`` travels back.
+With the defaults this is 3 x 1,024 + 2 x 200 = 3,472 cycles, below the 4,096 of
+the abort-ack limit. The abort-ack and init timeouts must also exceed the
+longest fabric access other than MMIO, because only MMIO accesses have their own
+limit, so that ``Resume`` never leaves while an executor still has a write
+outstanding. The local watchdog releases a socket's agents only while its own
+executor is idle.
 
 Errors
 ~~~~~~

@@ -1,6 +1,7 @@
 // Recovery and review-fix tests, chosen by name from tb_test
 // Registers of the register map used here
 localparam logic [ApbAddrW-1:0] RegTimerHold = 12'h010;
+localparam logic [ApbAddrW-1:0] RegTimerLocal = 12'h01C;
 localparam logic [ApbAddrW-1:0] RegIrqEnable = 12'h044;
 localparam logic [ApbAddrW-1:0] RegErrStatus = 12'h050;
 localparam logic [ApbAddrW-1:0] RegErrInfo = 12'h054;
@@ -104,8 +105,11 @@ class tb_test_recovery;
                 ));
   endfunction
 
-  // AbortAck of every peer, with the stuck agent expected of one socket (or none)
-  function void expect_abort_acks(int epoch, int stuck_socket, int stuck_agent, string what);
+  // AbortAck of every peer, with the stuck agent expected of one socket (or
+  // none). The core's response and AbortAck are not ordered, so both checks
+  // wait for the Resume that follows the last AbortAck.
+  task expect_abort_acks(int epoch, int stuck_socket, int stuck_agent, string what);
+    wait_resume(epoch);
     for (int s = 0; s < cfg.num_sockets; s++) begin
       lock_msg_t msg;
       if (s == cfg.master) continue;
@@ -139,10 +143,11 @@ class tb_test_recovery;
                   ));
       end
     end
-  endfunction
+  endtask
 
-  function void expect_committed(int epoch, int unsigned socket, bit committed, string what);
+  task expect_committed(int epoch, int unsigned socket, bit committed, string what);
     if (socket == cfg.master) return;
+    wait_resume(epoch);
     if (!(env.model.abort_ack_msg.exists(epoch) && env.model.abort_ack_msg[epoch].exists(socket)))
       env.error($sformatf("%s: holder socket %0d sent no AbortAck(%0d)", what, socket, epoch));
     else if (env.model.abort_ack_msg[epoch][socket].committed != committed)
@@ -153,12 +158,11 @@ class tb_test_recovery;
                 env.model.abort_ack_msg[epoch][socket].committed,
                 committed
                 ));
-  endfunction
+  endtask
 
-  // Resume reaches every socket and every agent opens again
-  task expect_resumed(int epoch, string what);
+  // The master sends Resume only after every AbortAck or the abort-ack timeout
+  task wait_resume(int epoch);
     int unsigned waited;
-    bit closed;
     waited = 0;
     while (!env.model.resume_time.exists(
         epoch
@@ -166,21 +170,48 @@ class tb_test_recovery;
       env.wait_cycles(8);
       waited += 8;
     end
+  endtask
+
+  // Resume reaches every socket and every agent opens again. The fabric drops
+  // its ready at random, so a cluster port counts as open once its cl_req_ready
+  // has been seen high. The intake raises ready only for a request it has
+  // picked, so a port whose last flit was a locked request shows instead that
+  // its writeback channel, closed through the stop, is open again.
+  task expect_resumed(int epoch, string what);
+    int unsigned waited;
+    bit closed;
+    bit [NumClusters-1:0] opened[MaxSockets];
+    wait_resume(epoch);
     if (!env.model.resume_time.exists(epoch)) begin
       env.error($sformatf("%s: epoch %0d never ended in Resume", what, epoch));
       return;
     end
+    foreach (opened[s]) opened[s] = '0;
     waited = 0;
     do begin
       closed = 1'b0;
-      for (int s = 0; s < cfg.num_sockets; s++)
-      if (env.vif[s].cl_req_ready != '1 || env.vif[s].hs_stop != '0) closed = 1'b1;
+      for (int s = 0; s < cfg.num_sockets; s++) begin
+        bit [NumClusters-1:0] locked_flit;
+        for (int c = 0; c < NumClusters; c++)
+        locked_flit[c] = !env.vif[s].cl_req_valid[c] && env.vif[s].cl_req_flit[c].op == OpLocked;
+        opened[s] |= env.vif[s].cl_req_ready | (env.vif[s].cl_wb_ready & locked_flit);
+        if (opened[s] != '1 || env.vif[s].hs_stop != '0) closed = 1'b1;
+      end
       if (closed) begin
-        env.wait_cycles(4);
-        waited += 4;
+        env.wait_cycles(1);
+        waited++;
       end
     end while (closed && waited < 2000 && !env.finished);
-    if (closed) env.error($sformatf("%s: some agent stayed stopped after Resume %0d", what, epoch));
+    for (int s = 0; s < cfg.num_sockets && closed; s++)
+      if (opened[s] != '1 || env.vif[s].hs_stop != '0)
+        env.error($sformatf(
+                  "%s: socket %0d kept agents stopped after Resume %0d (clusters never open %h, home stop %b)",
+                  what,
+                  s,
+                  epoch,
+                  ~opened[s],
+                  env.vif[s].hs_stop
+                  ));
   endtask
 
   // ERROR LOG
@@ -880,7 +911,7 @@ class tb_test_recovery;
     prepare();
     req = base.locked(
         tb_mem_addr(
-            RegionCacheable, requester.socket, 62, 60
+            RegionCacheable, requester.socket, 63, 60
         ),
         AttrWriteBack,
         AmoAdd,
@@ -932,30 +963,48 @@ class tb_test_recovery;
   endtask
 
   // Raised hold limit on the master, another copy reset alone, then a long hold:
-  // the reset copy is not released before Resume (DR16).
+  // the reset copy is not released before Resume (DR16). The reset copy's own
+  // local limit is lowered below the hold, so only the limit carried by StopReq
+  // keeps it stopped. A hold longer than the default local limit would take
+  // over two minutes at four sockets.
   task hold_limit_reset();
+    localparam int unsigned OwnLocalLimit = 8192;
+    localparam int unsigned HoldCycles = 12000;
     bit limit_set;
+    bit error;
+    logic [31:0] rdata;
     int unsigned target;
     int epoch;
+    longint stopped_from;
     tb_cluster requester;
     target = base.non_master(0);
     requester = env.clusters[(cfg.num_sockets>2)?base.non_master(1) : cfg.master][2];
     prepare();
-    set_hold_limit(100000, limit_set);
+    set_hold_limit(2 * HoldCycles, limit_set);
     if (!limit_set) return;
 
     env.reset_socket(target, 8);
     env.wait_cycles(3000);
+    apb_access(target, 1'b1, RegTimerLocal, 32'(OwnLocalLimit), rdata, error);
+    if (error) begin
+      env.error("the local limit of the reset copy cannot be lowered over APB");
+      return;
+    end
     cfg.active_sockets_mask = 1 << target;
     base.random_traffic(100, 0);
     env.set_traffic(1'b1);
-    cfg.rmw_write_latency = 40000;
+    cfg.rmw_write_latency = HoldCycles;
     requester.push_locked(
         base.locked(
         tb_mem_addr(RegionUncached, target, 1, 0), AttrUncached, AmoAdd, Size8, 128'h61, '0));
     while (!(env.model.holder != null && env.model.holder.write_issued) && !env.finished)
       env.wait_cycles(1);
+    if (env.model.holder == null) begin
+      env.error("the long hold never reached its write");
+      return;
+    end
     epoch = env.model.holder.epoch;
+    stopped_from = env.model.stop_time[epoch];
     env.wait_cycles(100);
     cfg.rmw_write_latency = 0;
 
@@ -969,7 +1018,13 @@ class tb_test_recovery;
         break;
       end
     end
-    base.wait_locks(requester, 1, 60000);
+    if (env.cycle - stopped_from <= OwnLocalLimit)
+      env.error($sformatf(
+                "socket %0d was stopped for %0d cycles only, not past its own local limit",
+                target,
+                env.cycle - stopped_from
+                ));
+    base.wait_locks(requester, 1, 4 * HoldCycles);
     env.set_traffic(1'b0);
     if (requester.last_lock_rsp.status != RspOk)
       env.error($sformatf("the long hold was answered %s", requester.last_lock_rsp.status.name()));
