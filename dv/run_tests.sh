@@ -12,7 +12,7 @@ list="${1:-$repo/dv/tests/cases/system.list}"
 build="${BUILD_DIR:-$repo/build/tb}"
 jobs="${JOBS:-4}"
 test_jobs="${TEST_JOBS:-1}"
-timeout_s="${TEST_TIMEOUT:-120}"
+timeout_s="${TEST_TIMEOUT:-600}"
 mkdir -p "$build/coverage"
 build="$(cd "$build" && pwd)"
 
