@@ -169,9 +169,6 @@ module tb_pls_xmsg;
   // Acknowledgements sent by receiver b to sender a, and those it owes
   bit ack_last_known[NumSockets][NumSockets];
   seq_t ack_last[NumSockets][NumSockets];
-  int ack_check_q[$];  // flits whose acknowledgement is judged after this edge's deliveries
-  seq_t ack_check_from[$];
-  seq_t ack_check_to[$];
   bit ack_owed[NumSockets][NumSockets];
   seq_t ack_owed_seq[NumSockets][NumSockets];
   longint unsigned ack_owed_deadline[NumSockets][NumSockets];
@@ -427,6 +424,41 @@ module tb_pls_xmsg;
     return count;
   endfunction
 
+  // A message still expected at its receiver, or one the model lets go missing
+  function automatic bit may_lose(int source, int receiver, int id);
+    foreach (expect_q[source][receiver][producer_of[id]][i])
+    if (expect_q[source][receiver][producer_of[id]][i].id == id)
+      return expect_q[source][receiver][producer_of[id]][i].may_lose;
+    return 1'b1;
+  endfunction
+
+  // ACKNOWLEDGEMENT AFTER DELIVERY
+  // Every flit from a to b is checked, the first after a reset and those inside a
+  // resynchronisation included. This runs before the deliveries of the same edge
+  // are recorded, so a message must have been delivered at an earlier edge. A
+  // message that the model lets go missing is left out, because a restart drops
+  // it and the numbering moves past it.
+  function automatic void check_ack_covers(int a, int b, seq_t ack);
+    int   id;
+    int   key;
+    seq_t seq;
+    for (int back = 1; back <= int'(ReplayDepth); back++) begin
+      seq = ack - seq_t'(back);
+      id  = mon_id[b][a][seq];
+      if (id < 0 || !msg_of.exists(id) || !dst_of[id][a]) continue;
+      key = id * NumSockets + a;
+      if (!seq_of.exists(key) || seq_t'(seq_of[key]) != seq) continue;
+      if (delivered_mask[id][a] || may_lose(b, a, id)) continue;
+      fail($sformatf(
+           "socket %0d acknowledged seq %0d from %0d (message %0d) before delivering it",
+           a,
+           seq,
+           b,
+           id
+           ));
+    end
+  endfunction
+
   // LINK MONITOR, SENDER SIDE
   function automatic void monitor_tx(int a, int b, link_flit_t flit);
     int   id;
@@ -447,12 +479,7 @@ module tb_pls_xmsg;
       );
     if (flit.ack_valid) begin
       if (ack_owed[a][b] && covers(flit.ack, ack_owed_seq[a][b])) ack_owed[a][b] = 1'b0;
-      if (ack_last_known[a][b] && cycle >= mon_lenient_until[b][a] && flit.ack != ack_last[a][b])
-      begin
-        ack_check_q.push_back(a * NumSockets + b);
-        ack_check_from.push_back(ack_last[a][b]);
-        ack_check_to.push_back(flit.ack);
-      end
+      check_ack_covers(a, b, flit.ack);
       ack_last[a][b] = flit.ack;
       ack_last_known[a][b] = 1'b1;
     end
@@ -745,25 +772,6 @@ module tb_pls_xmsg;
     end
   endtask
 
-  // An acknowledgement covers only messages already delivered
-  task automatic check_acks();
-    int a;
-    int b;
-    int id;
-    while (ack_check_q.size() != 0) begin
-      a = ack_check_q[0] / NumSockets;
-      b = ack_check_q[0] % NumSockets;
-      for (seq_t s = ack_check_from[0]; s != ack_check_to[0]; s++) begin
-        if (seq_t'(ack_check_to[0] - ack_check_from[0]) > seq_t'(ReplayDepth)) break;
-        id = mon_id[b][a][s];
-        if (id >= 0 && msg_of.exists(id) && dst_of[id][a] && !delivered_mask[id][a])
-          fail($sformatf("socket %0d acknowledged seq %0d from %0d before delivering it", a, s, b));
-      end
-      void'(ack_check_q.pop_front());
-      void'(ack_check_from.pop_front());
-      void'(ack_check_to.pop_front());
-    end
-  endtask
 
   task automatic check_reset_transfers(int c);
     for (int p = 0; p < int'(NumProducers); p++)
@@ -825,7 +833,6 @@ module tb_pls_xmsg;
       for (int p = 0; p < int'(NumProducers); p++)
       if (tx_valid[c][p] && tx_ready[c][p]) accept(c, p);
     end
-    check_acks();
 
     drive_links();
     drive_producers();
@@ -1244,6 +1251,7 @@ module tb_pls_xmsg;
         mon_known[a][b] = 1'b0;
         mon_ack_known[a][b] = 1'b0;
         replay_events[a][b] = 0;
+        for (int s = 0; s < 256; s++) mon_id[a][b][s] = -1;
       end
       for (int p = 0; p < int'(NumProducers); p++) tx_valid[a][p] = 1'b0;
     end
