@@ -114,6 +114,14 @@ the RAM's output register. An abort or a master restart that reaches a granted
 entry before the offer is answered by the intake. Once offered, the executor
 answers.
 
+While the link to the master is down, the intake faults every entry in Wait,
+Selected and Granted, and every entry in Send other than the one whose
+``LockReq`` sits in the output register. That ``LockReq`` has been offered to the
+messenger and cannot be withdrawn, so its entry moves on to Wait and is faulted
+there. The queue of cluster numbers is emptied one place per cycle meanwhile,
+because a faulted cluster may queue again, and a place whose entry is no longer
+in Send is skipped whenever it reaches the head.
+
 Executor and ALU
 ----------------
 

@@ -628,7 +628,8 @@ stopped and its messenger sends ``Init`` to every peer.
   before the master's ``Init`` arrived and that has not reached its executor,
   stops its agents and answers ``InitAck``. A request whose ``LockReq`` leaves
   after that is queued at the restarted master. While the link to the master is
-  down, waiting requests are answered the same way and no ``LockReq`` is sent. The master sends ``Resume`` to every socket
+  down, every request that waits for a grant is answered the same way, whether
+  its ``LockReq`` has left or not, and no ``LockReq`` is sent. The master sends ``Resume`` to every socket
   once each peer has answered, or after the init timeout.
 * The holder restarts during its operation. The operation is lost (no response
   reaches the core, which was reset with it) and the master logs a possibly torn

@@ -316,6 +316,8 @@ module pls_intake
   fifo_ptr_t send_tail_q;
   logic      send_push;
   logic      send_pop;
+  logic      send_load;
+  logic      send_discard;
   logic      send_empty;
   cluster_t  send_cluster;
 
@@ -382,6 +384,7 @@ module pls_intake
   msg_tx_t    unlock_flit;
   logic       tx_free;
   logic       tx_fire;
+  logic       tx_lockreq;
   logic       lockreq_fire;
   logic       unlock_owed_q;
   logic       unlock_load;
@@ -390,9 +393,17 @@ module pls_intake
 
   assign tx_free      = !tx_valid_q || msg_tx.ready;
   assign unlock_load  = unlock_owed_q && tx_free;
-  assign send_pop     = !send_empty && master_up && tx_free && !unlock_owed_q;
   assign tx_fire      = tx_valid_q && msg_tx.ready;
   assign lockreq_fire = tx_fire && !tx_unlock_q;
+  assign tx_lockreq   = tx_valid_q && !tx_unlock_q;
+
+  // While the master link is down the queue is emptied one place per cycle,
+  // because its entries are faulted and a cluster may queue again. A place
+  // whose entry no longer waits to send is skipped the same way.
+  assign send_discard = !master_up || state_q[send_cluster] != EntSend ||
+      (tx_lockreq && tx_cluster_q == send_cluster);
+  assign send_pop     = !send_empty && (send_discard || (tx_free && !unlock_owed_q));
+  assign send_load    = send_pop && !send_discard;
 
   always_comb begin
     lock_req_flit               = '0;
@@ -417,7 +428,7 @@ module pls_intake
     if (!rst_n) begin
       tx_valid_q  <= 1'b0;
       tx_unlock_q <= 1'b0;
-    end else if (unlock_load || send_pop) begin
+    end else if (unlock_load || send_load) begin
       tx_valid_q  <= 1'b1;
       tx_unlock_q <= unlock_load;
     end else if (msg_tx.ready) begin
@@ -428,7 +439,7 @@ module pls_intake
   always_ff @(posedge clk) begin
     if (unlock_load) begin
       tx_flit_q <= unlock_flit;
-    end else if (send_pop) begin
+    end else if (send_load) begin
       tx_cluster_q <= send_cluster;
       tx_flit_q    <= lock_req_flit;
     end
@@ -467,17 +478,21 @@ module pls_intake
       !master_up;
 
   // Abort matches by epoch alone, because only one entry of the socket can be
-  // selected or granted in an epoch.
+  // selected or granted in an epoch. While the master link is down an entry
+  // that has not sent its LockReq is faulted too, except the one offered to the
+  // messenger, which cannot be withdrawn and moves on to EntWait first.
   always_comb begin
     for (int c = 0; c < NumClusters; c++) begin
       logic named;
       logic held;
+      logic unsent;
       named = rx_cluster == cluster_t'(c);
       held = state_q[c] == EntSelected || state_q[c] == EntGranted;
+      unsent = state_q[c] == EntSend && !(tx_lockreq && tx_cluster_q == cluster_t'(c));
       deny_hit[c] = rx_deny && named && state_q[c] == EntWait;
       select_hit[c] = rx_stop && named && state_q[c] == EntWait;
       grant_hit[c] = rx_grant && named && state_q[c] == EntSelected && epoch_q[c] == rx_epoch_q;
-      abort_hit[c]  = (restart && (held || state_q[c] == EntWait)) ||
+      abort_hit[c]  = (restart && (held || state_q[c] == EntWait)) || (!master_up && unsent) ||
           (rx_abort && held && epoch_q[c] == rx_epoch_q);
     end
   end
@@ -655,7 +670,10 @@ module pls_intake
             end
           end
           EntSend: begin
-            if (lockreq_fire && tx_cluster_q == cluster_t'(c)) begin
+            if (abort_hit[c]) begin
+              state_q[c]  <= EntRespond;
+              status_q[c] <= RspFaultAbort;
+            end else if (lockreq_fire && tx_cluster_q == cluster_t'(c)) begin
               state_q[c] <= EntWait;
             end
           end

@@ -29,6 +29,8 @@ module pls_intake_chk
     input logic     [NumClusters-1:0] entry_exec,
     input logic                       send_push,
     input logic                       send_pop,
+    input logic                       send_load,
+    input logic                       master_up,
     input logic     [     ClusterW:0] send_head,
     input logic     [     ClusterW:0] send_tail,
     input logic                       ram_write_en,
@@ -175,6 +177,9 @@ module pls_intake_chk
   a_send_level :
   assert property (@(posedge clk) disable iff (!rst_n) send_level <= (ClusterW + 1)'(NumClusters));
 
+  a_send_link_up :
+  assert property (@(posedge clk) disable iff (!rst_n) send_load |-> master_up && send_pop);
+
   // PAYLOAD RAM
   a_ram_no_collision :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -213,6 +218,8 @@ bind pls_intake pls_intake_chk u_chk (
     .entry_exec       (entry_exec),
     .send_push        (send_push),
     .send_pop         (send_pop),
+    .send_load        (send_load),
+    .master_up        (master_up),
     .send_head        (send_head_q),
     .send_tail        (send_tail_q),
     .ram_write_en     (ram_write_en),
