@@ -610,8 +610,12 @@ outstanding.
 A replay is reported to the recovery unit of the sending socket, and a replayed
 message is reported by the receiving socket when delivered. On the master, a
 report of a message of the open epoch aborts that epoch with cause
-``CauseLinkLoss``. A replayed ``LockReq`` or ``Deny``, or a message of an epoch
-that has ended, is only logged.
+``CauseLinkLoss``. A replayed ``LockReq``, ``Deny`` or ``Unlock``, or a message
+of an epoch that has ended, is only logged. The master learns that an
+``Unlock`` was lost only when the replay delivers it, and that delivery is the
+commit of the epoch. Messages sent behind a lost one on its link are replayed
+with it, so a lost ``LockReq`` still aborts an open epoch whose ``StopAck`` or
+``FlushAck`` followed it.
 
 Restart of one socket
 ~~~~~~~~~~~~~~~~~~~~~

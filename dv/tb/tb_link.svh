@@ -10,6 +10,9 @@ class tb_link;
   int unsigned dropped = 0;
   int unsigned duplicated = 0;
   epoch_t fault_epoch;
+  bit replayed_epoch[int];  // epochs of replayed messages that the master reports
+  bit last_replayed = 1'b0;
+  seq_t last_seq;
 
   function new(tb_cfg cfg, int unsigned source, int unsigned destination);
     this.cfg = cfg;
@@ -29,6 +32,18 @@ class tb_link;
     longint when;
     if (cfg.link_cut[source][destination]) return;
     when = now + latency();
+
+    // The master reports every replayed message it receives, but of a replay
+    // round it sends only the first. A replayed Unlock is the commit of its
+    // epoch and aborts nothing.
+    if (flit.msg_valid) begin
+      if (flit.replayed && (destination == cfg.master ||
+                            !(last_replayed && flit.seq == last_seq + 1'b1)) &&
+          !(flit.msg.mtype inside {MsgLockReq, MsgDeny, MsgUnlock, MsgInit, MsgInitAck}))
+        replayed_epoch[int'(flit.msg.epoch)] = 1'b1;
+      last_replayed = flit.replayed;
+      last_seq = flit.seq;
+    end
     if (cfg.ack_drop && source == cfg.ack_drop_source && destination == cfg.ack_drop_destination)
     begin
       flit.ack_valid = 1'b0;

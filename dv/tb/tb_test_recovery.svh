@@ -433,20 +433,28 @@ class tb_test_recovery;
     end
     epoch = int'(link.fault_epoch);
 
-    // The epoch of a lost StopReq, StopAck, Grant or Unlock is still waiting for
-    // it when the replay comes. A lost Resume belongs to an epoch that has ended.
+    // The epoch of a lost StopReq, StopAck or Grant is still waiting for it when
+    // the replay comes. A lost Unlock is known to the master only when its replay
+    // delivers it, and that is the commit. A lost Resume belongs to an epoch that
+    // has ended. Messages sent behind the lost one are replayed with it, and one
+    // of an open epoch aborts that epoch too.
     case (cfg.fault_type)
-      MsgStopReq, MsgStopAck, MsgGrant, MsgUnlock: open_at_replay = 1'b1;
+      MsgStopReq, MsgStopAck, MsgGrant: open_at_replay = 1'b1;
       default: open_at_replay = 1'b0;
     endcase
     if (cfg.fault_duplicate) open_at_replay = 1'b0;
     if (open_at_replay) expect_abort(epoch, CauseLinkLoss, {"lost ", cfg.fault_type.name()});
-    else if (env.model.aborted.num() != 0)
-      env.error($sformatf(
-                "%s %s ended in an abort",
-                cfg.fault_duplicate ? "a repeated" : "a lost",
-                cfg.fault_type.name()
-                ));
+    foreach (env.model.aborted[aborted_epoch]) begin
+      if (open_at_replay && aborted_epoch == epoch) continue;
+      if (env.model.abort_cause_of[aborted_epoch] != CauseLinkLoss ||
+          !link.replayed_epoch.exists(aborted_epoch))
+        env.error($sformatf(
+                  "%s %s ended in an abort of epoch %0d",
+                  cfg.fault_duplicate ? "a repeated" : "a lost",
+                  cfg.fault_type.name(),
+                  aborted_epoch
+                  ));
+    end
     expect_lock_ok(env.clusters[base.non_master(1)][12], tb_mem_addr(
                    RegionUncached, base.non_master(1), 4, 0), "after the link fault");
   endtask
