@@ -528,11 +528,15 @@ class tb_test_recovery;
     start_issuing(socket, 8);
     env.wait_cycles(8000);
     issue_on = 1'b0;
-    wait_idle(socket, 8, 4000);
+
+    // A link that went down counts as a restart of the master, so the socket
+    // stays stopped until the master resumes it over the restored link. Locks
+    // still waiting at its ports are accepted after that Resume as usual.
     cfg.link_cut[socket][cfg.master] = 1'b0;
     cfg.link_cut[cfg.master][socket] = 1'b0;
-    env.wait_cycles(6000);
     env.model.link_lossy[socket] = 1'b0;
+    wait_idle(socket, 8, 20000);
+    env.wait_cycles(6000);
     env.model.stale_allowed[socket] = 1'b0;
 
     grants = 0;
