@@ -143,10 +143,11 @@ locked_mmio_flush  A locked MMIO read behind a held posted write, with the flush
 full_wb_stop       A full writeback buffer at ``StopReq`` (DR5).
 abort_unlock       ``Abort`` crossing ``Unlock`` with exactly one response (DR6).
 link_fault         Drop and duplicate one message of each type. A lost ``StopReq``,
-                   ``StopAck``, ``Grant`` or ``Unlock`` aborts its epoch with
-                   ``CauseLinkLoss``, a lost ``LockReq`` or ``Resume`` and every
-                   repeated message abort nothing, every stop ends in ``Resume``,
-                   and a lock after the fault succeeds (DR7, use case 6).
+                   ``StopAck`` or ``Grant`` aborts its epoch with
+                   ``CauseLinkLoss``. A lost ``LockReq``, ``Unlock`` or ``Resume``
+                   and every repeated message abort only an open epoch of which a
+                   message was replayed behind the lost one. Every stop ends in
+                   ``Resume``, and a lock after the fault succeeds (DR7, use case 6).
 reset_master       Reset of the master alone in mid-traffic (DR8).
 reset_holder       Reset of the holder alone in mid-traffic (DR8).
 reset_other        Reset of a non-holder socket alone in mid-traffic (DR8).
@@ -367,6 +368,23 @@ lines. A unit's share of the 30 follows its lines of logic, with 12 kept for the
 far-atomics engine, the regulator and the register file, which are not yet
 built. ``make mutants`` applies each row to a copy of the RTL and runs the test
 named in the row. A build error or a wall-clock time-out is not a kill.
+
+``dv/mutants/planted.tsv`` has the same format and holds faults placed by hand to
+show that a named unit test catches them. It is run with ``MUTANT_TABLE`` set to
+that file. Every row was killed by its unit test.
+
+=== ========== ============================================================ ===========
+id  unit       fault                                                        caught by
+=== ========== ============================================================ ===========
+P01 pls_ioshim an open device read still releases posted writes after ack   drain_push
+P02 pls_ioshim posted writes never flow behind an open device read          drain_push
+P03 pls_ioshim a draining completion never pushes the writes ahead of it    every test
+P04 pls_xmsg   the acknowledgement leaves in the cycle of the delivery      every test
+=== ========== ============================================================ ===========
+
+The messenger testbench checks every acknowledgement on every link, including
+the first one after a reset, against the deliveries of earlier cycles, so P04 is
+caught although it covers each message only one cycle early.
 
 Not yet covered
 ---------------
