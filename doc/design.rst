@@ -95,6 +95,12 @@ completion for anyone else pushes the writes ahead of it, because another socket
 may still be draining. ``pls_ioshim_tgt`` carries the outbound MMIO path and a
 32-entry table of device-side read tags.
 
+The two-entry output queues of MMIO completions, DMA read completions and MMIO
+write responses hold only the fields that vary. The source node, the data kind,
+the zero stamp and address of a completion to the device and the zero result of
+a write response are added at the queue outputs. By field count this saves 426
+flops per shim, most of them the 128-bit result of the write responses.
+
 Intake
 ------
 

@@ -54,6 +54,24 @@ module pls_ioshim
     logic     poison;
   } dma_req_t;
 
+  // Completions carry only what varies. The rest is constant per port.
+  typedef struct packed {
+    node_t    dst;
+    tag_t     tag;
+    line_t    data;
+    line_be_t byte_en;
+    logic     poison;
+    logic     debt;
+  } mmio_cpl_t;
+
+  typedef struct packed {
+    tag_t     tag;
+    line_be_t byte_en;
+    line_t    data;
+    logic     poison;
+    logic     error;
+  } dma_cpl_t;
+
   // Link order of two extended stamps, true when a was assigned before b
   function automatic logic older(order_t a, order_t b);
     order_t diff;
@@ -270,7 +288,8 @@ module pls_ioshim
   // the debt. Any other completion belongs to a requester that is still
   // draining, so it waits until the writes ahead of it and every write
   // already forwarded have completed, and only then lets the drain finish.
-  fab_data_t                   cpl_out;
+  mmio_cpl_t                   cpl_out;
+  mmio_cpl_t                   cpl_out_head;
   logic                        cpl_out_space;
   logic                        cpl_passes;
   logic                        cpl_drains;
@@ -289,20 +308,15 @@ module pls_ioshim
   assign cpl_take = rp_in_cpl.valid && rp_in_cpl.ready;
   assign cpl_deliver = cpl_take && cpl_hit;
 
-  always_comb begin
-    cpl_out         = '0;
-    cpl_out.kind    = DataRead;
-    cpl_out.dst     = cpl_requester;
-    cpl_out.src     = node;
-    cpl_out.tag     = cpl_requester_tag;
-    cpl_out.data    = rp_in_cpl.flit.data;
-    cpl_out.byte_en = rp_in_cpl.flit.byte_en;
-    cpl_out.poison  = rp_in_cpl.flit.poison || rp_in_cpl.flit.error;
-    cpl_out.debt    = cpl_passes && cpl_debt;
-  end
+  assign cpl_out.dst     = cpl_requester;
+  assign cpl_out.tag     = cpl_requester_tag;
+  assign cpl_out.data    = rp_in_cpl.flit.data;
+  assign cpl_out.byte_en = rp_in_cpl.flit.byte_en;
+  assign cpl_out.poison  = rp_in_cpl.flit.poison || rp_in_cpl.flit.error;
+  assign cpl_out.debt    = cpl_passes && cpl_debt;
 
   pls_fifo #(
-      .T    (fab_data_t),
+      .T    (mmio_cpl_t),
       .DEPTH(2)
   ) u_cpl_out (
       .clk      (clk),
@@ -312,9 +326,21 @@ module pls_ioshim
       .in_data  (cpl_out),
       .out_valid(fb_tgt_data.valid),
       .out_ready(fb_tgt_data.ready),
-      .out_data (fb_tgt_data.flit),
+      .out_data (cpl_out_head),
       .count    (cpl_out_count)
   );
+
+  always_comb begin
+    fb_tgt_data.flit         = '0;
+    fb_tgt_data.flit.kind    = DataRead;
+    fb_tgt_data.flit.dst     = cpl_out_head.dst;
+    fb_tgt_data.flit.src     = node;
+    fb_tgt_data.flit.tag     = cpl_out_head.tag;
+    fb_tgt_data.flit.data    = cpl_out_head.data;
+    fb_tgt_data.flit.byte_en = cpl_out_head.byte_en;
+    fb_tgt_data.flit.poison  = cpl_out_head.poison;
+    fb_tgt_data.flit.debt    = cpl_out_head.debt;
+  end
 
   // A device read counts as open until its completion has left for the fabric
   logic [1:0] data_waiting_q;
@@ -476,7 +502,8 @@ module pls_ioshim
   logic                        error_turn_q;
   logic                        dev_cpl_space;
   logic                        dev_cpl_push;
-  pcie_tlp_t                   dev_cpl;
+  dma_cpl_t                    dev_cpl;
+  dma_cpl_t                    dev_cpl_head;
   logic      [StageCountW-1:0] dev_cpl_count;
 
   assign rsp_slot = fb_rsp.flit.tag[SlotW-1:0];
@@ -509,7 +536,7 @@ module pls_ioshim
   end
 
   pls_fifo #(
-      .T    (pcie_tlp_t),
+      .T    (dma_cpl_t),
       .DEPTH(2)
   ) u_dev_cpl (
       .clk      (clk),
@@ -519,9 +546,18 @@ module pls_ioshim
       .in_data  (dev_cpl),
       .out_valid(rp_out_cpl.valid),
       .out_ready(rp_out_cpl.ready),
-      .out_data (rp_out_cpl.flit),
+      .out_data (dev_cpl_head),
       .count    (dev_cpl_count)
   );
+
+  always_comb begin
+    rp_out_cpl.flit         = '0;
+    rp_out_cpl.flit.tag     = dev_cpl_head.tag;
+    rp_out_cpl.flit.byte_en = dev_cpl_head.byte_en;
+    rp_out_cpl.flit.data    = dev_cpl_head.data;
+    rp_out_cpl.flit.poison  = dev_cpl_head.poison;
+    rp_out_cpl.flit.error   = dev_cpl_head.error;
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

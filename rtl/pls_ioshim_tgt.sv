@@ -38,6 +38,13 @@ module pls_ioshim_tgt
     logic     poison;
   } mmio_req_t;
 
+  // A write completion carries no result and always leaves from this node
+  typedef struct packed {
+    node_t dst;
+    tag_t  tag;
+    logic  error;
+  } write_rsp_t;
+
   // REQUEST QUEUE
   mmio_req_t                 arriving;
   mmio_req_t                 head;
@@ -76,25 +83,37 @@ module pls_ioshim_tgt
   assign head_read  = head.op inside {OpReadNoSnoop, OpReadShared};
 
   // WRITE COMPLETIONS
-  fab_rsp_t                 rsp;
-  logic                     rsp_push;
-  logic                     rsp_space;
-  logic     [$clog2(3)-1:0] rsp_count;
+  write_rsp_t                 rsp_in;
+  write_rsp_t                 rsp_head;
+  fab_rsp_t                   rsp;
+  logic                       rsp_push;
+  logic                       rsp_space;
+  logic       [$clog2(3)-1:0] rsp_count;
 
   pls_fifo #(
-      .T    (fab_rsp_t),
+      .T    (write_rsp_t),
       .DEPTH(2)
   ) u_rsp (
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (rsp_push),
       .in_ready (rsp_space),
-      .in_data  (rsp),
+      .in_data  (rsp_in),
       .out_valid(fb_tgt_rsp.valid),
       .out_ready(fb_tgt_rsp.ready),
-      .out_data (fb_tgt_rsp.flit),
+      .out_data (rsp_head),
       .count    (rsp_count)
   );
+
+  always_comb begin
+    rsp        = '0;
+    rsp.dst    = rsp_head.dst;
+    rsp.src    = node;
+    rsp.tag    = rsp_head.tag;
+    rsp.status = rsp_head.error ? RspError : RspOk;
+  end
+
+  assign fb_tgt_rsp.flit = rsp;
 
   // POSTED WRITES
   // Only the queue head fills the response FIFO, so a write offered with room
@@ -115,13 +134,9 @@ module pls_ioshim_tgt
   assign other_fire            = head_valid && !head_write && !head_read && rsp_space;
   assign rsp_push              = write_fire || other_fire;
 
-  always_comb begin
-    rsp        = '0;
-    rsp.dst    = head.src;
-    rsp.src    = node;
-    rsp.tag    = head.tag;
-    rsp.status = write_fire ? RspOk : RspError;
-  end
+  assign rsp_in.dst   = head.src;
+  assign rsp_in.tag   = head.tag;
+  assign rsp_in.error = !write_fire;
 
   // NON-POSTED READS
   logic  [DeviceTags-1:0] busy_q;
