@@ -391,19 +391,19 @@ module pls_intake
   epoch_t     unlock_epoch_q;
   requester_t unlock_requester_q;
 
-  assign tx_free      = !tx_valid_q || msg_tx.ready;
-  assign unlock_load  = unlock_owed_q && tx_free;
-  assign tx_fire      = tx_valid_q && msg_tx.ready;
+  assign tx_free = !tx_valid_q || msg_tx.ready;
+  assign unlock_load = unlock_owed_q && tx_free;
+  assign tx_fire = tx_valid_q && msg_tx.ready;
   assign lockreq_fire = tx_fire && !tx_unlock_q;
-  assign tx_lockreq   = tx_valid_q && !tx_unlock_q;
+  assign tx_lockreq = tx_valid_q && !tx_unlock_q;
 
   // While the master link is down the queue is emptied one place per cycle,
   // because its entries are faulted and a cluster may queue again. A place
   // whose entry no longer waits to send is skipped the same way.
   assign send_discard = !master_up || state_q[send_cluster] != EntSend ||
       (tx_lockreq && tx_cluster_q == send_cluster);
-  assign send_pop     = !send_empty && (send_discard || (tx_free && !unlock_owed_q));
-  assign send_load    = send_pop && !send_discard;
+  assign send_pop = !send_empty && (send_discard || (tx_free && !unlock_owed_q));
+  assign send_load = send_pop && !send_discard;
 
   always_comb begin
     lock_req_flit               = '0;

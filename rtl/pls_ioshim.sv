@@ -308,12 +308,12 @@ module pls_ioshim
   assign cpl_take = rp_in_cpl.valid && rp_in_cpl.ready;
   assign cpl_deliver = cpl_take && cpl_hit;
 
-  assign cpl_out.dst     = cpl_requester;
-  assign cpl_out.tag     = cpl_requester_tag;
-  assign cpl_out.data    = rp_in_cpl.flit.data;
+  assign cpl_out.dst = cpl_requester;
+  assign cpl_out.tag = cpl_requester_tag;
+  assign cpl_out.data = rp_in_cpl.flit.data;
   assign cpl_out.byte_en = rp_in_cpl.flit.byte_en;
-  assign cpl_out.poison  = rp_in_cpl.flit.poison || rp_in_cpl.flit.error;
-  assign cpl_out.debt    = cpl_passes && cpl_debt;
+  assign cpl_out.poison = rp_in_cpl.flit.poison || rp_in_cpl.flit.error;
+  assign cpl_out.debt = cpl_passes && cpl_debt;
 
   pls_fifo #(
       .T    (mmio_cpl_t),
@@ -491,20 +491,20 @@ module pls_ioshim
   // FABRIC COMPLETIONS
   // Write completions only clear their tag. Read data and failed reads share
   // rp_out_cpl and take turns when both are waiting.
-  slot_t                       rsp_slot;
-  slot_t                       din_slot;
-  logic                        rsp_for_read;
-  logic                        rsp_posted_hit;
-  logic                        rsp_read_hit;
-  logic                        din_hit;
-  logic                        din_grant;
-  logic                        rsp_grant;
-  logic                        error_turn_q;
-  logic                        dev_cpl_space;
-  logic                        dev_cpl_push;
-  dma_cpl_t                    dev_cpl;
-  dma_cpl_t                    dev_cpl_head;
-  logic      [StageCountW-1:0] dev_cpl_count;
+  slot_t                      rsp_slot;
+  slot_t                      din_slot;
+  logic                       rsp_for_read;
+  logic                       rsp_posted_hit;
+  logic                       rsp_read_hit;
+  logic                       din_hit;
+  logic                       din_grant;
+  logic                       rsp_grant;
+  logic                       error_turn_q;
+  logic                       dev_cpl_space;
+  logic                       dev_cpl_push;
+  dma_cpl_t                   dev_cpl;
+  dma_cpl_t                   dev_cpl_head;
+  logic     [StageCountW-1:0] dev_cpl_count;
 
   assign rsp_slot = fb_rsp.flit.tag[SlotW-1:0];
   assign din_slot = fb_din.flit.tag[SlotW-1:0];

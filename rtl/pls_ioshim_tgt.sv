@@ -134,9 +134,9 @@ module pls_ioshim_tgt
   assign other_fire            = head_valid && !head_write && !head_read && rsp_space;
   assign rsp_push              = write_fire || other_fire;
 
-  assign rsp_in.dst   = head.src;
-  assign rsp_in.tag   = head.tag;
-  assign rsp_in.error = !write_fire;
+  assign rsp_in.dst            = head.src;
+  assign rsp_in.tag            = head.tag;
+  assign rsp_in.error          = !write_fire;
 
   // NON-POSTED READS
   logic  [DeviceTags-1:0] busy_q;

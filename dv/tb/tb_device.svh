@@ -268,7 +268,7 @@ class tb_device;
                       index,
                       nonposted[i].tlp.stamp
                       ));
-          nonposted[i].forwarded  = 1'b1;
+          nonposted[i].forwarded = 1'b1;
           nonposted[i].fabric_tag = int'(req.tag);
           read_forwarded[int'(req.tag)] = env.cycle;
           return;
