@@ -95,6 +95,12 @@ completion for anyone else pushes the writes ahead of it, because another socket
 may still be draining. ``pls_ioshim_tgt`` carries the outbound MMIO path and a
 32-entry table of device-side read tags.
 
+The two-entry output queues of MMIO completions, DMA read completions and MMIO
+write responses hold only the fields that vary. The source node, the data kind,
+the zero stamp and address of a completion to the device and the zero result of
+a write response are added at the queue outputs. By field count this saves 426
+flops per shim, most of them the 128-bit result of the write responses.
+
 Intake
 ------
 
@@ -113,6 +119,14 @@ Respond. A granted entry is read from the RAM and offered to the executor from
 the RAM's output register. An abort or a master restart that reaches a granted
 entry before the offer is answered by the intake. Once offered, the executor
 answers.
+
+While the link to the master is down, the intake faults every entry in Wait,
+Selected and Granted, and every entry in Send other than the one whose
+``LockReq`` sits in the output register. That ``LockReq`` has been offered to the
+messenger and cannot be withdrawn, so its entry moves on to Wait and is faulted
+there. The queue of cluster numbers is emptied one place per cycle meanwhile,
+because a faulted cluster may queue again, and a place whose entry is no longer
+in Send is skipped whenever it reaches the head.
 
 Executor and ALU
 ----------------

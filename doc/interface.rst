@@ -614,8 +614,12 @@ outstanding.
 A replay is reported to the recovery unit of the sending socket, and a replayed
 message is reported by the receiving socket when delivered. On the master, a
 report of a message of the open epoch aborts that epoch with cause
-``CauseLinkLoss``. A replayed ``LockReq`` or ``Deny``, or a message of an epoch
-that has ended, is only logged.
+``CauseLinkLoss``. A replayed ``LockReq``, ``Deny`` or ``Unlock``, or a message
+of an epoch that has ended, is only logged. The master learns that an
+``Unlock`` was lost only when the replay delivers it, and that delivery is the
+commit of the epoch. Messages sent behind a lost one on its link are replayed
+with it, so a lost ``LockReq`` still aborts an open epoch whose ``StopAck`` or
+``FlushAck`` followed it.
 
 Restart of one socket
 ~~~~~~~~~~~~~~~~~~~~~
@@ -632,7 +636,8 @@ stopped and its messenger sends ``Init`` to every peer.
   before the master's ``Init`` arrived and that has not reached its executor,
   stops its agents and answers ``InitAck``. A request whose ``LockReq`` leaves
   after that is queued at the restarted master. While the link to the master is
-  down, waiting requests are answered the same way and no ``LockReq`` is sent. The master sends ``Resume`` to every socket
+  down, every request that waits for a grant is answered the same way, whether
+  its ``LockReq`` has left or not, and no ``LockReq`` is sent. The master sends ``Resume`` to every socket
   once each peer has answered, or after the init timeout.
 * The holder restarts during its operation. The operation is lost (no response
   reaches the core, which was reset with it) and the master logs a possibly torn

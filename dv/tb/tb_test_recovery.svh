@@ -464,20 +464,28 @@ class tb_test_recovery;
     end
     epoch = int'(link.fault_epoch);
 
-    // The epoch of a lost StopReq, StopAck, Grant or Unlock is still waiting for
-    // it when the replay comes. A lost Resume belongs to an epoch that has ended.
+    // The epoch of a lost StopReq, StopAck or Grant is still waiting for it when
+    // the replay comes. A lost Unlock is known to the master only when its replay
+    // delivers it, and that is the commit. A lost Resume belongs to an epoch that
+    // has ended. Messages sent behind the lost one are replayed with it, and one
+    // of an open epoch aborts that epoch too.
     case (cfg.fault_type)
-      MsgStopReq, MsgStopAck, MsgGrant, MsgUnlock: open_at_replay = 1'b1;
+      MsgStopReq, MsgStopAck, MsgGrant: open_at_replay = 1'b1;
       default: open_at_replay = 1'b0;
     endcase
     if (cfg.fault_duplicate) open_at_replay = 1'b0;
     if (open_at_replay) expect_abort(epoch, CauseLinkLoss, {"lost ", cfg.fault_type.name()});
-    else if (env.model.aborted.num() != 0)
-      env.error($sformatf(
-                "%s %s ended in an abort",
-                cfg.fault_duplicate ? "a repeated" : "a lost",
-                cfg.fault_type.name()
-                ));
+    foreach (env.model.aborted[aborted_epoch]) begin
+      if (open_at_replay && aborted_epoch == epoch) continue;
+      if (env.model.abort_cause_of[aborted_epoch] != CauseLinkLoss ||
+          !link.replayed_epoch.exists(aborted_epoch))
+        env.error($sformatf(
+                  "%s %s ended in an abort of epoch %0d",
+                  cfg.fault_duplicate ? "a repeated" : "a lost",
+                  cfg.fault_type.name(),
+                  aborted_epoch
+                  ));
+    end
     expect_lock_ok(env.clusters[base.non_master(1)][12], tb_mem_addr(
                    RegionUncached, base.non_master(1), 4, 0), "after the link fault");
   endtask
@@ -551,11 +559,15 @@ class tb_test_recovery;
     start_issuing(socket, 8);
     env.wait_cycles(8000);
     issue_on = 1'b0;
-    wait_idle(socket, 8, 4000);
+
+    // A link that went down counts as a restart of the master, so the socket
+    // stays stopped until the master resumes it over the restored link. Locks
+    // still waiting at its ports are accepted after that Resume as usual.
     cfg.link_cut[socket][cfg.master] = 1'b0;
     cfg.link_cut[cfg.master][socket] = 1'b0;
-    env.wait_cycles(6000);
     env.model.link_lossy[socket] = 1'b0;
+    wait_idle(socket, 8, 20000);
+    env.wait_cycles(6000);
     env.model.stale_allowed[socket] = 1'b0;
 
     grants = 0;
