@@ -103,6 +103,7 @@ class tb_ref;
   bit link_open[MaxSockets];  // master to peer: StopReq sent, Resume not yet
   int link_epoch[MaxSockets];
   bit stop_sent[int][MaxSockets];
+  longint stop_delivery[int][MaxSockets];  // StopReq at the socket's link input
   bit resume_sent[int][MaxSockets];
   longint resume_cycle[int][MaxSockets];
   bit flush_sent[int][MaxSockets];
@@ -820,6 +821,7 @@ class tb_ref;
   // dropped when its number is opened again.
   function void recycle_epoch(int epoch);
     stop_sent.delete(epoch);
+    stop_delivery.delete(epoch);
     resume_sent.delete(epoch);
     resume_cycle.delete(epoch);
     flush_sent.delete(epoch);
@@ -860,6 +862,7 @@ class tb_ref;
     if (source == master()) begin
       case (msg.mtype)
         MsgStopReq: begin
+          stop_delivery[epoch][destination] = env.cycle;
           socket_stopped[destination] = 1'b1;
           socket_stop_start[destination] = env.cycle + StopSlack;
           socket_fresh[destination] = 1'b0;
@@ -1055,6 +1058,7 @@ class tb_ref;
 
       // A restarted master numbers epochs afresh.
       stop_sent.delete();
+      stop_delivery.delete();
       resume_sent.delete();
       resume_cycle.delete();
       flush_sent.delete();

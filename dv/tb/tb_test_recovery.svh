@@ -604,7 +604,8 @@ class tb_test_recovery;
       int offset;
       int epoch;
       longint delivery;
-      longint accepted;
+      longint arrival;
+      longint offered;
       longint entered;
       fab_req_t req;
       offset = round - 4;
@@ -630,27 +631,37 @@ class tb_test_recovery;
       void'(victim.issue(TxnUcWrite, req));
 
       // Fabric ready returns once the lock has read the line, or after a wait
-      // that a correct stop spends waiting for the offer.
-      accepted = -1;
-      entered  = -1;
+      // that a correct stop spends waiting for the offer. No request is staged
+      // in the port, so the write moves on cl_req and fc_req in one cycle.
+      offered = -1;
       while (!env.finished && env.cycle < delivery + 400) begin
         env.wait_cycles(1);
-        if (accepted < 0 && victim.req_q.size() == 0) accepted = env.cycle;
+        if (offered < 0 && env.vif[victim.socket].fc_req_valid[victim.index]) offered = env.cycle;
         if (env.model.holder != null && env.model.holder.epoch == epoch &&
             env.model.holder.read_seen.num() != 0)
           break;
       end
       env.fc_req_hold[victim.socket][victim.index] = 1'b0;
-      while (env.expect_fc_req[victim.socket][victim.index].size() != 0 && !env.finished)
-      env.wait_cycles(1);
+      while (victim.req_q.size() != 0 && !env.finished) begin
+        env.wait_cycles(1);
+        if (offered < 0 && env.vif[victim.socket].fc_req_valid[victim.index]) offered = env.cycle;
+      end
       entered = env.cycle;
-      if (accepted >= 0 && accepted >= delivery - 2 && entered > delivery + 6) held_across++;
+
+      // The port sees stop no earlier than the cycle after StopReq reaches its link input.
+      arrival = -1;
+      if (env.model.stop_delivery.exists(epoch) && env.model.stop_delivery[epoch][victim.socket] > 0)
+        arrival = env.model.stop_delivery[epoch][victim.socket];
+      $display("stop_offer round %0d: epoch %0d, StopReq at %0d, offered at %0d, entered at %0d",
+               round, epoch, arrival, offered, entered);
+      if (arrival >= 0 && offered >= 0 && offered <= arrival && entered > arrival + StopSlack)
+        held_across++;
       base.wait_locks(requester, round + 1, 20000);
       while (victim.outstanding.num() != 0 && !env.finished) env.wait_cycles(1);
       env.wait_cycles(200);
     end
     if (held_across == 0)
-      env.error("no uncached write was accepted at the stop and held at the fabric across it");
+      env.error("no uncached write was offered before the stop and held at the fabric across it");
     if (env.model.aborted.num() != 0) env.error("an offer held open at the stop caused an abort");
   endtask
 
@@ -660,16 +671,26 @@ class tb_test_recovery;
   task evict_storm();
     tb_cluster requester;
     tb_cluster storm[$];
+    int unsigned stops_entered[MaxSockets];
+    int unsigned lapsed = 0;  // storm cycles of a stopping socket without an offer
+    int unsigned offered_in_stop = 0;
+    int unsigned taken_in_stop = 0;
     requester = env.clusters[base.non_master(1)][10];
     for (int c = 0; c < 4; c++) storm.push_back(env.clusters[base.non_master(0)][c]);
     for (int c = 4; c < 6; c++) storm.push_back(env.clusters[cfg.master][c]);
+    foreach (stops_entered[s]) stops_entered[s] = 0;
     prepare();
 
+    // Each storm cluster keeps two evictions waiting, so its port sees a
+    // writeback offered in every cycle. The watch runs from the cycle StopReq
+    // reaches the socket to its StopAck.
     storm_on  = 1'b1;
     evictions = 0;
     fork
       begin
         int unsigned next_line = 0;
+        bit was_stopping[MaxSockets];
+        foreach (was_stopping[s]) was_stopping[s] = 1'b0;
         while (storm_on && !env.finished) begin
           foreach (storm[i]) begin
             tb_wb_entry entry;
@@ -690,6 +711,20 @@ class tb_test_recovery;
             evictions++;
           end
           env.wait_cycles(1);
+
+          for (int s = 0; s < cfg.num_sockets; s++) begin
+            bit stopping;
+            stopping = env.model.socket_stopped[s] && !env.model.socket_drained[s] &&
+                env.model.open_epoch >= 0;
+            if (stopping && !was_stopping[s]) stops_entered[s]++;
+            was_stopping[s] = stopping;
+          end
+          foreach (storm[i]) begin
+            if (!was_stopping[storm[i].socket]) continue;
+            if (env.vif[storm[i].socket].cl_wb_valid[storm[i].index]) offered_in_stop++;
+            else lapsed++;
+            if (env.vif[storm[i].socket].cl_wb_fire_q[storm[i].index]) taken_in_stop++;
+          end
         end
       end
     join_none
@@ -712,9 +747,18 @@ class tb_test_recovery;
     end
     storm_on = 1'b0;
     env.wait_cycles(10);
+    $display("evict_storm: %0d evictions, %0d offer cycles and %0d writebacks taken while stopping",
+             evictions, offered_in_stop, taken_in_stop);
     if (env.model.aborted.num() != 0) env.error("a stop under an eviction storm ended in an abort");
-    if (evictions < 3000)
-      env.error($sformatf("only %0d evictions were offered during the storm", evictions));
+    foreach (storm[i])
+    if (stops_entered[storm[i].socket] < 3)
+      env.error($sformatf(
+                "socket %0d entered %0d stops during the storm, expected 3",
+                storm[i].socket,
+                stops_entered[storm[i].socket]
+                ));
+    if (lapsed != 0)
+      env.error($sformatf("storm clusters offered no writeback in %0d cycles of a stop", lapsed));
   endtask
 
   // MMIO COMMIT POINT
