@@ -866,9 +866,12 @@ class tb_env;
         dev.posted.delete(i);
         i--;
       end
+      // A DMA read already in the fabric keeps its record, so that its data, which
+      // returns after the reset and must be dropped by the copy, is still known.
       for (int i = 0; i < dev.nonposted.size(); i++)
       if (dev.nonposted[i].accepted && !dev.nonposted[i].delivered) begin
         dev.dma_tag.delete(int'(dev.nonposted[i].tlp.tag));
+        if (dev.nonposted[i].forwarded && !dev.nonposted[i].data_seen) continue;
         dev.nonposted.delete(i);
         i--;
       end

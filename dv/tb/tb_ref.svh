@@ -41,7 +41,9 @@ class tb_lock;
   operand_t new_value;
   bit do_write;
   int unsigned writes_seen = 0;
+  int unsigned writes_issued = 0;  // data writes, poison left out
   bit write_issued = 1'b0;
+  bit mmio_read_issued = 1'b0;  // commit point passed
   int read_tag[line_addr_t];
   longint read_issue_cycle[line_addr_t];  // at the executor port
   longint read_return_cycle[line_addr_t];
@@ -106,16 +108,20 @@ class tb_ref;
   longint stop_delivery[int][MaxSockets];  // StopReq at the socket's link input
   bit resume_sent[int][MaxSockets];
   longint resume_cycle[int][MaxSockets];
+  bit resume_delivered[int][MaxSockets];
   bit flush_sent[int][MaxSockets];
   bit flush_acked[int][MaxSockets];
   bit abort_acked[int][MaxSockets];
   longint abort_time[int];  // first Abort on any link
   bit stop_acked[int][MaxSockets];
   bit aborted[int];
+  bit restart_aborted[int];  // a peer restarted while the epoch was open
   abort_cause_e abort_cause_of[int];
   lock_msg_t abort_ack_msg[int][int];  // first transmission from each peer, by socket
   bit flushed[int];
+  bit flushed_after_abort[int];
   bit debt_owed[int];
+  bit debt_socket[int][MaxSockets];  // executor or root port holding order debt in the epoch
   bit unlock_seen[int];
   longint unlock_cycle[int];  // delivered at the master
   requester_t epoch_holder[int];
@@ -314,10 +320,13 @@ class tb_ref;
       env.error($sformatf(
                 "executor of socket %0d issued %s with no lock granted to it", socket, req.op.name()
                 ));
-    else if (req.op == OpWriteUnique || req.op == OpWriteNoSnoop) holder.write_issued = 1'b1;
-    else if (req.byte_en != '0 || req.op != OpReadNoSnoop) begin
+    else if (req.op == OpWriteUnique || req.op == OpWriteNoSnoop) begin
+      holder.write_issued = 1'b1;
+      if (!req.poison) holder.writes_issued++;
+    end else if (req.byte_en != '0 || req.op != OpReadNoSnoop) begin
       holder.read_tag[tb_line_of(req.addr)] = int'(req.tag);
       holder.read_issue_cycle[tb_line_of(req.addr)] = env.cycle;
+      if (tb_region(req.addr) == RegionMmio) holder.mmio_read_issued = 1'b1;
     end
   endfunction
 
@@ -396,8 +405,12 @@ class tb_ref;
       return;
     end
     if (req.poison) begin
-      if (!aborted.exists(lock.epoch))
+      if (!under_abort(lock.epoch))
         env.error($sformatf("executor wrote poison to line %h outside an abort", line));
+      else if (!torn_split(lock))
+        env.error($sformatf("executor poisoned line %h of a lock that no abort tore", line));
+      else if (line_attr(lock, line) != AttrWriteBack)
+        env.error($sformatf("executor poisoned line %h, which is not cacheable", line));
       lock.write_done[line] = 1'b1;
       return;
     end
@@ -467,6 +480,27 @@ class tb_ref;
     check_complete(lock);
   endfunction
 
+  // The master aborts an open epoch when a peer restarts. With two sockets that
+  // Abort travels only on the loopback and to the restarting peer, so it may never
+  // be seen on a link.
+  function bit under_abort(int epoch);
+    return aborted.exists(epoch) || restart_aborted.exists(epoch);
+  endfunction
+
+  // A split lock without an MMIO line whose first write was issued and whose
+  // second was not, as an abort leaves it
+  function bit torn_split(tb_lock lock);
+    if (lock.lines.size() != 2 || lock.writes_issued != 1) return 1'b0;
+    foreach (lock.line_mmio[i]) if (lock.line_mmio[i]) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  // A result with order debt leaves only after Resume reached the holder's socket.
+  function bit resumed_at_holder(tb_lock lock);
+    if (lock.socket == master()) return resume_sent_all(lock.epoch);
+    return resume_delivered.exists(lock.epoch) && resume_delivered[lock.epoch][lock.socket];
+  endfunction
+
   function void check_complete(tb_lock lock);
     if (lock.write_done.num() == lock.lines.size()) lock.complete = 1'b1;
   endfunction
@@ -484,8 +518,13 @@ class tb_ref;
                 ));
   endfunction
 
+  // The root port of the device keeps the debt, and the executor that takes the
+  // completion reports it.
   function void note_debt(int unsigned socket);
-    if (open_epoch >= 0) debt_owed[open_epoch] = 1'b1;
+    if (open_epoch < 0) return;
+    debt_owed[open_epoch] = 1'b1;
+    debt_socket[open_epoch][socket] = 1'b1;
+    if (holder != null && holder.epoch == open_epoch) debt_socket[open_epoch][holder.socket] = 1'b1;
   endfunction
 
   // An offer made before the port saw stop stays open and may be taken later.
@@ -537,6 +576,9 @@ class tb_ref;
                   index,
                   rsp.status.name()
                   ));
+      if (rsp.result != '0)
+        env.error($sformatf(
+                  "requester %0d got result %h with RspError, expected 0", index, rsp.result));
       if (lock.write_issued)
         env.error($sformatf("lock of requester %0d wrote after its MMIO read expired", index));
       locks_faulted++;
@@ -554,16 +596,28 @@ class tb_ref;
       return;
     end
     mask = tb_size_mask(lock.size_bytes);
-    if (lock.lost || (aborted.exists(lock.epoch) && !unlock_seen.exists(lock.epoch))) begin
+    if (lock.lost || (under_abort(lock.epoch) && !unlock_seen.exists(lock.epoch))) begin
       case (rsp.status)
-        RspFaultAbort:
-        if (lock.write_issued)
-          env.error($sformatf("requester %0d got RspFaultAbort after a write was issued", index));
-        RspFaultPoison: begin
+        RspFaultAbort: begin
+          if (lock.write_issued)
+            env.error($sformatf("requester %0d got RspFaultAbort after a write was issued", index));
+          if (lock.mmio_read_issued && !lock.lost)
+            env.error($sformatf(
+                      "requester %0d got RspFaultAbort after its MMIO read was issued", index));
         end
-        RspOk:
-        if (!lock.complete)
-          env.error($sformatf("requester %0d got RspOk for an incomplete aborted lock", index));
+        RspFaultPoison:
+        if (!lock.lost && !lock.poison_seen && !torn_split(lock))
+          env.error($sformatf(
+                    "requester %0d got RspFaultPoison with no poisoned read and no torn split write",
+                    index
+                    ));
+        RspOk: begin
+          if (!lock.complete)
+            env.error($sformatf("requester %0d got RspOk for an incomplete aborted lock", index));
+          if (debt_owed.exists(lock.epoch) && !resumed_at_holder(lock))
+            env.error($sformatf(
+                      "aborted lock of requester %0d with order debt answered before Resume", index));
+        end
         default:
         env.error($sformatf("aborted lock of requester %0d answered %s", index, rsp.status.name()));
       endcase
@@ -601,7 +655,7 @@ class tb_ref;
                 lock.old_value & mask
                 ));
     check_result_width(index, lock, rsp);
-    if (debt_owed.exists(lock.epoch) && !resume_sent_all(lock.epoch))
+    if (debt_owed.exists(lock.epoch) && !resumed_at_holder(lock))
       env.error($sformatf("lock of requester %0d with order debt answered before Resume", index));
     foreach (lock.lines[i])
     if (lock.line_mmio[i] && lock.do_write) begin
@@ -763,6 +817,7 @@ class tb_ref;
         end
         MsgFlush: begin
           flushed[epoch] = 1'b1;
+          if (aborted.exists(epoch)) flushed_after_abort[epoch] = 1'b1;
           flush_sent[epoch][destination] = 1'b1;
         end
         MsgAbort: begin
@@ -786,6 +841,7 @@ class tb_ref;
                       ));
           if (debt_owed.exists(epoch) && !flushed.exists(epoch) && !aborted.exists(epoch))
             env.error($sformatf("Resume %0d without the flush that its order debt needs", epoch));
+          if (aborted.exists(epoch) && open_epoch == epoch) check_abort_flush(epoch);
           link_open[destination] = 1'b0;
           resume_sent[epoch][destination] = 1'b1;
           resume_cycle[epoch][destination] = env.cycle;
@@ -808,8 +864,10 @@ class tb_ref;
               epoch
           ) && abort_ack_msg[epoch].exists(
               source
-          )))
+          ))) begin
         abort_ack_msg[epoch][source] = msg;
+        check_abort_ack(epoch, source, msg);
+      end
       if (msg.mtype == MsgUnlock) begin
         unlock_seen[epoch] = 1'b1;
         if (msg.debt) debt_owed[epoch] = 1'b1;
@@ -830,8 +888,12 @@ class tb_ref;
     abort_time.delete(epoch);
     stop_acked.delete(epoch);
     aborted.delete(epoch);
+    restart_aborted.delete(epoch);
     flushed.delete(epoch);
+    flushed_after_abort.delete(epoch);
     debt_owed.delete(epoch);
+    debt_socket.delete(epoch);
+    resume_delivered.delete(epoch);
     unlock_seen.delete(epoch);
     unlock_cycle.delete(epoch);
     epoch_holder.delete(epoch);
@@ -868,6 +930,7 @@ class tb_ref;
           socket_fresh[destination] = 1'b0;
         end
         MsgResume: begin
+          resume_delivered[epoch][destination] = 1'b1;
           socket_stopped[destination]  = 1'b0;
           socket_drained[destination]  = 1'b0;
           socket_flushing[destination] = 1'b0;
@@ -893,6 +956,50 @@ class tb_ref;
           "Resume %0d to socket %0d before AbortAck %0d of socket %0d", epoch, destination, epoch, d
           ));
     end
+  endfunction
+
+  // A flush is owed after an abort when the epoch carries order debt, unless an
+  // AbortAck was still missing at Resume. An epoch aborted by its flush timeout
+  // has run its flush already and is not held to a second one.
+  function void check_abort_flush(int epoch);
+    for (int d = 0; d < cfg.num_sockets; d++)
+    if (d != master() && !(abort_acked.exists(epoch) && abort_acked[epoch][d])) return;
+    if (!debt_owed.exists(epoch) || abort_cause_of[epoch] == CauseFlushTimeout) return;
+    if (!flushed_after_abort.exists(epoch))
+      env.error($sformatf("Resume %0d after an abort with order debt, without a flush", epoch));
+  endfunction
+
+  // Committed means the socket's executor sent Unlock of the epoch first. Debt is
+  // owed by the holder's executor and by a root port that delivered a completion
+  // with debt. A socket restarted since the StopReq has lost both.
+  function void check_abort_ack(int epoch, int unsigned source, lock_msg_t msg);
+    bit holder_here;
+    bit debt_here;
+    if (stop_time.exists(epoch) && restart_cycle[source] >= stop_time[epoch]) return;
+    holder_here = epoch_holder.exists(epoch) && int'(epoch_holder[epoch]) / NumClusters == source;
+    if (msg.committed && !(holder_here && unlock_seen.exists(epoch)))
+      env.error($sformatf(
+                "AbortAck %0d of socket %0d says committed, but the socket sent no Unlock %0d",
+                epoch,
+                source,
+                epoch
+                ));
+    if (!msg.committed && holder_here && unlock_seen.exists(epoch))
+      env.error($sformatf(
+                "AbortAck %0d of socket %0d is not committed after its Unlock %0d",
+                epoch,
+                source,
+                epoch
+                ));
+    debt_here = debt_socket.exists(epoch) && debt_socket[epoch][source];
+    if (msg.debt != debt_here)
+      env.error($sformatf(
+                "AbortAck %0d of socket %0d carries debt %0b, expected %0b",
+                epoch,
+                source,
+                msg.debt,
+                debt_here
+                ));
   endfunction
 
   // A waiting request whose LockReq left before the master's Init is faulted, and
@@ -1017,7 +1124,7 @@ class tb_ref;
                   lock.arrival_min
                   ));
     end
-    if (holder != null && !holder.complete && !holder.lost && !aborted.exists(holder.epoch))
+    if (holder != null && !holder.complete && !holder.lost && !under_abort(holder.epoch))
       env.error(
           $sformatf(
           "requester %0d granted while requester %0d still holds the lock", index, holder.requester
@@ -1033,7 +1140,7 @@ class tb_ref;
   function void step();
     if (hold_open && holder != null && rmw_open[hold_socket] == 0 && holder.complete)
       hold_open = 1'b0;
-    if (hold_open && holder != null && aborted.exists(holder.epoch) && rmw_open[hold_socket] == 0)
+    if (hold_open && holder != null && under_abort(holder.epoch) && rmw_open[hold_socket] == 0)
       hold_open = 1'b0;
   endfunction
 
@@ -1048,10 +1155,12 @@ class tb_ref;
     rmw_open[socket] = 0;
     restart_cycle[socket] = env.cycle;
     foreach (active[index]) if (active[index].socket == socket) active[index].lost = 1'b1;
+    if (socket != master() && open_epoch >= 0) restart_aborted[open_epoch] = 1'b1;
     if (socket == master()) begin
       if (holder != null) holder.lost = 1'b1;
       grants_since_reset = 0;
       aborted.delete();
+      restart_aborted.delete();
       abort_cause_of.delete();
       abort_ack_msg.delete();
       stale_grant.delete();
@@ -1067,7 +1176,10 @@ class tb_ref;
       abort_time.delete();
       stop_acked.delete();
       flushed.delete();
+      flushed_after_abort.delete();
       debt_owed.delete();
+      debt_socket.delete();
+      resume_delivered.delete();
       unlock_seen.delete();
       unlock_cycle.delete();
       epoch_holder.delete();
