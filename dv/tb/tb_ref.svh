@@ -480,9 +480,9 @@ class tb_ref;
     check_complete(lock);
   endfunction
 
-  // The master aborts an open epoch when a peer restarts. With two sockets that
-  // Abort travels only on the loopback and to the restarting peer, so it may never
-  // be seen on a link.
+  // The master aborts an open epoch when a peer restarts or its link goes down.
+  // With two sockets that Abort travels only on the loopback and to the
+  // restarting peer, so it may never be seen on a link.
   function bit under_abort(int epoch);
     return aborted.exists(epoch) || restart_aborted.exists(epoch);
   endfunction
@@ -917,7 +917,10 @@ class tb_ref;
         MsgUnlock: unlock_cycle[epoch] = env.cycle;
         MsgFlushAck: flush_acked[epoch][source] = 1'b1;
         MsgAbortAck: abort_acked[epoch][source] = 1'b1;
-        MsgInit: restart_cycle[source] = env.cycle;
+        MsgInit: begin
+          restart_cycle[source] = env.cycle;
+          if (open_epoch >= 0) restart_aborted[open_epoch] = 1'b1;
+        end
         default: ;
       endcase
     end
