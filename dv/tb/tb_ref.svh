@@ -182,7 +182,7 @@ class tb_ref;
     foreach (trapped[s, t]) begin
       trapped[s][t] = 0;
       counted[s][t] = 0;
-      denied[s][t] = 0;
+      denied[s][t]  = 0;
     end
   endfunction
 
@@ -616,7 +616,8 @@ class tb_ref;
             env.error($sformatf("requester %0d got RspOk for an incomplete aborted lock", index));
           if (debt_owed.exists(lock.epoch) && !resumed_at_holder(lock))
             env.error($sformatf(
-                      "aborted lock of requester %0d with order debt answered before Resume", index));
+                      "aborted lock of requester %0d with order debt answered before Resume", index
+                      ));
         end
         default:
         env.error($sformatf("aborted lock of requester %0d answered %s", index, rsp.status.name()));
@@ -934,8 +935,8 @@ class tb_ref;
         end
         MsgResume: begin
           resume_delivered[epoch][destination] = 1'b1;
-          socket_stopped[destination]  = 1'b0;
-          socket_drained[destination]  = 1'b0;
+          socket_stopped[destination] = 1'b0;
+          socket_drained[destination] = 1'b0;
           socket_flushing[destination] = 1'b0;
         end
         MsgFlush: socket_flushing[destination] = 1'b1;
@@ -988,12 +989,10 @@ class tb_ref;
                 epoch
                 ));
     if (!msg.committed && holder_here && unlock_seen.exists(epoch))
-      env.error($sformatf(
-                "AbortAck %0d of socket %0d is not committed after its Unlock %0d",
-                epoch,
-                source,
-                epoch
-                ));
+      env.error(
+          $sformatf(
+          "AbortAck %0d of socket %0d is not committed after its Unlock %0d", epoch, source, epoch
+          ));
     debt_here = debt_socket.exists(epoch) && debt_socket[epoch][source];
     if (msg.debt != debt_here)
       env.error($sformatf(
@@ -1077,8 +1076,11 @@ class tb_ref;
     lock = active[index];
     if (lock.expect_error) env.error($sformatf("invalid locked request of %0d was granted", index));
     if (lock.expect_trap || lock.expect_deny)
-      env.error($sformatf("requester %0d granted although %s", index,
-                          lock.expect_trap ? "trapped" : "its tenant was exhausted in deny mode"));
+      env.error($sformatf(
+                "requester %0d granted although %s",
+                index,
+                lock.expect_trap ? "trapped" : "its tenant was exhausted in deny mode"
+                ));
     granted[lock.req.tenant]++;
     if (frozen_deny[lock.req.tenant]) frozen_tokens[lock.req.tenant]--;
     if (lock.granted) env.error($sformatf("requester %0d granted twice", index));

@@ -650,7 +650,9 @@ class tb_test_recovery;
 
       // The port sees stop no earlier than the cycle after StopReq reaches its link input.
       arrival = -1;
-      if (env.model.stop_delivery.exists(epoch) && env.model.stop_delivery[epoch][victim.socket] > 0)
+      if (env.model.stop_delivery.exists(
+              epoch
+          ) && env.model.stop_delivery[epoch][victim.socket] > 0)
         arrival = env.model.stop_delivery[epoch][victim.socket];
       $display("stop_offer round %0d: epoch %0d, StopReq at %0d, offered at %0d, entered at %0d",
                round, epoch, arrival, offered, entered);
@@ -751,12 +753,12 @@ class tb_test_recovery;
              evictions, offered_in_stop, taken_in_stop);
     if (env.model.aborted.num() != 0) env.error("a stop under an eviction storm ended in an abort");
     foreach (storm[i])
-    if (stops_entered[storm[i].socket] < 3)
-      env.error($sformatf(
-                "socket %0d entered %0d stops during the storm, expected 3",
-                storm[i].socket,
-                stops_entered[storm[i].socket]
-                ));
+      if (stops_entered[storm[i].socket] < 3)
+        env.error($sformatf(
+                  "socket %0d entered %0d stops during the storm, expected 3",
+                  storm[i].socket,
+                  stops_entered[storm[i].socket]
+                  ));
     if (lapsed != 0)
       env.error($sformatf("storm clusters offered no writeback in %0d cycles of a stop", lapsed));
   endtask
