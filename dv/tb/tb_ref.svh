@@ -119,7 +119,6 @@ class tb_ref;
   abort_cause_e abort_cause_of[int];
   lock_msg_t abort_ack_msg[int][int];  // first transmission from each peer, by socket
   bit flushed[int];
-  bit flushed_after_abort[int];
   bit debt_owed[int];
   bit debt_socket[int][MaxSockets];  // executor or root port holding order debt in the epoch
   bit unlock_seen[int];
@@ -818,7 +817,6 @@ class tb_ref;
         end
         MsgFlush: begin
           flushed[epoch] = 1'b1;
-          if (aborted.exists(epoch)) flushed_after_abort[epoch] = 1'b1;
           flush_sent[epoch][destination] = 1'b1;
         end
         MsgAbort: begin
@@ -891,7 +889,6 @@ class tb_ref;
     aborted.delete(epoch);
     restart_aborted.delete(epoch);
     flushed.delete(epoch);
-    flushed_after_abort.delete(epoch);
     debt_owed.delete(epoch);
     debt_socket.delete(epoch);
     resume_delivered.delete(epoch);
@@ -963,13 +960,13 @@ class tb_ref;
   endfunction
 
   // A flush is owed after an abort when the epoch carries order debt, unless an
-  // AbortAck was still missing at Resume. An epoch aborted by its flush timeout
-  // has run its flush already and is not held to a second one.
+  // AbortAck was still missing at Resume. A flush phase of the epoch started
+  // before the abort counts, because the messages of a flush interrupted by the
+  // abort still reach every socket.
   function void check_abort_flush(int epoch);
     for (int d = 0; d < cfg.num_sockets; d++)
     if (d != master() && !(abort_acked.exists(epoch) && abort_acked[epoch][d])) return;
-    if (!debt_owed.exists(epoch) || abort_cause_of[epoch] == CauseFlushTimeout) return;
-    if (!flushed_after_abort.exists(epoch))
+    if (debt_owed.exists(epoch) && !flushed.exists(epoch))
       env.error($sformatf("Resume %0d after an abort with order debt, without a flush", epoch));
   endfunction
 
@@ -1181,7 +1178,6 @@ class tb_ref;
       abort_time.delete();
       stop_acked.delete();
       flushed.delete();
-      flushed_after_abort.delete();
       debt_owed.delete();
       debt_socket.delete();
       resume_delivered.delete();
