@@ -340,6 +340,26 @@ new request enters the fabric from a stopped agent, that no write reaches either
 line of a locked operation between its read and its write, that every stop ends
 in ``Resume``, and that every locked request is answered exactly once.
 
+Under an abort the reference model holds each outcome to the rules of the
+specification's Abort section:
+
+* ``RspFaultAbort`` only before any write and before the locked MMIO read.
+* ``RspFaultPoison`` only after poisoned read data, or for a split lock without
+  an MMIO line whose first write was issued and whose second was not. Poison is
+  written only to the cacheable lines of such a lock.
+* ``RspOk`` only for a complete operation, and with order debt only after
+  ``Resume`` has reached the holder's socket.
+* Every peer's ``AbortAck`` says committed exactly when that socket sent the
+  epoch's ``Unlock``, and carries debt when its executor took a completion with
+  debt or one of its root ports delivered one.
+* An epoch with order debt has a flush before its ``Resume``, aborted or not,
+  unless an ``AbortAck`` was still missing. A flush begun before the abort counts,
+  because the specification does not say whether the master repeats it.
+
+The master's own ``AbortAck`` and ``Unlock`` stay in its loopback and are not
+checked. An epoch that is open when a peer restarts counts as aborted, because
+with two sockets its ``Abort`` reaches no link in time.
+
 Protocol model counterexamples
 ------------------------------
 
