@@ -135,6 +135,7 @@ class tb_cfg;
   int unsigned rmw_mmio_latency = 0;  // device latency of executor reads with bytes, when not zero
   int unsigned rmw_confirm_latency = 0;  // device latency of zero-length executor reads
   bit rmw_mmio_dead = 1'b0;  // the device never completes an executor read with bytes
+  int unsigned access_timeout = 1024;  // executor MMIO access limit, the register's reset value
   int unsigned dir_capacity = 12;
   int unsigned scrub_permille = 2;
   int unsigned stop_ack_delay_max = 6;

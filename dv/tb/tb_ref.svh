@@ -5,6 +5,8 @@ localparam int unsigned LocalArrivalSlack = NumClusters + 16;
 localparam int unsigned StopSlack = 3;
 localparam int unsigned GrantSlack = 8;  // arbiter grant to StopReq on the link
 localparam int unsigned FairnessTenures = 64;
+// An MMIO read completing this close to the access timeout may go either way.
+localparam int unsigned AccessSlack = 2;
 
 class tb_lock;
   int unsigned socket;
@@ -150,6 +152,8 @@ class tb_ref;
   bit hold_open = 1'b0;
   int unsigned hold_socket;
   int unsigned rmw_open[MaxSockets];
+  bit expired_tag[MaxSockets][int];  // executor reads given up at the access timeout
+  int unsigned stray_completions = 0;
 
   function new(tb_env env);
     this.env = env;
@@ -340,6 +344,11 @@ class tb_ref;
   endfunction
 
   function void rmw_completion(int unsigned socket, tag_t tag);
+    if (expired_tag[socket].exists(int'(tag))) begin
+      expired_tag[socket].delete(int'(tag));
+      stray_completions++;
+      return;
+    end
     if (rmw_open[socket] == 0)
       env.error($sformatf("executor of socket %0d got a completion with nothing open", socket));
     else rmw_open[socket]--;
@@ -1138,8 +1147,27 @@ class tb_ref;
     hold_open = 1'b0;
   endfunction
 
+  // A locked MMIO read with no completion at the executor within the access
+  // timeout is given up, and its late completion is a stray.
+  function void expire_accesses();
+    if (holder == null || holder.access_lost || holder.lost) return;
+    foreach (holder.read_issue_cycle[line])
+    if (tb_region(
+            tb_line_base(line)
+        ) == RegionMmio && !holder.read_return_cycle.exists(
+            line
+        ) && env.cycle > holder.read_issue_cycle[line] + cfg.access_timeout + AccessSlack) begin
+      expired_tag[holder.socket][holder.read_tag[line]] = 1'b1;
+      if (rmw_open[holder.socket] != 0) rmw_open[holder.socket]--;
+      holder.access_lost = 1'b1;
+      holder.complete = 1'b1;
+      return;
+    end
+  endfunction
+
   // Hold window closes once the executor is done
   function void step();
+    expire_accesses();
     if (hold_open && holder != null && rmw_open[hold_socket] == 0 && holder.complete)
       hold_open = 1'b0;
     if (hold_open && holder != null && under_abort(holder.epoch) && rmw_open[hold_socket] == 0)
@@ -1155,6 +1183,7 @@ class tb_ref;
     socket_drained[socket] = 1'b0;
     socket_flushing[socket] = 1'b0;
     rmw_open[socket] = 0;
+    expired_tag[socket].delete();
     restart_cycle[socket] = env.cycle;
     foreach (active[index]) if (active[index].socket == socket) active[index].lost = 1'b1;
     if (socket != master() && open_epoch >= 0) restart_aborted[open_epoch] = 1'b1;
