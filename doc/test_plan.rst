@@ -356,8 +356,10 @@ specification's Abort section:
   unless an ``AbortAck`` was still missing. A flush begun before the abort counts,
   because the specification does not say whether the master repeats it.
 
-The master's own ``AbortAck`` and ``Unlock`` stay in its loopback and are not
-checked. An epoch that is open when a peer restarts counts as aborted, because
+A locked MMIO read with no completion at the executor within the access timeout
+(1,024 cycles after reset) must end in ``RspError`` with result 0 and no write,
+and its late completion is a stray. The master's own ``AbortAck`` and ``Unlock``
+stay in its loopback and are not checked. An epoch that is open when a peer restarts counts as aborted, because
 with two sockets its ``Abort`` reaches no link in time.
 
 Protocol model counterexamples
