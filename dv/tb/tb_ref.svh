@@ -5,6 +5,8 @@ localparam int unsigned LocalArrivalSlack = NumClusters + 16;
 localparam int unsigned StopSlack = 3;
 localparam int unsigned GrantSlack = 8;  // arbiter grant to StopReq on the link
 localparam int unsigned FairnessTenures = 64;
+// An MMIO read completing this close to the access timeout may go either way.
+localparam int unsigned AccessSlack = 2;
 
 class tb_lock;
   int unsigned socket;
@@ -41,7 +43,9 @@ class tb_lock;
   operand_t new_value;
   bit do_write;
   int unsigned writes_seen = 0;
+  int unsigned writes_issued = 0;  // data writes, poison left out
   bit write_issued = 1'b0;
+  bit mmio_read_issued = 1'b0;  // commit point passed
   int read_tag[line_addr_t];
   longint read_issue_cycle[line_addr_t];  // at the executor port
   longint read_return_cycle[line_addr_t];
@@ -103,18 +107,22 @@ class tb_ref;
   bit link_open[MaxSockets];  // master to peer: StopReq sent, Resume not yet
   int link_epoch[MaxSockets];
   bit stop_sent[int][MaxSockets];
+  longint stop_delivery[int][MaxSockets];  // StopReq at the socket's link input
   bit resume_sent[int][MaxSockets];
   longint resume_cycle[int][MaxSockets];
+  bit resume_delivered[int][MaxSockets];
   bit flush_sent[int][MaxSockets];
   bit flush_acked[int][MaxSockets];
   bit abort_acked[int][MaxSockets];
   longint abort_time[int];  // first Abort on any link
   bit stop_acked[int][MaxSockets];
   bit aborted[int];
+  bit restart_aborted[int];  // a peer restarted while the epoch was open
   abort_cause_e abort_cause_of[int];
   lock_msg_t abort_ack_msg[int][int];  // first transmission from each peer, by socket
   bit flushed[int];
   bit debt_owed[int];
+  bit debt_socket[int][MaxSockets];  // executor or root port holding order debt in the epoch
   bit unlock_seen[int];
   longint unlock_cycle[int];  // delivered at the master
   requester_t epoch_holder[int];
@@ -144,6 +152,8 @@ class tb_ref;
   bit hold_open = 1'b0;
   int unsigned hold_socket;
   int unsigned rmw_open[MaxSockets];
+  bit expired_tag[MaxSockets][int];  // executor reads given up at the access timeout
+  int unsigned stray_completions = 0;
 
   function new(tb_env env);
     this.env = env;
@@ -175,7 +185,7 @@ class tb_ref;
     foreach (trapped[s, t]) begin
       trapped[s][t] = 0;
       counted[s][t] = 0;
-      denied[s][t] = 0;
+      denied[s][t]  = 0;
     end
   endfunction
 
@@ -313,10 +323,13 @@ class tb_ref;
       env.error($sformatf(
                 "executor of socket %0d issued %s with no lock granted to it", socket, req.op.name()
                 ));
-    else if (req.op == OpWriteUnique || req.op == OpWriteNoSnoop) holder.write_issued = 1'b1;
-    else if (req.byte_en != '0 || req.op != OpReadNoSnoop) begin
+    else if (req.op == OpWriteUnique || req.op == OpWriteNoSnoop) begin
+      holder.write_issued = 1'b1;
+      if (!req.poison) holder.writes_issued++;
+    end else if (req.byte_en != '0 || req.op != OpReadNoSnoop) begin
       holder.read_tag[tb_line_of(req.addr)] = int'(req.tag);
       holder.read_issue_cycle[tb_line_of(req.addr)] = env.cycle;
+      if (tb_region(req.addr) == RegionMmio) holder.mmio_read_issued = 1'b1;
     end
   endfunction
 
@@ -331,6 +344,11 @@ class tb_ref;
   endfunction
 
   function void rmw_completion(int unsigned socket, tag_t tag);
+    if (expired_tag[socket].exists(int'(tag))) begin
+      expired_tag[socket].delete(int'(tag));
+      stray_completions++;
+      return;
+    end
     if (rmw_open[socket] == 0)
       env.error($sformatf("executor of socket %0d got a completion with nothing open", socket));
     else rmw_open[socket]--;
@@ -395,8 +413,12 @@ class tb_ref;
       return;
     end
     if (req.poison) begin
-      if (!aborted.exists(lock.epoch))
+      if (!under_abort(lock.epoch))
         env.error($sformatf("executor wrote poison to line %h outside an abort", line));
+      else if (!torn_split(lock))
+        env.error($sformatf("executor poisoned line %h of a lock that no abort tore", line));
+      else if (line_attr(lock, line) != AttrWriteBack)
+        env.error($sformatf("executor poisoned line %h, which is not cacheable", line));
       lock.write_done[line] = 1'b1;
       return;
     end
@@ -466,6 +488,27 @@ class tb_ref;
     check_complete(lock);
   endfunction
 
+  // The master aborts an open epoch when a peer restarts or its link goes down.
+  // With two sockets that Abort travels only on the loopback and to the
+  // restarting peer, so it may never be seen on a link.
+  function bit under_abort(int epoch);
+    return aborted.exists(epoch) || restart_aborted.exists(epoch);
+  endfunction
+
+  // A split lock without an MMIO line whose first write was issued and whose
+  // second was not, as an abort leaves it
+  function bit torn_split(tb_lock lock);
+    if (lock.lines.size() != 2 || lock.writes_issued != 1) return 1'b0;
+    foreach (lock.line_mmio[i]) if (lock.line_mmio[i]) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  // A result with order debt leaves only after Resume reached the holder's socket.
+  function bit resumed_at_holder(tb_lock lock);
+    if (lock.socket == master()) return resume_sent_all(lock.epoch);
+    return resume_delivered.exists(lock.epoch) && resume_delivered[lock.epoch][lock.socket];
+  endfunction
+
   function void check_complete(tb_lock lock);
     if (lock.write_done.num() == lock.lines.size()) lock.complete = 1'b1;
   endfunction
@@ -483,8 +526,13 @@ class tb_ref;
                 ));
   endfunction
 
+  // The root port of the device keeps the debt, and the executor that takes the
+  // completion reports it.
   function void note_debt(int unsigned socket);
-    if (open_epoch >= 0) debt_owed[open_epoch] = 1'b1;
+    if (open_epoch < 0) return;
+    debt_owed[open_epoch] = 1'b1;
+    debt_socket[open_epoch][socket] = 1'b1;
+    if (holder != null && holder.epoch == open_epoch) debt_socket[open_epoch][holder.socket] = 1'b1;
   endfunction
 
   // An offer made before the port saw stop stays open and may be taken later.
@@ -536,6 +584,9 @@ class tb_ref;
                   index,
                   rsp.status.name()
                   ));
+      if (rsp.result != '0)
+        env.error($sformatf(
+                  "requester %0d got result %h with RspError, expected 0", index, rsp.result));
       if (lock.write_issued)
         env.error($sformatf("lock of requester %0d wrote after its MMIO read expired", index));
       locks_faulted++;
@@ -553,16 +604,29 @@ class tb_ref;
       return;
     end
     mask = tb_size_mask(lock.size_bytes);
-    if (lock.lost || (aborted.exists(lock.epoch) && !unlock_seen.exists(lock.epoch))) begin
+    if (lock.lost || (under_abort(lock.epoch) && !unlock_seen.exists(lock.epoch))) begin
       case (rsp.status)
-        RspFaultAbort:
-        if (lock.write_issued)
-          env.error($sformatf("requester %0d got RspFaultAbort after a write was issued", index));
-        RspFaultPoison: begin
+        RspFaultAbort: begin
+          if (lock.write_issued)
+            env.error($sformatf("requester %0d got RspFaultAbort after a write was issued", index));
+          if (lock.mmio_read_issued && !lock.lost)
+            env.error($sformatf(
+                      "requester %0d got RspFaultAbort after its MMIO read was issued", index));
         end
-        RspOk:
-        if (!lock.complete)
-          env.error($sformatf("requester %0d got RspOk for an incomplete aborted lock", index));
+        RspFaultPoison:
+        if (!lock.lost && !lock.poison_seen && !torn_split(lock))
+          env.error($sformatf(
+                    "requester %0d got RspFaultPoison with no poisoned read and no torn split write",
+                    index
+                    ));
+        RspOk: begin
+          if (!lock.complete)
+            env.error($sformatf("requester %0d got RspOk for an incomplete aborted lock", index));
+          if (debt_owed.exists(lock.epoch) && !resumed_at_holder(lock))
+            env.error($sformatf(
+                      "aborted lock of requester %0d with order debt answered before Resume", index
+                      ));
+        end
         default:
         env.error($sformatf("aborted lock of requester %0d answered %s", index, rsp.status.name()));
       endcase
@@ -600,7 +664,7 @@ class tb_ref;
                 lock.old_value & mask
                 ));
     check_result_width(index, lock, rsp);
-    if (debt_owed.exists(lock.epoch) && !resume_sent_all(lock.epoch))
+    if (debt_owed.exists(lock.epoch) && !resumed_at_holder(lock))
       env.error($sformatf("lock of requester %0d with order debt answered before Resume", index));
     foreach (lock.lines[i])
     if (lock.line_mmio[i] && lock.do_write) begin
@@ -785,6 +849,7 @@ class tb_ref;
                       ));
           if (debt_owed.exists(epoch) && !flushed.exists(epoch) && !aborted.exists(epoch))
             env.error($sformatf("Resume %0d without the flush that its order debt needs", epoch));
+          if (aborted.exists(epoch) && open_epoch == epoch) check_abort_flush(epoch);
           link_open[destination] = 1'b0;
           resume_sent[epoch][destination] = 1'b1;
           resume_cycle[epoch][destination] = env.cycle;
@@ -807,8 +872,10 @@ class tb_ref;
               epoch
           ) && abort_ack_msg[epoch].exists(
               source
-          )))
+          ))) begin
         abort_ack_msg[epoch][source] = msg;
+        check_abort_ack(epoch, source, msg);
+      end
       if (msg.mtype == MsgUnlock) begin
         unlock_seen[epoch] = 1'b1;
         if (msg.debt) debt_owed[epoch] = 1'b1;
@@ -820,6 +887,7 @@ class tb_ref;
   // dropped when its number is opened again.
   function void recycle_epoch(int epoch);
     stop_sent.delete(epoch);
+    stop_delivery.delete(epoch);
     resume_sent.delete(epoch);
     resume_cycle.delete(epoch);
     flush_sent.delete(epoch);
@@ -828,8 +896,11 @@ class tb_ref;
     abort_time.delete(epoch);
     stop_acked.delete(epoch);
     aborted.delete(epoch);
+    restart_aborted.delete(epoch);
     flushed.delete(epoch);
     debt_owed.delete(epoch);
+    debt_socket.delete(epoch);
+    resume_delivered.delete(epoch);
     unlock_seen.delete(epoch);
     unlock_cycle.delete(epoch);
     epoch_holder.delete(epoch);
@@ -853,20 +924,25 @@ class tb_ref;
         MsgUnlock: unlock_cycle[epoch] = env.cycle;
         MsgFlushAck: flush_acked[epoch][source] = 1'b1;
         MsgAbortAck: abort_acked[epoch][source] = 1'b1;
-        MsgInit: restart_cycle[source] = env.cycle;
+        MsgInit: begin
+          restart_cycle[source] = env.cycle;
+          if (open_epoch >= 0) restart_aborted[open_epoch] = 1'b1;
+        end
         default: ;
       endcase
     end
     if (source == master()) begin
       case (msg.mtype)
         MsgStopReq: begin
+          stop_delivery[epoch][destination] = env.cycle;
           socket_stopped[destination] = 1'b1;
           socket_stop_start[destination] = env.cycle + StopSlack;
           socket_fresh[destination] = 1'b0;
         end
         MsgResume: begin
-          socket_stopped[destination]  = 1'b0;
-          socket_drained[destination]  = 1'b0;
+          resume_delivered[epoch][destination] = 1'b1;
+          socket_stopped[destination] = 1'b0;
+          socket_drained[destination] = 1'b0;
           socket_flushing[destination] = 1'b0;
         end
         MsgFlush: socket_flushing[destination] = 1'b1;
@@ -890,6 +966,48 @@ class tb_ref;
           "Resume %0d to socket %0d before AbortAck %0d of socket %0d", epoch, destination, epoch, d
           ));
     end
+  endfunction
+
+  // A flush is owed after an abort when the epoch carries order debt, unless an
+  // AbortAck was still missing at Resume. A flush phase of the epoch started
+  // before the abort counts, because the messages of a flush interrupted by the
+  // abort still reach every socket.
+  function void check_abort_flush(int epoch);
+    for (int d = 0; d < cfg.num_sockets; d++)
+    if (d != master() && !(abort_acked.exists(epoch) && abort_acked[epoch][d])) return;
+    if (debt_owed.exists(epoch) && !flushed.exists(epoch))
+      env.error($sformatf("Resume %0d after an abort with order debt, without a flush", epoch));
+  endfunction
+
+  // Committed means the socket's executor sent Unlock of the epoch first. Debt is
+  // owed by the holder's executor and by a root port that delivered a completion
+  // with debt. A socket restarted since the StopReq has lost both.
+  function void check_abort_ack(int epoch, int unsigned source, lock_msg_t msg);
+    bit holder_here;
+    bit debt_here;
+    if (stop_time.exists(epoch) && restart_cycle[source] >= stop_time[epoch]) return;
+    holder_here = epoch_holder.exists(epoch) && int'(epoch_holder[epoch]) / NumClusters == source;
+    if (msg.committed && !(holder_here && unlock_seen.exists(epoch)))
+      env.error($sformatf(
+                "AbortAck %0d of socket %0d says committed, but the socket sent no Unlock %0d",
+                epoch,
+                source,
+                epoch
+                ));
+    if (!msg.committed && holder_here && unlock_seen.exists(epoch))
+      env.error(
+          $sformatf(
+          "AbortAck %0d of socket %0d is not committed after its Unlock %0d", epoch, source, epoch
+          ));
+    debt_here = debt_socket.exists(epoch) && debt_socket[epoch][source];
+    if (msg.debt != debt_here)
+      env.error($sformatf(
+                "AbortAck %0d of socket %0d carries debt %0b, expected %0b",
+                epoch,
+                source,
+                msg.debt,
+                debt_here
+                ));
   endfunction
 
   // A waiting request whose LockReq left before the master's Init is faulted, and
@@ -964,8 +1082,11 @@ class tb_ref;
     lock = active[index];
     if (lock.expect_error) env.error($sformatf("invalid locked request of %0d was granted", index));
     if (lock.expect_trap || lock.expect_deny)
-      env.error($sformatf("requester %0d granted although %s", index,
-                          lock.expect_trap ? "trapped" : "its tenant was exhausted in deny mode"));
+      env.error($sformatf(
+                "requester %0d granted although %s",
+                index,
+                lock.expect_trap ? "trapped" : "its tenant was exhausted in deny mode"
+                ));
     granted[lock.req.tenant]++;
     if (frozen_deny[lock.req.tenant]) frozen_tokens[lock.req.tenant]--;
     if (lock.granted) env.error($sformatf("requester %0d granted twice", index));
@@ -1014,7 +1135,7 @@ class tb_ref;
                   lock.arrival_min
                   ));
     end
-    if (holder != null && !holder.complete && !holder.lost && !aborted.exists(holder.epoch))
+    if (holder != null && !holder.complete && !holder.lost && !under_abort(holder.epoch))
       env.error(
           $sformatf(
           "requester %0d granted while requester %0d still holds the lock", index, holder.requester
@@ -1026,11 +1147,30 @@ class tb_ref;
     hold_open = 1'b0;
   endfunction
 
+  // A locked MMIO read with no completion at the executor within the access
+  // timeout is given up, and its late completion is a stray.
+  function void expire_accesses();
+    if (holder == null || holder.access_lost || holder.lost) return;
+    foreach (holder.read_issue_cycle[line])
+    if (tb_region(
+            tb_line_base(line)
+        ) == RegionMmio && !holder.read_return_cycle.exists(
+            line
+        ) && env.cycle > holder.read_issue_cycle[line] + cfg.access_timeout + AccessSlack) begin
+      expired_tag[holder.socket][holder.read_tag[line]] = 1'b1;
+      if (rmw_open[holder.socket] != 0) rmw_open[holder.socket]--;
+      holder.access_lost = 1'b1;
+      holder.complete = 1'b1;
+      return;
+    end
+  endfunction
+
   // Hold window closes once the executor is done
   function void step();
+    expire_accesses();
     if (hold_open && holder != null && rmw_open[hold_socket] == 0 && holder.complete)
       hold_open = 1'b0;
-    if (hold_open && holder != null && aborted.exists(holder.epoch) && rmw_open[hold_socket] == 0)
+    if (hold_open && holder != null && under_abort(holder.epoch) && rmw_open[hold_socket] == 0)
       hold_open = 1'b0;
   endfunction
 
@@ -1043,18 +1183,22 @@ class tb_ref;
     socket_drained[socket] = 1'b0;
     socket_flushing[socket] = 1'b0;
     rmw_open[socket] = 0;
+    expired_tag[socket].delete();
     restart_cycle[socket] = env.cycle;
     foreach (active[index]) if (active[index].socket == socket) active[index].lost = 1'b1;
+    if (socket != master() && open_epoch >= 0) restart_aborted[open_epoch] = 1'b1;
     if (socket == master()) begin
       if (holder != null) holder.lost = 1'b1;
       grants_since_reset = 0;
       aborted.delete();
+      restart_aborted.delete();
       abort_cause_of.delete();
       abort_ack_msg.delete();
       stale_grant.delete();
 
       // A restarted master numbers epochs afresh.
       stop_sent.delete();
+      stop_delivery.delete();
       resume_sent.delete();
       resume_cycle.delete();
       flush_sent.delete();
@@ -1064,6 +1208,8 @@ class tb_ref;
       stop_acked.delete();
       flushed.delete();
       debt_owed.delete();
+      debt_socket.delete();
+      resume_delivered.delete();
       unlock_seen.delete();
       unlock_cycle.delete();
       epoch_holder.delete();
