@@ -1,12 +1,13 @@
 #!/usr/bin/env bash
-# Apply each mutant of the table to a copy of the RTL and run the test named in its row.
+# Apply each mutant of the tables (the drawn mutants and the planted faults) to a
+# copy of the RTL and run the test named in its row.
 # A mutant is killed when that test fails, its cycle watchdog included. A build
 # error, a time-out of the run or a line that no longer matches is not a kill.
 # A row whose test column starts with "waived:" or "equivalent:" is not run and
 # counts as neither.
 set -uo pipefail
 out=${1:-build/mutants}
-table=${MUTANT_TABLE:-dv/mutants/mutants.tsv}
+tables=${MUTANT_TABLE:-dv/mutants/mutants.tsv dv/mutants/planted.tsv}
 limit=${MUTANT_TIMEOUT:-1500}
 jobs=${MUTANT_JOBS:-3}
 export OBJCACHE=${OBJCACHE:-$(command -v ccache || true)}
@@ -50,6 +51,13 @@ run_one() {
 }
 
 ids=()
+for table in $tables; do
+  if [ ! -f "$table" ]; then
+    echo "FAIL mutant table $table is missing"
+    echo "0 passed, 1 failed"
+    exit 1
+  fi
+done
 while IFS=$'\t' read -r id unit file line class operator old new test; do
   [[ $id == \#* || -z $id ]] && continue
   if [[ $test == waived:* || $test == equivalent:* ]]; then
@@ -61,7 +69,7 @@ while IFS=$'\t' read -r id unit file line class operator old new test; do
   while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do
     wait -n
   done
-done < "$table"
+done < <(for table in $tables; do cat "$table"; done)
 wait
 
 killed=0
