@@ -3,8 +3,8 @@ module pls_far_syn
   import pls_pkg::*;
   import pls_far_pkg::*;
 (
-    input logic clk,
-    input logic rst_n,
+    input logic  clk,
+    input logic  rst_n,
     input node_t node,
 
     input  logic     far_req_valid,

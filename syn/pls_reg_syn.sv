@@ -26,21 +26,21 @@ module pls_reg_syn
   pls_budget_if budget ();
   pls_regcfg_if regcfg ();
 
-  assign eligible              = budget.eligible;
-  assign deny                  = budget.deny;
-  assign budget.grant_valid    = grant_valid;
-  assign budget.grant_tenant   = grant_tenant;
-  assign budget.tenure_valid   = tenure_valid;
-  assign budget.tenure_tenant  = tenure_tenant;
-  assign budget.tenure_cycles  = tenure_cycles;
+  assign eligible             = budget.eligible;
+  assign deny                 = budget.deny;
+  assign budget.grant_valid   = grant_valid;
+  assign budget.grant_tenant  = grant_tenant;
+  assign budget.tenure_valid  = tenure_valid;
+  assign budget.tenure_tenant = tenure_tenant;
+  assign budget.tenure_cycles = tenure_cycles;
 
-  assign regcfg.write_valid    = write_valid;
-  assign regcfg.write_tenant   = write_tenant;
-  assign regcfg.write_field    = write_field;
-  assign regcfg.write_data     = write_data;
-  assign regcfg.view_tenant    = view_tenant;
-  assign view_cfg              = regcfg.view_cfg;
-  assign view_level            = regcfg.view_level;
+  assign regcfg.write_valid   = write_valid;
+  assign regcfg.write_tenant  = write_tenant;
+  assign regcfg.write_field   = write_field;
+  assign regcfg.write_data    = write_data;
+  assign regcfg.view_tenant   = view_tenant;
+  assign view_cfg             = regcfg.view_cfg;
+  assign view_level           = regcfg.view_level;
 
   pls_reg u_reg (
       .clk   (clk),
