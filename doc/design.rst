@@ -441,7 +441,8 @@ array over 4,096 bits in ``fakeregfile`` macros: the smallest shape that holds
 the depth (32x46, 64x64 or 128x64), tiled across the width and banked past 128
 rows. The macros hold their read data while the read enable is low, which the
 FIFO's read-ahead head relies on. Simulation models of the three shapes are in
-``syn/models`` and behave as the wrapper's behavioural array does.
+``syn/models``. They share one parameterised body (``pls_regfile_model``) and
+behave as the wrapper's behavioural array does.
 
 .. list-table::
    :header-rows: 1

@@ -11,20 +11,19 @@ module fakeregfile_64x64 (
     input  logic        wclk
 );
 
-  logic [63:0] mem[64];
-
-  // A read of the row written in the same cycle returns the old contents, and
-  // the read data holds while ren_in is low.
-  always_ff @(posedge wclk) begin
-    if (wen_in) begin
-      mem[waddr_in] <= (mem[waddr_in] & ~wmask_in) | (wdata_in & wmask_in);
-    end
-  end
-
-  always_ff @(posedge rclk) begin
-    if (ren_in) begin
-      rdata_out <= mem[raddr_in];
-    end
-  end
+  pls_regfile_model #(
+      .WIDTH(64),
+      .DEPTH(64)
+  ) u_model (
+      .rdata_out(rdata_out),
+      .raddr_in (raddr_in),
+      .ren_in   (ren_in),
+      .wdata_in (wdata_in),
+      .waddr_in (waddr_in),
+      .wen_in   (wen_in),
+      .wmask_in (wmask_in),
+      .rclk     (rclk),
+      .wclk     (wclk)
+  );
 
 endmodule
