@@ -842,6 +842,14 @@ atomic that was answered before the reset and whose line was not yet written bac
 is lost with the line's poison, so a later read of the line sees poison rather
 than stale data. The engine accepts no atomic while its copy is in reset.
 
+The home's answers to a reset carry the home slice's node in ``src``. A line read
+that the home has not yet served is dropped with the reset, and its line was
+never held, so it is not poisoned. Read data on ``hs_far_rdata`` that was not
+taken before the reset is dropped as well. An atomic that the home offers on
+``hs_far_req`` and that the engine has not taken is not yet delivered. It stays
+offered through the reset, is accepted from the first cycle after it, and takes
+its place in the order of its line after the atomics answered by the reset.
+
 Where requests meet
 -------------------
 

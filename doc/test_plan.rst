@@ -315,10 +315,12 @@ far_quiesce        Far atomics from local and remote clusters in flight while
 far_close          An atomic in the cycle its chain closes, the write-back bound
                    after ``hs_line_wanted``, and reads meeting write-backs in
                    one cycle (DR2, DR3).
-far_reset          Reset of one copy during chains. The home answers the open
-                   atomics, poisons and releases the held lines, the other
-                   sockets' engines are untouched, and the line reads as
-                   poisoned until the home rewrites it (R6).
+far_reset          Reset of one copy during chains and cluster traffic. The home
+                   answers the open atomics, poisons and releases the held
+                   lines, an atomic offered across the reset is accepted in the
+                   first cycle after it, the other sockets' engines are
+                   untouched, and the line reads as poisoned until the home
+                   rewrites it (R6).
 far_off            The build with ``FAR_ENABLE`` at 0 answers every atomic
                    ``RspUnsupported`` and touches no memory.
 ================== ==============================================================

@@ -108,6 +108,8 @@ class tb_home;
   bit far_starved[line_addr_t];
   longint far_accepts[$];  // acceptance cycles while measuring
   bit far_measure = 1'b0;
+  bit far_was_reset = 1'b0;
+  longint far_reset_accept = -1;  // first transfer on hs_far_req after the last reset
   int unsigned far_reads = 0;
   int unsigned far_write_backs = 0;
   int unsigned far_both = 0;
@@ -586,6 +588,7 @@ class tb_home;
       if (far_wanted_at.exists(item.line) && far_wanted_at[item.line] == cycle)
         far_wanted_same[item.line] = key;
     end
+    if (far_was_reset && far_reset_accept < 0) far_reset_accept = cycle;
     if (far_measure) far_accepts.push_back(cycle);
   endfunction
 
@@ -782,11 +785,32 @@ class tb_home;
     far_wanted_at.delete();
     far_wanted_key.delete();
     far_wanted_same.delete();
-    far_rsp_pending = 1'b0;
-    far_wb_pending  = 1'b0;
+    far_rsp_pending  = 1'b0;
+    far_wb_pending   = 1'b0;
+    far_was_reset    = 1'b1;
+    far_reset_accept = -1;
     far_model.reset_answer();
     foreach (far_model.image[line])
     far_model.home_write(line, env.mem.read_actual(line), env.mem.poisoned.exists(line));
+  endfunction
+
+  // What keeps the engine side from going quiet
+  function void far_describe();
+    foreach (far_held[line])
+    if (far_held[line])
+      $display("[%0d] home %0d.%0d: far line %h held, data %s", env.cycle, socket, slice, line,
+               far_data_sent[line] ? "sent" : "not sent");
+    foreach (far_waits[i])
+    $display("[%0d] home %0d.%0d: far read id %0d of line %h waits since %0d", env.cycle, socket,
+             slice, far_waits[i].id, far_waits[i].line, far_waits[i].since);
+    foreach (far_returns[i])
+    $display("[%0d] home %0d.%0d: far data id %0d of line %h due %0d", env.cycle, socket, slice,
+             far_returns[i].rdata.id, far_returns[i].line, far_returns[i].due);
+    foreach (far_model.open[key])
+    $display("[%0d] home %0d.%0d: far atomic %0d.%0d tag %0d at %h open since %0d", env.cycle,
+             socket, slice, far_model.open[key].req.src.socket, far_model.open[key].req.src.agent,
+             far_model.open[key].req.tag, far_model.open[key].req.addr,
+             far_model.open[key].accepted);
   endfunction
 
   // A line that no chain holds and no atomic waits for may be changed by the home.

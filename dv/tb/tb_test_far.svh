@@ -118,7 +118,16 @@ class tb_test_far;
         waited += 8;
       end
     end while (!quiet && waited < limit && !env.finished);
-    if (!quiet) env.error($sformatf("far atomics still open %0d cycles on", limit));
+    if (!quiet) begin
+      for (int s = 0; s < cfg.num_sockets; s++)
+        for (int h = 0; h < NumHomeSlices; h++) begin
+          if (env.far_req_q[s][h].size() != 0)
+            $display("[%0d] home %0d.%0d: %0d far atomics not delivered", env.cycle, s, h,
+                     env.far_req_q[s][h].size());
+          env.homes[s][h].far_describe();
+        end
+      env.error($sformatf("far atomics still open %0d cycles on", limit));
+    end
   endtask
 
   task wait_data(tb_home home, line_addr_t line, output longint when);
@@ -494,19 +503,55 @@ class tb_test_far;
     summary();
   endtask
 
-  // Reset of one copy during chains
+  // Injected atomics answered and their lines written back, while cluster
+  // traffic may keep other lines busy
+  task wait_injected_done(int unsigned socket, line_addr_t lines[$], int unsigned limit);
+    int unsigned waited;
+    bit done;
+    waited = 0;
+    do begin
+      done = 1'b1;
+      for (int h = 0; h < NumHomeSlices; h++)
+        if (env.far_direct[socket][h].num() != 0) done = 1'b0;
+      foreach (lines[i])
+        if (env.homes[socket][tb_slice_of(tb_line_base(lines[i]))].far_is_held(lines[i]))
+          done = 1'b0;
+      if (!done) begin
+        env.wait_cycles(8);
+        waited += 8;
+      end
+    end while (!done && waited < limit && !env.finished);
+    if (!done) begin
+      for (int h = 0; h < NumHomeSlices; h++) env.homes[socket][h].far_describe();
+      env.error($sformatf("injected far atomics of socket %0d still open %0d cycles on", socket,
+                          limit));
+    end
+  endtask
+
+  // Reset of one copy during chains and cluster traffic
   task far_reset();
     int unsigned target;
     int unsigned other;
     line_addr_t victim;
+    line_addr_t lines[$];
+    bit own_line[line_addr_t];
     bit found;
+    bit first_cycle;
     int unsigned waited;
     int unsigned by_home;
+    longint reset_end;
     paddr_t addr;
     tb_home home;
     if (!need_engine(1'b1)) return;
     target = non_master(0);
     other  = non_master(1);
+    for (int i = 0; i < 12; i++)
+      for (int h = 0; h < NumHomeSlices; h++) begin
+        line_addr_t line;
+        line = tb_line_of(far_addr(target, h, i, 0));
+        own_line[line] = 1'b1;
+        lines.push_back(line);
+      end
     env.wait_cycles(1200);
     cfg.traffic_permille = 60;
     env.set_traffic(1'b1);
@@ -515,6 +560,8 @@ class tb_test_far;
         inject(random_atomic(far_addr(target, h, i % 12, 0)));
         if (other != target) inject(random_atomic(far_addr(other, h, i % 12, 0)));
       end
+
+    // A line of the injected set, held and still waiting for its data
     found  = 1'b0;
     waited = 0;
     while (!found && waited < 4000 && !env.finished) begin
@@ -522,7 +569,7 @@ class tb_test_far;
       waited++;
       for (int h = 0; h < NumHomeSlices; h++)
       foreach (env.homes[target][h].far_held[line])
-      if (!found && env.homes[target][h].far_held[line] &&
+      if (!found && own_line.exists(line) && env.homes[target][h].far_held[line] &&
           !env.homes[target][h].far_data_sent[line]) begin
         found  = 1'b1;
         victim = line;
@@ -533,7 +580,22 @@ class tb_test_far;
       return;
     end
     env.reset_socket(target, 8);
-    wait_far_quiet(20000);
+
+    // The injected queues are still full, so an atomic waits at every slice
+    // in the first cycle after the reset.
+    reset_end = env.cycle;
+    env.wait_cycles(4);
+    first_cycle = 1'b0;
+    for (int h = 0; h < NumHomeSlices; h++)
+      if (env.homes[target][h].far_reset_accept >= 0 &&
+          env.homes[target][h].far_reset_accept <= reset_end + 1)
+        first_cycle = 1'b1;
+    if (!first_cycle)
+      env.error($sformatf(
+                "no far atomic was accepted in the first cycle after the reset of socket %0d", target
+                ));
+
+    wait_injected_done(target, lines, 20000);
     if (!env.mem.poisoned.exists(victim))
       env.error($sformatf("line %h held at the reset was not poisoned", victim));
 
@@ -541,11 +603,17 @@ class tb_test_far;
     addr = tb_line_base(victim);
     home = env.homes[tb_socket_of(addr)][tb_slice_of(addr)];
     inject(atomic(addr, AmoAdd, Size8, operand_t'(5), '0));
-    wait_far_quiet(4000);
+    wait_injected_done(target, lines, 4000);
+    if (!home.far_between_chains(victim))
+      env.error($sformatf("line %h is still in a chain after its atomics", victim));
     home.far_home_write(victim, {16{$urandom}}, 1'b0);
     inject(atomic(addr, AmoAdd, Size8, operand_t'(6), '0));
-    wait_far_quiet(4000);
+    wait_injected_done(target, lines, 4000);
+    if (env.mem.poisoned.exists(victim))
+      env.error($sformatf("line %h is still poisoned after the home rewrote it", victim));
+
     env.set_traffic(1'b0);
+    wait_far_quiet(20000);
     env.wait_quiet(40000);
     summary();
     by_home = 0;
