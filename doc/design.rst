@@ -472,11 +472,40 @@ behave as the wrapper's behavioural array does.
    * - slack of the oldest-eligible pick
      - +1,978 ps
      - ``sta``, paths to the pick register
+   * - ``pls_far`` alone: cells, flops, area incl. macros
+     - 59,265, 9,146, 9,352 um²
+     - ``make synth DESIGN=pls_far_syn``
+   * - ``pls_far`` alone: macros
+     - 5 ``fakeregfile_64x64`` (payload, 64 x 282 bits)
+     - ``make synth DESIGN=pls_far_syn``
+   * - ``pls_far`` alone: worst and total negative slack
+     - +1,690 ps, 0 ps
+     - ``make synth DESIGN=pls_far_syn``
 
 The slow-corner timing of the whole ``pls_top`` netlist has not yet completed,
-so no top-level slack is given here, and the far ALU, far tag compare, intake
-classification, messenger round robin and stop acknowledgement tree have not
-been checked against the period.
+so no top-level slack is given here, and the intake classification, messenger
+round robin and stop acknowledgement tree have not been checked against the
+period.
+
+The far-atomics engine is timed alone behind ``syn/pls_far_syn.sv``, with the
+file list ``syn/pls_far_syn.f`` given to the config as ``PLS_FILES``. Every
+path meets the period with more than half of it to spare, so the engine has
+no extra pipeline stage:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 20
+
+   * - path
+     - slack
+   * - arrival register to ``hs_far_req`` ready (600 ps output delay)
+     - +1,690 ps
+   * - arrival line through the step tag compare and the forward select to the payload read enable
+     - +1,984 ps
+   * - ALU stage register through ``pls_alu`` to the merge stage
+     - +2,010 ps
+   * - ``hs_far_rsp`` ready to the response register
+     - +2,010 ps
 
 The 65 macros are the four root-port hold buffers (16 x 629 bits, 14 macros
 each) and the intake payload (16 x 378 bits, 9 macros). Most flops sit in the
