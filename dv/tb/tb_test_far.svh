@@ -582,7 +582,9 @@ class tb_test_far;
     env.reset_socket(target, 8);
 
     // The injected queues are still full, so an atomic waits at every slice
-    // in the first cycle after the reset.
+    // in the first cycle after the reset. The bound allows one cycle more,
+    // because this task and the environment step share a clock edge and may
+    // run in either order.
     reset_end = env.cycle;
     env.wait_cycles(4);
     first_cycle = 1'b0;
