@@ -334,14 +334,20 @@ Regulator
 ``pls_reg`` keeps a lock bucket and a quiesce bucket per tenant. Levels, rates,
 depths and modes are all flops. A sweep visits one tenant per cycle in three
 stages: it samples the tenant's levels and settings, computes the refill as the
-smaller of the rate and the room below the depth, and adds the refill to the
-level. A charge that lands between the sample and the add only lowers the level,
-so the refill can never lift a level past its depth. Each bucket kind has one
-adder for the sweep and one for the charge (a grant for the lock bucket, the end
-of a tenure for the quiesce bucket). When the charge names the tenant that the
-sweep is adding to in that cycle, the charge joins the sweep's adder as a third
-operand, so the two never write one level in the same cycle and neither is lost.
-The charges from the sequencer are registered before use.
+smaller of the rate and the room below the depth, and writes the sampled level
+plus the refill back. Each bucket kind has one adder for the sweep and one for
+the charge (a grant for the lock bucket, the end of a tenure for the quiesce
+bucket). The charges from the sequencer are registered before use.
+
+A charge that lands in the cycle of the sample or in the two cycles after it
+still lowers the stored level at once, and it is also collected for the
+tenant in flight. The sweep's adder takes the sampled level, the refill and the
+collected charges together and saturates once. Adding the refill to the stored
+level instead would give a wrong result at the minimum, where part of the
+charge has already been clipped away. A charge can only lower the level, so
+the refill computed from the sample never lifts a level past its depth. When the
+charge names the tenant whose refill lands in that cycle, it goes only to the
+sweep's adder, so the two never write one level in the same cycle.
 
 The levels carry six fraction bits, one 64th of a token, because the sweep comes
 back to a tenant every 64 cycles. A rate is then added once per visit unscaled,

@@ -14,8 +14,9 @@ module pls_reg
 );
 
   if (ENABLE) begin : g_regulator
-    // Two guard bits hold a level plus a refill and minus a charge
+    // Two guard bits hold a level plus a refill and minus three charges
     typedef logic signed [LevelW+1:0] wide_t;
+    typedef logic [LevelW-1:0] charge_t;  // two charges of up to 2^30 each
 
     localparam level_t LevelMax = {1'b0, {(LevelW - 1) {1'b1}}};
     localparam level_t LevelMin = {1'b1, {(LevelW - 1) {1'b0}}};
@@ -114,11 +115,16 @@ module pls_reg
     level_t  [NumBuckets-1:0] sample_level_q;
     rate_t   [NumBuckets-1:0] sample_rate_q;
     depth_t  [NumBuckets-1:0] sample_depth_q;
+    charge_t [NumBuckets-1:0] sample_charge_q;  // charges since the sample
     logic                     refill_valid_q;
     tenant_t                  refill_tenant_q;
+    level_t  [NumBuckets-1:0] refill_base_q;
     level_t  [NumBuckets-1:0] refill_q;
+    charge_t [NumBuckets-1:0] refill_charge_q;
 
     level_t  [NumBuckets-1:0] refill;
+    charge_t [NumBuckets-1:0] sweep_charge;
+    charge_t [NumBuckets-1:0] sample_charge;
 
     always_comb begin
       for (int unsigned b = 0; b < NumBuckets; b++) begin
@@ -126,6 +132,19 @@ module pls_reg
         headroom = (wide_t'(sample_depth_q[b]) <<< LevelFracW) - wide_t'(sample_level_q[b]);
         refill[b] = (headroom < wide_t'(sample_rate_q[b])) ? level_t'(headroom) :
             level_t'(sample_rate_q[b]);
+      end
+    end
+
+    // The refill lands on the sampled level less every charge to the tenant
+    // since the sample, saturated once. Adding it to the stored level instead
+    // would lose the part of a charge clipped at the minimum.
+    always_comb begin
+      for (int unsigned b = 0; b < NumBuckets; b++) begin
+        sweep_charge[b] = (charge_on[b] && charge_tenant[b] == sweep_q) ?
+            charge_t'(charge_amount[b]) : '0;
+        sample_charge[b] = sample_charge_q[b] +
+            ((charge_on[b] && charge_tenant[b] == sample_tenant_q) ?
+            charge_t'(charge_amount[b]) : '0);
       end
     end
 
@@ -137,9 +156,12 @@ module pls_reg
         sample_level_q  <= '0;
         sample_rate_q   <= '0;
         sample_depth_q  <= '0;
+        sample_charge_q <= '0;
         refill_valid_q  <= 1'b0;
         refill_tenant_q <= '0;
+        refill_base_q   <= '0;
         refill_q        <= '0;
+        refill_charge_q <= '0;
       end else begin
         sweep_q         <= sweep_q + 1'b1;
         sample_valid_q  <= 1'b1;
@@ -149,9 +171,12 @@ module pls_reg
           sample_rate_q[b]  <= cfg_q[b][sweep_q].rate;
           sample_depth_q[b] <= cfg_q[b][sweep_q].depth;
         end
+        sample_charge_q <= sweep_charge;
         refill_valid_q  <= sample_valid_q;
         refill_tenant_q <= sample_tenant_q;
+        refill_base_q   <= sample_level_q;
         refill_q        <= refill;
+        refill_charge_q <= sample_charge;
       end
     end
 
@@ -167,8 +192,8 @@ module pls_reg
         wide_t joined;
         charge_joins[b] = charge_on[b] && refill_valid_q && charge_tenant[b] == refill_tenant_q;
         joined = charge_joins[b] ? wide_t'(charge_amount[b]) : '0;
-        refill_level[b] =
-            saturate(wide_t'(level_q[b][refill_tenant_q]) + wide_t'(refill_q[b]) - joined);
+        refill_level[b] = saturate(wide_t'(refill_base_q[b]) + wide_t'(refill_q[b]) -
+                                   wide_t'(refill_charge_q[b]) - joined);
         charge_level[b] =
             saturate(wide_t'(level_q[b][charge_tenant[b]]) - wide_t'(charge_amount[b]));
       end

@@ -40,7 +40,8 @@ module pls_reg_chk
     // BUCKET MODEL
     // Written from the schedule in the design notes: the sweep samples tenant
     // n at cycle n mod 64 after reset, its refill lands two cycles later, and
-    // a charge lands one cycle after the sequencer reports it.
+    // a charge lands one cycle after the sequencer reports it. A charge that
+    // lands from the sample to the refill is taken from the refilled level.
     localparam longint LevelMax = 64'sd2147483647;
     localparam longint LevelMin = -64'sd2147483648;
 
@@ -98,8 +99,11 @@ module pls_reg_chk
         view_tenant_q <= '0;
         model_ready_q <= 1'b0;
       end else begin
-        longint change [NumBuckets][NumTenants];
-        logic   touched[NumBuckets][NumTenants];
+        longint change[NumBuckets][NumTenants];
+        logic touched[NumBuckets][NumTenants];
+        longint charge[NumBuckets];
+        tenant_t charge_tenant[NumBuckets];
+        logic charge_on[NumBuckets];
 
         for (int b = 0; b < NumBuckets; b++) begin
           for (int t = 0; t < NumTenants; t++) begin
@@ -108,22 +112,19 @@ module pls_reg_chk
           end
         end
 
-        // Refill that lands now
-        if (refill_valid_pipe[1]) begin
-          for (int b = 0; b < NumBuckets; b++) begin
-            change[b][refill_tenant_pipe[1]] += refill_pipe[1][b];
-            touched[b][refill_tenant_pipe[1]] = 1'b1;
-          end
-        end
-
         // Charges that land now
-        if (grant_q && is_on(model_mode[BucketLock][grant_tenant_q])) begin
-          change[BucketLock][grant_tenant_q] -= 64'(1) << LevelFracW;
-          touched[BucketLock][grant_tenant_q] = 1'b1;
-        end
-        if (tenure_q && is_on(model_mode[BucketQuiesce][tenure_tenant_q])) begin
-          change[BucketQuiesce][tenure_tenant_q] -= longint'(tenure_cycles_q) <<< LevelFracW;
-          touched[BucketQuiesce][tenure_tenant_q] = 1'b1;
+        charge_on[BucketLock] = grant_q && is_on(model_mode[BucketLock][grant_tenant_q]);
+        charge_tenant[BucketLock] = grant_tenant_q;
+        charge[BucketLock] = 64'(1) << LevelFracW;
+        charge_on[BucketQuiesce] = tenure_q && is_on(model_mode[BucketQuiesce][tenure_tenant_q]);
+        charge_tenant[BucketQuiesce] = tenure_tenant_q;
+        charge[BucketQuiesce] = longint'(tenure_cycles_q) <<< LevelFracW;
+
+        for (int b = 0; b < NumBuckets; b++) begin
+          if (charge_on[b]) begin
+            change[b][charge_tenant[b]] -= charge[b];
+            touched[b][charge_tenant[b]] = 1'b1;
+          end
         end
 
         for (int b = 0; b < NumBuckets; b++) begin
@@ -134,13 +135,29 @@ module pls_reg_chk
           end
         end
 
-        // Refill computed from the sampled level, one stage before it lands
+        // Refill that lands now, on the refilled sample less the charges
+        // since the sample, with no clipping in between
+        if (refill_valid_pipe[1]) begin
+          for (int b = 0; b < NumBuckets; b++) begin
+            longint landed;
+            landed = refill_pipe[1][b];
+            if (charge_on[b] && charge_tenant[b] == refill_tenant_pipe[1]) landed -= charge[b];
+            model_level[b][refill_tenant_pipe[1]] <= clamp(landed);
+          end
+        end
+
+        // Sampled level plus its refill, charged as it goes down the pipe
         for (int b = 0; b < NumBuckets; b++) begin
           longint room;
+          longint refilled;
           room = (longint'(model_depth[b][sweep]) <<< LevelFracW) - model_level[b][sweep];
-          refill_pipe[0][b] <= (room < longint'(model_rate[b][sweep])) ? room :
-              longint'(model_rate[b][sweep]);
-          refill_pipe[1][b] <= refill_pipe[0][b];
+          refilled = model_level[b][sweep] + ((room < longint'(model_rate[b][sweep])) ? room :
+              longint'(model_rate[b][sweep]));
+          if (charge_on[b] && charge_tenant[b] == sweep) refilled -= charge[b];
+          refill_pipe[0][b] <= refilled;
+          refilled = refill_pipe[0][b];
+          if (charge_on[b] && charge_tenant[b] == refill_tenant_pipe[0]) refilled -= charge[b];
+          refill_pipe[1][b] <= refilled;
         end
         refill_tenant_pipe[0] <= sweep;
         refill_tenant_pipe[1] <= refill_tenant_pipe[0];

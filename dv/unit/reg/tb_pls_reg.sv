@@ -365,6 +365,7 @@ module tb_pls_reg;
     regcfg.write_data <= data;
     writes++;
     cfg_settle_until[t] = cycle + CfgSettle;
+    if (trace_on) $display("cycle %0d tenant %0d write %s %h", cycle, t, field.name(), data);
     case (field)
       FieldLockRate: bucket[t][BucketLock].next_rate = int'(data[RateW-1:0]);
       FieldLockDepth: bucket[t][BucketLock].next_depth = int'(data[DepthW-1:0]);
@@ -387,23 +388,25 @@ module tb_pls_reg;
     bucket_field_e field;
     t = tenant_t'($urandom % tenant_span);
     field = bucket_field_e'($urandom % 5);
+    // The model takes a mode at once, and the refill can cross zero a cycle
+    // later, so a mode is held off the sweep like a rate.
+    if (near_sweep(t, cycle)) return;
     if (field == FieldMode) begin
       if (cycle < quiet_until[t] || cycle < mode_free_from[t]) return;
       write_field(t, field, $urandom);
       return;
     end
-    if (near_sweep(t, cycle)) return;
     if (field inside {FieldLockRate, FieldQuiesceRate})
       write_field(t, field, random_rate() | ($urandom << RateW));
     else write_field(t, field, random_depth() | ($urandom << DepthW));
   endfunction
 
-  // Directed writes go first, a rate or depth only away from its tenant's sweep.
+  // Directed writes go first, and only away from their tenant's sweep.
   function automatic bit draw_directed();
     write_t head;
     if (directed.size() == 0) return 1'b0;
     head = directed[0];
-    if (head.field != FieldMode && near_sweep(head.tenant, cycle)) return 1'b1;
+    if (near_sweep(head.tenant, cycle)) return 1'b1;
     if (head.field == FieldMode &&
         (cycle < quiet_until[head.tenant] || cycle < mode_free_from[head.tenant]))
       return 1'b1;
