@@ -22,7 +22,12 @@ def load():
     with open(ROOT / SOURCE, "rb") as handle:
         spec = tomllib.load(handle)
     regs = spec["register"]
+    by_name = {reg["name"]: reg for reg in regs}
     for reg in regs:
+        if "fields_of" in reg:
+            if reg["fields_of"] not in by_name or "fields" in reg:
+                sys.exit(f"{reg['name']}: bad fields_of")
+            reg["fields"] = by_name[reg["fields_of"]]["fields"]
         reg.setdefault("count", 1)
         reg.setdefault("stride", 4)
         for key in ("window", "regulator", "volatile"):
@@ -136,6 +141,9 @@ def sv_package(spec, regs):
         if reg["count"] > 1:
             out.append(f"  localparam int unsigned {name}Entries = {reg['count']};")
             out.append(f"  localparam int unsigned {name}Stride = {reg['stride']};")
+        # A register that borrows another's fields uses that register's constants
+        if "fields_of" in reg:
+            continue
         if len(reg["fields"]) > 1 or reg["fields"][0]["lsb"] != 0:
             for field in reg["fields"]:
                 out.append(f"  localparam int unsigned {name}{camel(field['name'])}Lsb = {field['lsb']};")
