@@ -7,15 +7,17 @@ class tb_test_regs;
   tb_test base;
   tb_apb apb;
 
-  // Register image each copy should hold, for the registers that only software changes
+  // Register image each copy should hold, for the registers that only software
+  // changes. A window register has one image per tenant.
   logic [31:0] shadow[MaxSockets][TbNumRegs];
+  logic [31:0] window_shadow[MaxSockets][NumTenants][TbNumRegs];
 
   function new(tb_test base);
     this.base = base;
     this.env = base.env;
     this.cfg = base.cfg;
     apb = new(env);
-    foreach (shadow[s, i]) shadow[s][i] = TbRegReset[i];
+    foreach (shadow[s]) reset_image(s);
   endfunction
 
   // REGISTER TABLE
@@ -45,10 +47,30 @@ class tb_test_regs;
     return {{8{strb[3]}}, {8{strb[2]}}, {8{strb[1]}}, {8{strb[0]}}};
   endfunction
 
+  // IMAGE
+  function void reset_image(int unsigned socket);
+    foreach (shadow[socket][i]) shadow[socket][i] = TbRegReset[i];
+    foreach (window_shadow[socket][t, i]) window_shadow[socket][t][i] = TbRegReset[i];
+  endfunction
+
+  function int unsigned selected(int unsigned socket);
+    return shadow[socket][reg_index("TENANT_INDEX")] % NumTenants;
+  endfunction
+
+  function logic [31:0] image(int unsigned socket, int i);
+    if (is_window(i)) return window_shadow[socket][selected(socket)][i];
+    return shadow[socket][i];
+  endfunction
+
+  function void set_image(int unsigned socket, int i, logic [31:0] value);
+    if (is_window(i)) window_shadow[socket][selected(socket)][i] = value;
+    else shadow[socket][i] = value;
+  endfunction
+
   // Value a register reads on this build, given what software last left in it
   function logic [31:0] expected_value(int unsigned socket, int i);
     if (is_regulator(i) && !cfg.reg_enable) return '0;
-    return shadow[socket][i];
+    return image(socket, i);
   endfunction
 
   // ACCESS HELPERS
@@ -56,7 +78,7 @@ class tb_test_regs;
     int i;
     i = reg_index(name);
     apb.write_ok(socket, TbRegOffset[i], data);
-    if (TbRegAccess[i] == 0) shadow[socket][i] = data & TbRegWritable[i];
+    if (TbRegAccess[i] == 0) set_image(socket, i, data & TbRegWritable[i]);
   endtask
 
   task read_reg(int unsigned socket, string name, output logic [31:0] data);
@@ -178,6 +200,9 @@ class tb_test_regs;
              cfg.num_sockets * NumClusters, env.model.grants_measured,
              env.model.worst_wait_tenures, FairnessTenures, mean_waiting,
              100.0 * real'(quiesced) / real'(env.cycle - started), env.cycle - started);
+    $display("FIGURE use case 2 worst wait: %0d tenures (limit %0d), %0d grants to %0d requesters",
+             env.model.worst_wait_tenures, FairnessTenures, env.model.grants_measured,
+             cfg.num_sockets * NumClusters);
     if (env.model.grants_measured < cfg.num_sockets * NumClusters * locks_per_cluster)
       env.error($sformatf("only %0d of %0d locks were granted", env.model.grants_measured,
                           cfg.num_sockets * NumClusters * locks_per_cluster));
@@ -226,9 +251,9 @@ class tb_test_regs;
         apb.write(socket, TbRegOffset[i], value, error, strb);
         if (error) env.error($sformatf("write of %s on socket %0d got PSLVERR", TbRegName[i], socket));
         if (TbRegAccess[i] == 0)
-          shadow[socket][i] = (shadow[socket][i] & ~strobe_mask(strb)) |
-              (value & strobe_mask(strb) & TbRegWritable[i]);
-        else shadow[socket][i] = shadow[socket][i] & ~(value & strobe_mask(strb) & TbRegWritable[i]);
+          set_image(socket, i, (image(socket, i) & ~strobe_mask(strb)) |
+                    (value & strobe_mask(strb) & TbRegWritable[i]));
+        else set_image(socket, i, image(socket, i) & ~(value & strobe_mask(strb) & TbRegWritable[i]));
         apb.read_ok(socket, TbRegOffset[i], data);
         if (data !== expected_value(socket, i))
           env.error($sformatf("%s of socket %0d read %h after writing %h with strobes %b, expected %h",
@@ -243,14 +268,14 @@ class tb_test_regs;
       if (TbRegAccess[i] != 0 || TbRegName[i] == "TENANT_INDEX") continue;
       if (is_window(i)) continue;
       apb.write_ok(socket, TbRegOffset[i], TbRegReset[i]);
-      shadow[socket][i] = TbRegReset[i];
+      set_image(socket, i, TbRegReset[i]);
     end
     for (int t = 0; t < NumTenants; t++) begin
       select_tenant(socket, t);
       for (int i = 0; i < TbNumRegs; i++)
       if (is_window(i) && TbRegAccess[i] == 0) begin
         apb.write_ok(socket, TbRegOffset[i], TbRegReset[i]);
-        shadow[socket][i] = TbRegReset[i];
+        set_image(socket, i, TbRegReset[i]);
       end
     end
     select_tenant(socket, 0);
@@ -338,7 +363,7 @@ class tb_test_regs;
     env.wait_cycles(3);
     v.rst_n = 1'b1;
     env.in_reset[target] = 1'b0;
-    foreach (shadow[target][i]) shadow[target][i] = TbRegReset[i];
+    reset_image(target);
     apb.read_ok(target, offset("IRQ_ENABLE"), data);
     if (data !== '0) env.error($sformatf("IRQ_ENABLE read %h in the first cycle after a reset", data));
     check_all(target, 1'b0, "after a reset in mid-traffic");
@@ -468,8 +493,9 @@ class tb_test_regs;
       real measured;
       expected = real'(rates[i]) / real'(rate_sum);
       measured = total == 0 ? 0.0 : real'(got[i]) / real'(total);
-      $display("weighted_share: tenant %0d programmed %0.2f%% measured %0.2f%% error %0.2f%%", i,
-               100.0 * expected, 100.0 * measured, 100.0 * (measured - expected) / expected);
+      $display("FIGURE use case 2 share of tenant %0d over %0d cycles: %0.2f%% programmed %0.2f%%, error %0.2f%% (limit 5%%)",
+               i, window, 100.0 * measured, 100.0 * expected,
+               100.0 * (measured - expected) / expected);
       if (measured < 0.95 * expected || measured > 1.05 * expected)
         env.error($sformatf("tenant %0d took %0.2f%% of the quiesced cycles, programmed %0.2f%%", i,
                             100.0 * measured, 100.0 * expected));
@@ -529,8 +555,12 @@ class tb_test_regs;
       env.error($sformatf("%0d tenures ran while every lock was a trapped split lock",
                           env.model.tenures - tenures));
 
-    $display("isolation: victim %0.4f requests per cycle alone, ratio %0.4f beside a 1%% budget, %0.4f without a budget, %0.4f with split locks trapped",
-             alone, budgeted / alone, unbudgeted / alone, trapped / alone);
+    $display("isolation: victim %0.4f requests per cycle alone over %0d cycles", alone, window);
+    $display("FIGURE use case 3 victim throughput beside a 1%% budget: %0.2f%% of alone (limit 97%%)",
+             100.0 * budgeted / alone);
+    $display("FIGURE use case 3 victim throughput beside no budget: %0.2f%% of alone", 100.0 * unbudgeted / alone);
+    $display("FIGURE use case 3 victim throughput beside trapped split locks: %0.2f%% of alone, %0d tenures (limit 97%%, 0 tenures)",
+             100.0 * trapped / alone, env.model.tenures - tenures);
     if (budgeted < 0.97 * alone)
       env.error($sformatf("victim kept %0.2f%% of its throughput beside a 1%% budget", 100.0 * budgeted / alone));
     if (trapped < 0.97 * alone)
@@ -559,7 +589,8 @@ class tb_test_regs;
     end
     rate = real'(victim.completed - first) / real'(window);
     if (aggressor != null) begin
-      while (aggressor.lock_outstanding || aggressor.directed_q.size() != 0) env.wait_cycles(16);
+      while ((aggressor.lock_outstanding || aggressor.directed_q.size() != 0) && !env.finished)
+        env.wait_cycles(16);
     end
   endtask
 
@@ -569,6 +600,8 @@ class tb_test_regs;
     int unsigned master;
     logic [31:0] data;
     logic [31:0] count;
+    logic [31:0] low;
+    logic [31:0] high;
     master = cfg.master;
     requester = env.clusters[base.non_master(0)][6];
     env.wait_cycles(1200);
@@ -618,19 +651,58 @@ class tb_test_regs;
     read_reg(master, "ERR_COUNT", data);
     if (data !== '0) env.error("ERR_COUNT kept its count after the clear");
 
-    // Grant and quiesce counters of ordinary traffic
-    base.random_traffic(0, 3);
+    // Grant and quiesce counters of ordinary traffic. The lock rate is set
+    // first because random_traffic() hands out no lock budget at a rate of zero.
     cfg.lock_permille = 200;
     cfg.lock_tenants = 4;
+    base.random_traffic(0, 3);
     env.set_traffic(1'b1);
     base.wait_lock_budgets(80000);
     env.set_traffic(1'b0);
     env.wait_cycles(200);
     for (int t = 0; t < 4; t++) begin
+      longint counted;
       window_read(master, t, "TENANT_GRANTED", data);
       if (data != env.model.granted[t])
         env.error($sformatf("TENANT_GRANTED of tenant %0d read %0d, expected %0d", t, data,
                             env.model.granted[t]));
+      if (env.model.granted[t] == 0) env.error($sformatf("tenant %0d was never granted", t));
+      window_read(master, t, "TENANT_QUIESCED_LO", low);
+      read_reg(master, "TENANT_QUIESCED_HI", high);
+      counted = longint'({high, low});
+      if (counted == 0 || counted < env.model.quiesced[t] - 8 * env.model.granted[t] ||
+          counted > env.model.quiesced[t] + 8 * env.model.granted[t])
+        env.error($sformatf("TENANT_QUIESCED of tenant %0d reads %0d, the links show %0d over %0d tenures",
+                            t, counted, env.model.quiesced[t], env.model.granted[t]));
+    end
+
+    // Far atomics per slice and status, placed at the master's own slices
+    if (cfg.far_enable) begin
+      logic [31:0] slice_before[NumHomeSlices];
+      logic [31:0] ok_before;
+      int unsigned sent;
+      sent = 0;
+      for (int h = 0; h < NumHomeSlices; h++)
+      read_reg(master, $sformatf("FAR_SLICE_COUNT[%0d]", h), slice_before[h]);
+      read_reg(master, "FAR_STATUS_COUNT[0]", ok_before);
+      for (int h = 0; h < NumHomeSlices; h++)
+      for (int i = 0; i < 3 + 2 * h; i++) begin
+        base.far.inject(base.far.atomic(base.far.far_addr(master, h, i, 0), AmoAdd, Size8, 128'h1,
+                                        '0));
+        sent++;
+      end
+      base.far.wait_far_quiet(20000);
+      env.wait_cycles(50);
+      for (int h = 0; h < NumHomeSlices; h++) begin
+        read_reg(master, $sformatf("FAR_SLICE_COUNT[%0d]", h), data);
+        if (data - slice_before[h] != 32'(3 + 2 * h))
+          env.error($sformatf("FAR_SLICE_COUNT[%0d] moved by %0d for %0d atomics", h,
+                              data - slice_before[h], 3 + 2 * h));
+      end
+      read_reg(master, "FAR_STATUS_COUNT[0]", data);
+      if (data - ok_before != sent)
+        env.error($sformatf("FAR_STATUS_COUNT[0] moved by %0d for %0d atomics answered RspOk",
+                            data - ok_before, sent));
     end
 
     // Replays per link, moved only where the links saw one
@@ -658,6 +730,7 @@ class tb_test_regs;
       if (data !== '0) env.error($sformatf("BUCKET_MODE of tenant %0d reads %h without the regulator", t, data));
     end
     cfg.lock_tenants = 8;
+    cfg.lock_permille = 200;
     base.random_traffic(0, 3);
     env.set_traffic(1'b1);
     base.wait_lock_budgets(100000);
