@@ -193,8 +193,11 @@ isolation          Use case 3: a victim streams ordinary traffic alone, then
                    tenure). Prints the ratios.
 counters_irq       Two hold timeouts: the first error in the log, the later one
                    counted, the interrupt masked by its enable and cleared by
-                   writing one, the abort counter by cause. Grant counters per
-                   tenant and replay counters per link against the model.
+                   writing one, the abort counter by cause. Grant and quiesce
+                   counters per tenant and replay counters per link against
+                   the model, every tenant granted at least once, and far
+                   atomics placed at the master's slices counted per slice
+                   and as ``RspOk``.
 reg_off            The build without the regulator (list socket token
                    ``4:reg_off``): the regulator's registers read zero and
                    ignore writes, and tenants whose buckets would block are
@@ -373,14 +376,18 @@ Not yet covered
 
 * Far atomics beyond the unsupported-operation answer, because the engine is not
   yet built.
-* The counters of stale messages, stray completions, link-down events and far
-  atomics per slice and status are read by no test yet.
+* The counters of stale messages, stray completions, link-down events, the
+  abort causes other than the hold timeout, and the far-atomics statuses other
+  than ``RspOk`` are read by no top-level test yet. The register file's bound
+  checker compares every read of the stale, stray, abort, replay and far slice
+  counters with its own count of the events.
 * The system tests fairness, weighted_share and isolation have not finished a
   run, so their thresholds and time limits are unmeasured. policy, deny and
   counters_irq pass, and regs_reset_rw and reg_off fail.
-* A charge that meets the sweep on a bucket at its cap. The specification now
+* A charge that meets the sweep on a bucket at its cap. The specification
   takes such a charge from the refilled level, and the model follows it, but no
-  test aims at the cap.
+  test aims at the cap. The unit test ``charge`` covers the same rule at the
+  32-bit minimum.
 * Weighted tenant shares and the register file, because those units are not yet
   built.
 * Coverage collection and the formal run are not yet part of ``make test``.
