@@ -28,6 +28,21 @@ covered() {
   [[ "${COVERAGE:-0}" == 1 && "$1" == "$coverage_target" ]]
 }
 
+# Build slots shared by every run on the machine (PLS_BUILD_SLOTS, default 4).
+# A slot is a lock file held for the length of one build, so parallel runs in
+# other folders queue instead of filling the memory.
+take_slot() {
+  local slots=${PLS_BUILD_SLOTS:-4} i
+  while true; do
+    for ((i = 0; i < slots; i++)); do
+      exec {slot_fd}> "${TMPDIR:-/tmp}/pls_build_slot.$i"
+      flock -n "$slot_fd" && return 0
+      exec {slot_fd}>&-
+    done
+    sleep 10
+  done
+}
+
 # One build per socket count and variant named in the list
 build_one() {
   local target="$1"
@@ -52,12 +67,16 @@ build_one() {
     checkers=("$repo"/dv/chk/*.sv)
   fi
   mkdir -p "$out"
-  (cd "$repo" && verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+  take_slot
+  # Verilator writes the model and exits before the C++ compile, so its own
+  # process does not hold about 1 GB for the length of the build.
+  (cd "$repo" && verilator --cc --main --exe --timing --assert -Wno-fatal -Wno-lint -Wno-style \
       -O2 -j "$jobs" --output-groups $((jobs * 6)) --x-assign unique --x-initial unique \
       -GNUM_SOCKETS="$sockets" "${options[@]}" "${coverage[@]}" --top-module tb_top \
       -Irtl -Idv/tb -Idv/unit/far \
       -F "${PLS_RTL:-$repo/rtl}/pls.f" "${checkers[@]}" -f dv/tb/tb.f \
-      --Mdir "$out" -o tb_top) > "$out/build.log" 2>&1
+      --Mdir "$out" -o tb_top &&
+    make -C "$out" -f Vtb_top.mk -j "$jobs") > "$out/build.log" 2>&1
 }
 
 targets=()
