@@ -382,8 +382,14 @@ Not yet covered
   checker compares every read of the stale, stray, abort, replay and far slice
   counters with its own count of the events.
 * The system tests fairness, weighted_share and isolation have not finished a
-  run, so their thresholds and time limits are unmeasured. policy, deny and
-  counters_irq pass, and regs_reset_rw and reg_off fail.
+  run on a loaded machine, so their figures are unmeasured. They do not hang.
+  The four-socket testbench simulates about 350 cycles per CPU second, and the
+  three tests need about 100,000, 225,000 and 135,000 cycles, so they run
+  outside CI with time limits of an hour. Each prints its figures on lines
+  that begin with ``FIGURE``.
+* Use case 3 compares the victim's throughput in consecutive windows of one
+  run with the same seed. The victim's requests are drawn from the shared
+  random stream, so the two windows do not carry identical traffic.
 * A charge that meets the sweep on a bucket at its cap. The specification
   takes such a charge from the refilled level, and the model follows it, but no
   test aims at the cap. The unit test ``charge`` covers the same rule at the
