@@ -381,12 +381,13 @@ Not yet covered
   than ``RspOk`` are read by no top-level test yet. The register file's bound
   checker compares every read of the stale, stray, abort, replay and far slice
   counters with its own count of the events.
-* The system tests fairness, weighted_share and isolation have not finished a
-  run on a loaded machine, so their figures are unmeasured. They do not hang.
-  The four-socket testbench simulates about 350 cycles per CPU second, and the
-  three tests need about 100,000, 225,000 and 135,000 cycles, so they run
-  outside CI with time limits of an hour. Each prints its figures on lines
-  that begin with ``FIGURE``.
+* The system tests weighted_share and isolation have not finished a run on a
+  loaded machine, so their figures are unmeasured. They do not hang. The
+  four-socket testbench simulates about 450 cycles per CPU second, and the two
+  tests need about 225,000 and 135,000 cycles, so they run outside CI with time
+  limits of an hour. fairness, which needs about 110,000 cycles, passed with a
+  worst wait of 63 tenures in 244 s of CPU time. Each test prints its figures
+  on lines that begin with ``FIGURE``.
 * Use case 3 compares the victim's throughput in consecutive windows of one
   run with the same seed. The victim's requests are drawn from the shared
   random stream, so the two windows do not carry identical traffic.
