@@ -381,13 +381,13 @@ Not yet covered
   than ``RspOk`` are read by no top-level test yet. The register file's bound
   checker compares every read of the stale, stray, abort, replay and far slice
   counters with its own count of the events.
-* The system tests weighted_share and isolation have not finished a run on a
-  loaded machine, so their figures are unmeasured. They do not hang. The
-  four-socket testbench simulates about 450 cycles per CPU second, and the two
-  tests need about 225,000 and 135,000 cycles, so they run outside CI with time
-  limits of an hour. fairness, which needs about 110,000 cycles, passed with a
-  worst wait of 63 tenures in 244 s of CPU time. Each test prints its figures
-  on lines that begin with ``FIGURE``.
+* The system test weighted_share has not finished a run on a loaded machine,
+  so its shares are unmeasured. It does not hang. The four-socket testbench
+  simulates about 450 cycles per CPU second and the test needs about 225,000
+  cycles, so it runs outside CI with a time limit of an hour, like fairness
+  (110,000 cycles, 244 s of CPU time) and isolation (153,000 cycles, 332 s),
+  which pass. Each test prints its figures on lines that begin with
+  ``FIGURE``.
 * Use case 3 compares the victim's throughput in consecutive windows of one
   run with the same seed. The victim's requests are drawn from the shared
   random stream, so the two windows do not carry identical traffic.
