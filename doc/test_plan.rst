@@ -194,8 +194,11 @@ isolation          Use case 3: a victim streams ordinary traffic alone, then
                    tenure). Prints the ratios.
 counters_irq       Two hold timeouts: the first error in the log, the later one
                    counted, the interrupt masked by its enable and cleared by
-                   writing one, the abort counter by cause. Grant counters per
-                   tenant and replay counters per link against the model.
+                   writing one, the abort counter by cause. Grant and quiesce
+                   counters per tenant and replay counters per link against
+                   the model, every tenant granted at least once, and far
+                   atomics placed at the master's slices counted per slice
+                   and as ``RspOk``.
 reg_off            The build without the regulator (list socket token
                    ``4:reg_off``): the regulator's registers read zero and
                    ignore writes, and tenants whose buckets would block are
@@ -426,14 +429,25 @@ Not yet covered
 
 * Far atomics beyond the unsupported-operation answer, because the engine is not
   yet built.
-* The counters of stale messages, stray completions, link-down events and far
-  atomics per slice and status are read by no test yet.
-* The system tests fairness, weighted_share and isolation have not finished a
-  run, so their thresholds and time limits are unmeasured. policy, deny and
-  counters_irq pass, and regs_reset_rw and reg_off fail.
-* A charge that meets the sweep on a bucket at its cap. The specification now
+* The counters of stale messages, stray completions, link-down events, the
+  abort causes other than the hold timeout, and the far-atomics statuses other
+  than ``RspOk`` are read by no top-level test yet. The register file's bound
+  checker compares every read of the stale, stray, abort, replay and far slice
+  counters with its own count of the events.
+* The system test weighted_share has not finished a run on a loaded machine,
+  so its shares are unmeasured. It does not hang. The four-socket testbench
+  simulates about 450 cycles per CPU second and the test needs about 225,000
+  cycles, so it runs outside CI with a time limit of an hour, like fairness
+  (110,000 cycles, 244 s of CPU time) and isolation (153,000 cycles, 332 s),
+  which pass. Each test prints its figures on lines that begin with
+  ``FIGURE``.
+* Use case 3 compares the victim's throughput in consecutive windows of one
+  run with the same seed. The victim's requests are drawn from the shared
+  random stream, so the two windows do not carry identical traffic.
+* A charge that meets the sweep on a bucket at its cap. The specification
   takes such a charge from the refilled level, and the model follows it, but no
-  test aims at the cap.
+  test aims at the cap. The unit test ``charge`` covers the same rule at the
+  32-bit minimum.
 * Weighted tenant shares and the register file, because those units are not yet
   built.
 * Coverage collection and the formal run are not yet part of ``make test``.
