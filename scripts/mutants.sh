@@ -2,7 +2,8 @@
 # Apply each mutant of the tables (the drawn mutants and the planted faults) to a
 # copy of the RTL and run the test named in its row.
 # A mutant is killed when that test fails, its cycle watchdog included. A build
-# error, a time-out of the run or a line that no longer matches is not a kill.
+# error, a wall-clock time-out of the run or of a test, or a line that no longer
+# matches is not a kill.
 # A row whose test column starts with "waived:" or "equivalent:" is not run and
 # counts as neither.
 set -uo pipefail
@@ -41,8 +42,10 @@ run_one() {
     echo "FAIL $id: run timed out, not a kill" > "$dir/result"
   elif grep -qE '^FAIL .*(did not build|build failed|no body)' "$dir/run.log"; then
     echo "FAIL $id: build error, not a kill" > "$dir/result"
-  elif grep -qE '^FAIL ' "$dir/run.log"; then
+  elif grep -E '^FAIL ' "$dir/run.log" | grep -qvE 'timed out after|time limit of'; then
     echo "PASS $id killed by $test" > "$dir/result"
+  elif grep -qE '^FAIL ' "$dir/run.log"; then
+    echo "FAIL $id: only wall-clock time-outs, not a kill" > "$dir/result"
   elif grep -qE '^PASS ' "$dir/run.log"; then
     echo "FAIL $id survived $test" > "$dir/result"
   else
