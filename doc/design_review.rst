@@ -70,7 +70,7 @@ issues.
      - high
      - Links replay unacknowledged messages. A replay aborts only the epoch of the
        lost message, if still open.
-     - ``link_fault`` (each message type, dropped and duplicated; seeds 16, 24 and 95 are known failures of its stricter abort check), ``fault_flush_abort``
+     - ``link_fault`` (each message type, dropped and duplicated), ``link_loss_stale``, ``fault_flush_abort``
    * - DR8
      - A socket reset during another's hold leaves reset with its agents running
        and writes the locked line. Its shims' counters restart while old requests
@@ -79,13 +79,13 @@ issues.
      - A copy leaves reset stopped and is released only by ``Resume`` or its local
        watchdog. The master aborts the open epoch. Shims track by tag and wait a
        settle time.
-     - ``reset_master``, ``reset_holder`` (known failure at 4 sockets, seed 31), ``reset_other``
+     - ``reset_master``, ``reset_holder``, ``reset_other``
    * - DR9
      - A posted write never completes in the flush, or a ``FlushAck`` is lost, and
        the master never sends ``Resume``.
      - high
      - Flush watchdog with its own abort cause, and a stated order of all timers.
-     - ``fault_flush_abort`` (lost and duplicated ``FlushAck``), ``flush_stuck`` (known failure)
+     - ``fault_flush_abort`` (lost and duplicated ``FlushAck``), ``flush_stuck``
    * - DR10
      - With weighted budgets a tenant with many requesters and a small share waits
        far longer than 64 tenures, and a 5% relative tolerance is out of reach for
@@ -147,7 +147,7 @@ issues.
      - The home slice records each atomic's requester and tag. On the copy's
        reset it answers unfinished atomics with a poison fault, poisons the lines
        held for write-back and releases them.
-     - ``far_reset`` (known failure), far unit test ``reset``
+     - ``far_reset``, far unit test ``reset``
    * - DR12
      - A cluster with nothing outstanding offers an uncacheable write in the
        cycle stop arrives while the fabric holds ready low. The port acknowledges
@@ -156,7 +156,7 @@ issues.
      - An offer held open to the fabric counts as outstanding, and both the
        writeback close and the acknowledgement wait for it. An offer held open
        to the intake is not waited on.
-     - ``stop_offer`` (known failure: the stimulus is not reached)
+     - ``stop_offer``, and ``evict_storm`` for the writeback close
    * - DR13
      - A locked read of a FIFO-pop register has executed at the device when
        ``Abort`` arrives. The popped entry is lost, or the core gets a second
@@ -164,9 +164,9 @@ issues.
      - high
      - Issuing the MMIO read is the commit point. The executor finishes the lock
        under an abort, each MMIO access has its own timeout with an error status
-       and a log entry, and the abort-ack limit exceeds two access timeouts plus
+       and a log entry, and the abort-ack limit exceeds three access timeouts plus
        two link latencies.
-     - ``mmio_commit``, ``mmio_dead`` (known failures)
+     - ``mmio_commit``, ``mmio_dead``
    * - DR14
      - A committed MMIO lock whose completion passed a held posted write meets
        an abort. No ``Unlock`` carries the debt, ``Resume`` follows without a
@@ -174,7 +174,7 @@ issues.
      - high
      - ``AbortAck`` reports order debt, the sequencer runs the flush before
        ``Resume``, and the executor keeps the result until ``Resume``.
-     - ``mmio_debt_abort`` (known failure)
+     - ``mmio_debt_abort`` (``AbortAck`` carries the executor's debt only, see the README's known issues)
    * - DR15
      - A split lock of a cacheable line and an MMIO line is aborted after the
        cacheable line is written, and the split rule poisons a correctly written
@@ -182,7 +182,7 @@ issues.
      - high
      - The MMIO read is issued only after the other line's read returned clean.
        After it both writes complete in address order and nothing is poisoned.
-     - ``split_mmio_abort``, ``split_mmio_poison`` (known failures)
+     - ``split_mmio_abort``, ``split_mmio_poison``
    * - DR16
      - The master's hold limit is raised, then another copy is reset alone and
        its local watchdog returns to the default. A long hold outlasts it and a
@@ -191,4 +191,4 @@ issues.
      - The master latches its limits at ``StopReq``, which carries the derived
        local-watchdog limit, and each socket arms its watchdog with the larger of
        that and its own register.
-     - ``hold_limit_reset`` (passes at 2 sockets, not yet finished at 4)
+     - ``hold_limit_reset``

@@ -221,6 +221,7 @@ module pls_cshim
   // Held low through reset, before the first edge clears the flop
   assign stop.ack        = rst_n && ack_q;
   assign stop.flush_done = 1'b1;
+  assign stop.debt       = 1'b0;
 
   // The shim forwards flits unchanged, so its own node and the flush request
   // are not needed.

@@ -630,6 +630,7 @@ module pls_ioshim
   // Both are held low through reset, before the first edge clears the flops
   assign stop.ack        = rst_n && ack_q;
   assign stop.flush_done = rst_n && flush_done_q;
+  assign stop.debt       = rst_n && debt_q;
 
   // Levels and pool state are read by the bound checker only
   logic unused;

@@ -78,12 +78,14 @@ module pls_quiesce
   logic [NumStopAgents-1:0] flush;
   logic [NumStopAgents-1:0] ack;
   logic [NumStopAgents-1:0] flush_done;
+  logic [NumStopAgents-1:0] agent_debt;
 
   for (genvar a = 0; a < NumStopAgents; a++) begin : g_agent
     assign agent_stop[a].stop = stop[a];
     assign agent_stop[a].flush = flush[a];
     assign ack[a] = agent_stop[a].ack;
     assign flush_done[a] = agent_stop[a].flush_done;
+    assign agent_debt[a] = agent_stop[a].debt;
   end
 
   pls_quiesce_local u_local (
@@ -103,7 +105,7 @@ module pls_quiesce
       .holder_idle     (holder.idle),
       .abort_done      (holder.abort_done),
       .abort_committed (holder.abort_committed),
-      .abort_debt      (holder.abort_debt),
+      .abort_debt      (holder.abort_debt || (|agent_debt)),
       .abort_epoch     (holder.abort_epoch),
       .release_agents  (localwd.release_agents),
       .stopped         (localwd.stopped),

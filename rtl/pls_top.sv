@@ -347,6 +347,7 @@ module pls_top
     assign hs_stop_o[h] = agent_stop[AgentHomeBase+h].stop;
     assign agent_stop[AgentHomeBase+h].ack = hs_stop_ack_i[h];
     assign agent_stop[AgentHomeBase+h].flush_done = 1'b1;
+    assign agent_stop[AgentHomeBase+h].debt = 1'b0;
 
     if (FAR_ENABLE) begin : g_far
       pls_chan_if #(.T(far_rd_t)) far_rd ();

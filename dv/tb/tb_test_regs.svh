@@ -463,6 +463,7 @@ class tb_test_regs;
     longint got[4];
     longint total;
     longint window;
+    int unsigned budget_percent = 40;
     logic [31:0] low;
     logic [31:0] high;
     window = 200000;
@@ -470,9 +471,14 @@ class tb_test_regs;
     env.model.check_grant_bound = 1'b0;
     env.model.check_age_all_tenants = 1'b0;
     env.wait_cycles(1200);
+    void'($value$plusargs("budget_percent=%d", budget_percent));
     rate_sum = 0;
+
+    // The budgets must bind, so their sum stays below the quiesced fraction
+    // that saturating traffic reaches alone (about half the cycles at four
+    // sockets). Above it every tenant stays eligible and the shares even out.
     foreach (shares[i]) begin
-      rates[i] = (4096 * 70 / 100) * shares[i] / 100;
+      rates[i] = (4096 * budget_percent / 100) * shares[i] / 100;
       rate_sum += rates[i];
       set_buckets(i, 0, 0, rates[i], 128, 0, 1);
     end
