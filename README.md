@@ -81,13 +81,20 @@ The test command is `make ci` (CI runs it through `.ci/run`). It runs:
 | `make test` | Unit tests and the system tests at two and four sockets on fixed seeds, a build without the far-atomics engine at two sockets and one without the regulator at four. Prints `N passed, N failed`. A test named in `dv/tests/cases/known_failures.txt` that fails is reported as a known failure and does not count as failed. In CI the plain two-socket testbench is built with RTL coverage. |
 | `make coverage` | Merges the coverage of the last test run and reports RTL line and branch coverage against 90%. |
 | `make formal` | The SymbiYosys proofs of the arbiter's grant bound and single holder. |
-| `make mutants` | Applies each one-line RTL fault of the mutant table (`dv/mutants/mutants.tsv`, deliberate test bugs) to a copy of the RTL and runs its test. Waived rows are listed and not run. |
+| `make mutants` | Applies each one-line RTL fault of the drawn mutant table (`dv/mutants/mutants.tsv`) and of the planted-fault table (`dv/mutants/planted.tsv`), both deliberate test bugs, to a copy of the RTL and runs its test. A mutant is killed only by a failing check or the cycle watchdog, never by a build error or a wall-clock time-out. Waived rows are listed and not run. |
 
-Outside CI, `make model` runs the rumur models (Debian package `rumur`),
+Outside CI, `make long` runs the use case 2 and 3 tests at four sockets
+(`fairness`, `weighted_share`, `isolation`, about 5 to 11 minutes of processor
+time each), `make model` runs the rumur models (Debian package `rumur`),
 `make seeds` runs the stop, reset and link-fault tests on 20 fresh seeds each at
 two and four sockets, and `make synth` synthesizes the default build of
 `pls_top` at four sockets in the OpenROAD flow's ASAP7 platform and prints the
-slow-corner timing report (`scripts/syn_report.py`). The lock protocol model
+slow-corner timing report (`scripts/syn_report.py`). `make synth
+DESIGN=pls_far_syn PLS_FILES=$PWD/syn/pls_far_syn.f` (likewise `pls_reg_syn` and
+`pls_csr_syn`) synthesizes one unit through its flat-port shell in `syn/`.
+Testbench builds on one machine share four build slots (lock files in
+`$TMPDIR`, `PLS_BUILD_SLOTS`), so parallel runs queue instead of filling the
+memory. The lock protocol model
 covers three sockets with two agents and one requester each, every lock message,
 epochs, aborts, flushes, watchdog expiries, link losses as replays and one
 restart. The messenger models cover one link with drops, duplicates, one and two
