@@ -24,7 +24,7 @@ Unit boundaries
      - valid, ready and one flit of the type given as parameter
    * - ``pls_stop_if``
      - local stop controller and each of the 24 agents
-     - stop, ack, flush, flush_done
+     - stop, ack, flush, flush_done, and debt (a root port passed a completion over held posted writes in this stop)
    * - ``pls_msg_rx_if``
      - messenger and every consumer of lock messages
      - one valid and message per source socket, no ready

@@ -93,7 +93,7 @@ issues.
      - medium
      - Fairness and weighted shares are tested in separate runs, the weighted run
        with a few tenants of at least 5% share each.
-     - ``contention`` and ``fairness`` (all tenants eligible), ``weighted_share`` (neither has finished a run yet)
+     - ``contention`` and ``fairness`` (all tenants eligible), ``weighted_share`` (in ``make long``, a known failure: shares up to 6.93% off)
    * - DR11
      - The latency budget left out broadcast serialization and the split lock's
        second write.
@@ -174,7 +174,7 @@ issues.
      - high
      - ``AbortAck`` reports order debt, the sequencer runs the flush before
        ``Resume``, and the executor keeps the result until ``Resume``.
-     - ``mmio_debt_abort`` (``AbortAck`` carries the executor's debt only, see the README's known issues)
+     - ``mmio_debt_abort``, ``fault_flush_abort`` and ``flush_stuck`` at 4 sockets (``AbortAck`` carries the debt of the executor and of the root ports)
    * - DR15
      - A split lock of a cacheable line and an MMIO line is aborted after the
        cacheable line is written, and the split rule poisons a correctly written

@@ -452,9 +452,10 @@ class tb_test_regs;
   endtask
 
   // USE CASE 2, WEIGHTED SHARES
-  // Four tenants share 70% of all cycles as quiesce budget. Every requester
-  // saturates the lock with a random one of them, so each tenant is held to its
-  // rate and its share of the quiesced cycles follows the programmed share.
+  // Four tenants share a quiesce budget (+budget_percent, 40% of all cycles by
+  // default). Every requester saturates the lock with a random one of them, so
+  // each tenant is held to its rate and its share of the quiesced cycles
+  // follows the programmed share.
   task weighted_share();
     int unsigned shares[4] = '{40, 25, 20, 15};
     int unsigned rates[4];

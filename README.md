@@ -113,55 +113,55 @@ Debian to cache the testbench builds.
 |---|---|---|---|
 | use case 1, uncacheable single-line lock, link 100 cycles, home 16 cycles | 686 cycles | 720 cycles | `make test` (`latency` at 4 sockets) |
 | use case 1, uncacheable split-line lock | 710 cycles | 720 cycles | `make test` (`latency` at 4 sockets) |
+| use case 2, worst wait with all 64 requesters saturating and all tenants eligible | 63 tenures (512 grants, 109,569 cycles) | 64 tenures | `make long` (`fairness`) |
+| use case 2, each tenant's share of quiesced cycles over 200,000 cycles, budgets of 40, 25, 20 and 15% | 37.44, 25.55, 21.42 and 15.60% against 40, 25, 20 and 15% (errors -6.55, +2.50, +6.93 and +4.09%), budgets summing to 16% of the cycles; the test fails | within 5% of the programmed share | `make long` (`weighted_share`) |
+| use case 3, victim throughput beside back-to-back split locks on a 1% quiesce budget | 97.87% of its throughput alone (26.37% with no budget) | within 3% | `make long` (`isolation`) |
+| use case 3, the same split locks under trap policy | 98.78% of its throughput alone, no tenure | no quiesce | `make long` (`isolation`) |
 | use case 5, far atomics on distinct lines, one slice, home latency 16 | 1.000 per cycle (2,000 in 2,000 cycles) | 1 per cycle | `make test` (far unit test `rate`) |
 | use case 5, back-to-back same-line adds | 2.000 cycles each at the response, 1.992 at acceptance | 2 cycles | `make test` (far unit test `chain`) |
 | use case 5 at the top, distinct lines and same-line adds | 1.000 per cycle on each slice, 1.992 cycles per add (2 and 4 sockets) | 1 per cycle, 2 cycles | `make test` (`far_rate`, `far_chain`) |
-| use case 2, worst wait with all tenants eligible | not measured: `fairness` has not completed a run; `contention` passed at 2 and 4 sockets with its 64-tenure check | 64 tenures | `make test` (`fairness`, `contention`) |
-| use case 2, weighted shares over 200,000 cycles | not measured: `weighted_share` has not completed a run | within 5% | `make test` (`weighted_share`) |
-| use case 3, victim throughput with the aggressor | not measured: `isolation` has not completed a run | within 3% | `make test` (`isolation`) |
-| unit and system tests | system: 63 passed, 37 failed (all listed as known), 5 not finished; units: every unit test passed except the regulator's `charge` on seed 2 | all pass | `make test` |
-| RTL line and branch coverage | not measured: the CI run with coverage did not reach that stage | 90% | `make coverage` |
-| mutants drawn (24 of the 30) | 23 killed (far, root-port shim, messenger and arbiter rows by their unit tests, nine lock-path rows by the system mutant list), M13 waived | every one killed or proved equivalent, at most two waived | every one killed or proved equivalent, at most two waived | `make mutants` |
-| whole CI run (`make ci`) | not measured: one run was stopped after 90 minutes in the test stage, and the run made after the build changes had not finished its tests after 40 minutes | 30 minutes on 8 cores | `.ci/run` |
+| unit and system tests | 191 passed, 0 failed, 1 listed known failure: 109 system test lines at 2 and 4 sockets, with the builds without far atomics and without the regulator, and 83 unit tests | all pass | `make test` |
+| RTL line and branch coverage | 97.6% of lines (2,358 of 2,417) and 96.6% of branches (868 of 899) of the plain two-socket build. `pls_far_reject` (used only without far atomics) and the files that hold only packages or wiring (`pls_far`, `pls_quiesce`, three packages) have no coverage points | 90% | `make coverage` |
+| mutants, 30 drawn rows | 28 killed (far, root-port shim, messenger, arbiter and regulator rows by their unit tests, lock-path and register-file rows by the system test lists), M13 and M31 waived. M31 survived the measured CI run and was waived after it | every one killed or proved equivalent, at most two waived | `make mutants` |
+| planted faults (root-port shim order, messenger acknowledgement) | 4 of 4 killed (P01 to P03 by the root-port shim unit tests, P04 by the messenger unit test) | every one killed | `make mutants` |
+| whole CI run on 8 cores | 45.6 minutes (2,736 s): lint and elaboration 8, test 16, coverage and formal 1, mutants 21. Another simulation shared the machine during the run | 30 minutes | `.ci/run` |
+| fresh seeds of the stop, reset and link-fault tests | 18 of the 240 lines run, all at two sockets: 12 passed, 6 failed. The three `reset_other` failures were testbench and reference-model faults and the three `link_fault` failures a wrong test expectation. All six are fixed and their lines are in the fixed list | no new failure | `make seeds` (stopped after 18 lines) |
 | arbiter grant bound and single holder | 3 proofs, unbounded (abc pdr) | proved | `make formal` |
 | messenger models with the shared replay buffer and the InitAck wait | 3 configurations: 9,014, 480,583 and 100,616 states in 1, 29 and 5 s | pass, each under 5 minutes | `make model` |
-| lock path synthesized in ASAP7 (before the far engine, regulator and registers), 4 sockets | 326,845 cells, 52,109 flops, 48,842 um2, 65 fakeregfile_32x46 macros | none | `make synth` |
-| arbiter alone at 3.0 ns, slow corner | +1,738 ps worst slack | positive | `make synth DESIGN=pls_arb_syn` with a flat-port wrapper outside the repository |
-| far-atomics engine per slice | 9,423 flops and one 64 x 282-bit payload RAM | none | Yosys `stat` on `pls_far` alone |
-| regulator and register file | 10,014 and 2,722 flops, and 24,576 RAM bits in the register file | none | flop count in `make elab`'s netlist |
+| whole `pls_top` synthesized in ASAP7, 4 sockets | 727,401 cells, 100,842 flops, 104,349 um2, 65 fakeregfile_32x46 and 20 fakeregfile_64x64 macros, no array over 4,096 bits left in flops | none | `make synth` |
+| whole `pls_top` at 3.0 ns, slow corner | not measured: the timing run of the netlist did not report its worst slack in 105 minutes and was stopped | positive slack | `make synth` |
+| far-atomics engine alone at 3.0 ns, slow corner | +1,690 ps, no negative slack (tag compare and forward +1,984 ps, ALU +2,010 ps); 59,265 cells, 9,146 flops, 9,352 um2, 5 fakeregfile_64x64 | positive slack | `make synth DESIGN=pls_far_syn PLS_FILES=$PWD/syn/pls_far_syn.f` |
+| regulator alone at 3.0 ns, slow corner | +1,470 ps, no negative slack; 97,611 cells, 10,014 flops, 11,644 um2 | positive slack | `make synth DESIGN=pls_reg_syn PLS_FILES=$PWD/syn/pls_reg_syn.f` |
+| register file alone at 3.0 ns, slow corner | +1,280 ps, no negative slack; 106,720 cells, 15,027 flops, 13,572 um2 | positive slack | `make synth DESIGN=pls_csr_syn PLS_FILES=$PWD/syn/pls_csr_syn.f` |
+| arbiter alone at 3.0 ns, slow corner | +1,738 ps | positive slack | `make synth DESIGN=pls_arb_syn` with a flat-port wrapper outside the repository |
+
+The synthesis figures are of the RTL before three later changes: the trimmed
+root-port shim queues, the regulator's combined charge and refill, and the
+root-port debt in `AbortAck`. Those units were not synthesized again.
 
 ## Known issues
 
 Targets missed or not yet measured:
 
-- `make synth` completed only for the lock path (before the far-atomics engine, the regulator and the register file were added), and the slow-corner timing of the whole `pls_top` netlist did not finish, so the block has no slack figure. Only the arbiter was timed alone (+1,738 ps). The far ALU and tag compare, the intake's classification, the messenger's round robin, the stop acknowledgement tree, `pls_far`, `pls_reg` and `pls_csr` have no timing figure. `make pnr` has not been run.
-- CI is far over its 30-minute aim. The instrumented testbench builds dominate: coverage is now collected on the plain two-socket build only, and that change has not been through a full CI run.
-- RTL coverage has not been measured, because no CI run reached the coverage stage. The three proofs of `make formal` pass on the final sequencer and arbiter (run through `formal/run.sh`), and `make mutants` was run only on the rows that the results table names.
-- The mutants of `pls_reg` and `pls_csr` are not drawn yet, because the regulator's unit test `charge` fails on seed 2 and the register tests have not all passed. 24 of the 30 rows are drawn.
+- The slow-corner timing of the whole `pls_top` netlist has not finished in two attempts. The second synthesized the complete block in 2 hours (figures above), then ran 105 minutes in the flow's timing step without reporting a worst slack. The block has no top-level slack figure. The four units timed alone (arbiter, far-atomics engine, regulator, register file) meet 3,000 ps at the slow corner with at least +1,280 ps, so no path was pipelined. The intake, messenger, stop controller, executor and shims have no timing figure of their own. Layout has not been run.
+- CI took 45.6 minutes on 8 cores against its 30-minute aim, in two attempts. The 4-socket testbench builds (about 13 minutes) and the mutants that rebuild the two-socket testbench (about 21 minutes in all) dominate. The long use case 2 and 3 tests are outside CI (`make long`).
+- Use case 2 weighted shares miss the 5% tolerance, in three attempts. With the budgets summing to 70% and then 40% of the cycles they did not bind (52.5% and 31.0% of cycles quiesced), and the shares evened out to 28, 26, 26 and 20%. With 16% (15.3% quiesced) the shares are 37.44, 25.55, 21.42 and 15.60%, errors up to 6.93%. Whether the rest comes from the bucket depth of 128 cycles, smaller than one tenure's charge, or from the regulator has not been separated.
 
 Failing tests, listed in `dv/tests/cases/known_failures.txt`, which do not fail CI:
 
-- 32 of the new recovery, review-fix, register and far-atomics test lines fail, and four more have never finished. Every one is in `dv/tests/cases/known_failures.txt` with the first error it showed. The largest group ends with an agent still stopped after `Resume`, or without a socket's `AbortAck`, after a stop, hold or flush timeout (`stop_stuck_*`, `hold_stuck_*`, `flush_stuck`, `mmio_*`, `split_mmio_*`). Whether the recovery unit or the new tests' expectations are at fault has not been found.
-- `link_fault` at 4 sockets, seeds 16 and 24, and at 2 sockets, seed 95, fail the stricter abort check added to that test: a lost `LockReq` ended in an abort, and a lost `Unlock` did not abort its epoch. These lines passed before the check was added.
-- `reset_holder` at 4 sockets, seed 31, which passed before, now fails: a DMA read completion at a root port of the restarted socket matches no DMA read. The cause has not been found.
-- `regs_reset_rw` reads zero from a per-tenant regulator register after writing it, and `reg_off` finds a tenant never granted in the build without the regulator. Neither cause has been found.
-- `far_reset` at 2 and 4 sockets: after a copy's reset some far atomics stay open until the time-out. The engine and the home model have not been separated as the cause.
-- `traffic_quiesce` at 4 sockets, seed 41 (strict posted ordering, master on socket 3): the device holds the locked MMIO read's completion behind its posted writes while its root port is stopped, the access timeout ends the lock with `RspError`, and the late completion passes held writes with debt in a later epoch, which is resumed without a flush.
-- `stop_offer` and `evict_storm` do not reach their stimulus (no write was held at the fabric across the stop, and fewer evictions than required were offered), so DR12 and the writeback close rule have no passing top-level test.
-- `link_loss_stale` leaves locks of one socket open.
-- `reset_other` at 2 sockets, seed 32 (until now run only in the mutant list): a lock of requester 1 is answered `RspFaultAbort` where the reference model expects `RspOk`. It and `link_fault` at 2 sockets, seed 16, were taken out of the mutant list because they fail unmutated, so the system mutants run the other four tests of that list.
-- The regulator's unit test `charge` fails on seed 2: a charge that lands between the sweep's read and its refill of a level saturated at the 32-bit minimum is clipped before the refill is added, so the level ends one refill too high.
+- `traffic_quiesce` at 4 sockets, seed 41 (strict posted ordering, master on socket 3). A strict-posted device keeps a locked MMIO read's completion behind posted writes that its stopped root port no longer takes, so the read expires with `RspError`. The late completion then passes held writes with order debt in a later epoch, whose `Resume` leaves without a flush. The root-port shim should drop an executor completion that arrives after its epoch's `Resume`, and that is not built. The test's first error is a DMA request of socket 1 entering the fabric during a hold, and that has not been separated from the late completion.
+- `weighted_share` at 4 sockets, seed 64 (in `make long`, outside CI) fails as described above.
+- The mutant M31 (register file tally, written flag sampled outside a read's setup cycle) is waived, not killed. It differs only for a tally read whose setup phase follows the `TENANT_INDEX` write with no idle cycle, and the testbench's APB master always leaves one. A back-to-back APB test would kill it.
 
 Weaknesses found by probes and reasoning:
 
-- `AbortAck` reports the order debt that the holder's executor took with its MMIO completion, not the debt held by each socket's root-port shims as the architecture describes. The two agree because only the executor's completions create debt, but the root-port shims do not report their debt on the stop interface.
-- The abort-ack limit must exceed three MMIO access timeouts plus two link latencies (the executor's read, write and confirming read are each timed), one access timeout more than the architecture states.
+- The unit synthesis runs time port paths only against their input and output budgets. Paths that cross units at the top (the register file's APB decode runs on into the regulator's flops in the same cycle), the intake's classification, the messenger's round robin and the stop acknowledgement tree have no timing figure.
+- `isolation` compares consecutive windows of one run with the same seed, not two runs with identical victim traffic.
+- No top-level test reads the stale, unexpected, stray and link-down counters, the abort causes other than the hold timeout, or far-atomic statuses other than success. The register file's bound checker compares the counters it covers with their events.
+- The specification requires the abort-ack limit to exceed three MMIO access timeouts plus two link latencies (the executor's read, write and confirming read are each timed), one access timeout more than the architecture states. A flush phase that an abort interrupts is not run again, and the reference model accepts it as the flush the epoch's debt needs.
 - A chain head of the far-atomics engine that has waited 8 cycles behind other chains' forwards holds the slice's new arrivals until it is selected, so two busy lines can briefly stop a slice's intake.
 - The far-atomics engine's checker does not check that every accepted atomic is eventually answered. The unit tests' final drain covers it.
-- `link_loss_stale` depends on a race: it prints how many `LockReq` messages of already answered entries reached the master, and passes when that number is zero.
-- The root-port unit tests added to separate completion pushes from posted writes flowing behind an open read were not run against a planted fault, and the messenger's acknowledge-after-delivery check was not strengthened.
+- The messenger's planted fault P04 was run against the new acknowledgement check only, so that the old check would have missed it rests on reasoning.
 - Two restarts of one copy combined with a duplicated `InitAck` are not model-checked.
-- `make seeds` has not been run to completion.
-- The mutant M13 stays waived: it differs only when an executor access outlasts the abort-ack timeout, which the timer rules forbid, and eqy cannot prove it because the executor's fabric inputs are free in any wrapper.
-- Each root-port shim held about 6,100 flops in the lock-path synthesis, most of them in 2-deep FIFOs of full flits. Carrying only the fields that are used would save area.
-- The three ASAP7 register-file models in `syn/models` differ only in their sizes and could share one parameterised body.
+- The mutant M13 stays waived. No reachable difference was found by reasoning, it was not proved, and eqy on `pls_quiesce_local` cannot prove it because its abort inputs are free there.
+- The root-port shim queues now carry only the fields that vary, 426 flops fewer per shim counted from the field widths. The shim has not been synthesized again.
