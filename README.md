@@ -128,7 +128,7 @@ Debian to cache the testbench builds.
 | fresh seeds of the stop, reset and link-fault tests | 18 of the 240 lines run, all at two sockets: 12 passed, 6 failed. The three `reset_other` failures were testbench and reference-model faults and the three `link_fault` failures a wrong test expectation. All six are fixed and their lines are in the fixed list | no new failure | `make seeds` (stopped after 18 lines) |
 | arbiter grant bound and single holder | 3 proofs, unbounded (abc pdr) | proved | `make formal` |
 | messenger models with the shared replay buffer and the InitAck wait | 3 configurations: 9,014, 480,583 and 100,616 states in 1, 29 and 5 s | pass, each under 5 minutes | `make model` |
-| whole `pls_top` synthesized in ASAP7, 4 sockets | 727,401 cells, 100,842 flops, 104,349 um2, 65 fakeregfile_32x46 and 20 fakeregfile_64x64 macros, no array over 4,096 bits left in flops | none | `make synth` |
+| whole `pls_top` synthesized in ASAP7, 4 sockets | 727,401 cells, 100,842 flops, 104,349 um2, 65 fakeregfile_32x46 and 20 fakeregfile_64x64 macros from the RAM wrapper (the report was not searched for other arrays over 4,096 bits built from flops) | none | `make synth` |
 | whole `pls_top` at 3.0 ns, slow corner | not measured: the timing run of the netlist did not report its worst slack in 105 minutes and was stopped | positive slack | `make synth` |
 | far-atomics engine alone at 3.0 ns, slow corner | +1,690 ps, no negative slack (tag compare and forward +1,984 ps, ALU +2,010 ps); 59,265 cells, 9,146 flops, 9,352 um2, 5 fakeregfile_64x64 | positive slack | `make synth DESIGN=pls_far_syn PLS_FILES=$PWD/syn/pls_far_syn.f` |
 | regulator alone at 3.0 ns, slow corner | +1,470 ps, no negative slack; 97,611 cells, 10,014 flops, 11,644 um2 | positive slack | `make synth DESIGN=pls_reg_syn PLS_FILES=$PWD/syn/pls_reg_syn.f` |
