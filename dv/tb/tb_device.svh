@@ -59,8 +59,6 @@ class tb_device;
   tb_target targets[$];
   bit traffic_on = 1'b0;
   int unsigned dma_budget = 0;
-  longint read_forwarded[int];  // fabric tag of a DMA read, cycle it left
-  longint last_reset = -1;
 
   // STATISTICS
   int unsigned dma_writes = 0;
@@ -270,7 +268,6 @@ class tb_device;
                       ));
           nonposted[i].forwarded = 1'b1;
           nonposted[i].fabric_tag = int'(req.tag);
-          read_forwarded[int'(req.tag)] = env.cycle;
           return;
         end
       end
@@ -299,16 +296,8 @@ class tb_device;
           nonposted[i].fabric_tag == int'(data.tag)) begin
         nonposted[i].data_seen = 1'b1;
         nonposted[i].data = data.data;
-        read_forwarded.delete(int'(data.tag));
         return;
       end
-    end
-
-    // Data of a read forwarded before this copy's reset is taken and dropped
-    // by the shim, and its record went with the reset.
-    if (read_forwarded.exists(int'(data.tag)) && read_forwarded[int'(data.tag)] < last_reset) begin
-      read_forwarded.delete(int'(data.tag));
-      return;
     end
     env.error(
         $sformatf(
@@ -510,7 +499,6 @@ class tb_device;
 
   // CYCLE
   function void step();
-    if (env.in_reset[socket]) last_reset = env.cycle;
     while (cpl_wait.ready(
         env.cycle
     )) begin
