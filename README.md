@@ -157,6 +157,7 @@ Weaknesses found by probes and reasoning:
 
 - The unit synthesis runs time port paths only against their input and output budgets. Paths that cross units at the top (the register file's APB decode runs on into the regulator's flops in the same cycle), the intake's classification, the messenger's round robin and the stop acknowledgement tree have no timing figure.
 - `isolation` compares consecutive windows of one run with the same seed, not two runs with identical victim traffic.
+- The environment keeps the record of a DMA read that was in the fabric when its copy was reset, so that the late data matches it, and never removes that record afterwards. A read issued after the reset that reuses the fabric tag before the late data returns would be matched against the old record. This case has not been examined.
 - No top-level test reads the stale, unexpected, stray and link-down counters, the abort causes other than the hold timeout, or far-atomic statuses other than success. The register file's bound checker compares the counters it covers with their events.
 - The specification requires the abort-ack limit to exceed three MMIO access timeouts plus two link latencies (the executor's read, write and confirming read are each timed), one access timeout more than the architecture states. A flush phase that an abort interrupts is not run again, and the reference model accepts it as the flush the epoch's debt needs.
 - A chain head of the far-atomics engine that has waited 8 cycles behind other chains' forwards holds the slice's new arrivals until it is selected, so two busy lines can briefly stop a slice's intake.
