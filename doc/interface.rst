@@ -359,10 +359,23 @@ Stop at a root port runs as follows.
   treated as during the drain: it pushes the older writes and is delivered once
   they have completed. The port keeps accepting posted writes into a 16-entry hold
   buffer while stopped. A device may have at most 16 posted writes ahead of the
-  completion of a locked MMIO read. Beyond that the completion cannot arrive
-  before ``Resume``, so the read expires after ``access_timeout`` and the core
-  gets ``RspError`` (see MMIO lines). This holds whether or not the hold watchdog
-  fires first, because an issued MMIO read is past the commit point.
+  completion of an executor MMIO read, the confirming read included. Beyond that
+  the completion cannot arrive before ``Resume``, so the access expires after
+  ``access_timeout`` and the core gets ``RspError`` (see MMIO lines). The port
+  does not release the device's writes into the fabric to make room, because no
+  other agent's request may enter the fabric during the hold. This holds whether
+  or not the hold watchdog fires first, because an issued MMIO read is past the
+  commit point.
+* Late executor completions. Every executor access has ended or expired before
+  the ``Resume`` of its epoch. An executor read that is still outstanding at the
+  port in a cycle in which the port's stop is low, or that the port sends to the
+  device in such a cycle, has therefore expired. The port drops its completion
+  whenever it arrives, stopped or not. That completion passes no held write,
+  sets no debt and is not counted as a stray completion. An executor completion
+  that arrives after its access expired but before that ``Resume`` is handled as
+  in the hold, and the executor drops it as a stray. No flush is owed for the
+  debt it leaves at the port, because no core sees that completion. A flush still
+  runs if an ``AbortAck`` of the epoch reports that debt.
 * Flush. When the lock master runs a flush (see below), a port with debt forwards
   the held posted writes older than the last completion it delivered with debt, in
   stamp order, and reports done once they have completed. Later writes stay held
@@ -438,8 +451,9 @@ request. When it expires the access is abandoned and the operation ends:
 * The core gets ``RspError`` with ``result`` 0, ``Unlock`` is sent as usual, and
   the error is logged with cause ``CauseAccessTimeout`` and the address of the
   line.
-* A completion that arrives after the expiry is a stray completion and is
-  dropped and counted.
+* A completion that arrives after the expiry is a stray completion. The
+  executor drops and counts it, unless the root port has seen its ``Resume``
+  first and dropped it there (see Root ports).
 
 Lock protocol
 -------------

@@ -260,6 +260,8 @@ module pls_ioshim
   // OUTBOUND MMIO
   logic  cpl_hit;
   logic  cpl_rmw;
+  logic  cpl_stale;
+  logic  cpl_release;
   node_t cpl_requester;
   tag_t  cpl_requester_tag;
   logic  cpl_deliver;
@@ -270,6 +272,7 @@ module pls_ioshim
       .rst_n               (rst_n),
       .node                (node),
       .settled             (settled),
+      .stopped             (stop.stop),
       .fb_tgt              (fb_tgt),
       .fb_tgt_rsp          (fb_tgt_rsp),
       .rp_out_p            (rp_out_p),
@@ -277,9 +280,10 @@ module pls_ioshim
       .lookup_tag          (rp_in_cpl.flit.tag),
       .lookup_hit          (cpl_hit),
       .lookup_rmw          (cpl_rmw),
+      .lookup_stale        (cpl_stale),
       .lookup_requester    (cpl_requester),
       .lookup_requester_tag(cpl_requester_tag),
-      .release_valid       (cpl_deliver),
+      .release_valid       (cpl_release),
       .device_reads_busy   (device_reads_busy)
   );
 
@@ -302,11 +306,13 @@ module pls_ioshim
   assign cpl_blocked = held_before_cpl || (cpl_drains ? flight_any : flight_before_cpl);
   assign cpl_debt = held_before_cpl || flight_before_cpl;
 
-  // A completion with no matching read is stale from before a reset and dropped
-  assign rp_in_cpl.ready = rst_n && mark_valid_q &&
-                           (!cpl_hit || (cpl_out_space && (cpl_passes || !cpl_blocked)));
+  // A completion with no matching read is stale from before a reset, and one
+  // of an expired executor read has nobody waiting for it. Both are dropped.
+  assign rp_in_cpl.ready = rst_n && mark_valid_q && (!cpl_hit || cpl_stale ||
+                           (cpl_out_space && (cpl_passes || !cpl_blocked)));
   assign cpl_take = rp_in_cpl.valid && rp_in_cpl.ready;
-  assign cpl_deliver = cpl_take && cpl_hit;
+  assign cpl_release = cpl_take && cpl_hit;
+  assign cpl_deliver = cpl_release && !cpl_stale;
 
   assign cpl_out.dst = cpl_requester;
   assign cpl_out.tag = cpl_requester_tag;

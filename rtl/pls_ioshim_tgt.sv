@@ -5,7 +5,8 @@ module pls_ioshim_tgt
     input logic  clk,
     input logic  rst_n,
     input node_t node,
-    input logic  settled, // device tags may be handed out
+    input logic  settled,  // device tags may be handed out
+    input logic  stopped,  // stop as the port sees it
 
     pls_chan_if.rx fb_tgt,      // fab_req_t
     pls_chan_if.tx fb_tgt_rsp,  // fab_rsp_t
@@ -16,9 +17,10 @@ module pls_ioshim_tgt
     input tag_t lookup_tag,
     output logic lookup_hit,
     output logic lookup_rmw,
+    output logic lookup_stale,  // executor read outstanding across an open cycle
     output node_t lookup_requester,
     output tag_t lookup_requester_tag,
-    input logic release_valid,  // completion for lookup_tag delivered
+    input logic release_valid,  // completion for lookup_tag taken
 
     output logic device_reads_busy  // a read not from the executor is outstanding
 );
@@ -141,6 +143,7 @@ module pls_ioshim_tgt
   // NON-POSTED READS
   logic  [DeviceTags-1:0] busy_q;
   logic  [DeviceTags-1:0] rmw_q;
+  logic  [DeviceTags-1:0] stale_q;
   node_t                  requester_q    [DeviceTags];
   tag_t                   requester_tag_q[DeviceTags];
   slot_t                  free_slot;
@@ -185,6 +188,7 @@ module pls_ioshim_tgt
   assign lookup_in_range      = lookup_tag[TagW-1:SlotW] == '0;
   assign lookup_hit           = lookup_in_range && busy_q[lookup_slot];
   assign lookup_rmw           = rmw_q[lookup_slot];
+  assign lookup_stale         = rmw_q[lookup_slot] && stale_q[lookup_slot];
   assign lookup_requester     = requester_q[lookup_slot];
   assign lookup_requester_tag = requester_tag_q[lookup_slot];
 
@@ -209,6 +213,25 @@ module pls_ioshim_tgt
       rmw_q[read_slot]           <= is_rmw_node(head.src);
       requester_q[read_slot]     <= head.src;
       requester_tag_q[read_slot] <= head.tag;
+    end
+  end
+
+  // STALE EXECUTOR READS
+  // The executor settles every access before its epoch's Resume, so an
+  // executor read still outstanding in a cycle with stop low has expired
+  // there. Its late completion must not pass held writes with debt in a later
+  // stop, where no Unlock reports that debt.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stale_q <= '0;
+    end else begin
+      for (int i = 0; i < DeviceTags; i++) begin
+        if (read_fire && read_slot == slot_t'(i)) begin
+          stale_q[i] <= !stopped;
+        end else if (!stopped) begin
+          stale_q[i] <= 1'b1;
+        end
+      end
     end
   end
 

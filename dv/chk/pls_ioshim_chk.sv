@@ -61,6 +61,7 @@ module pls_ioshim_chk
     input logic                  read_go,
     input logic                  cpl_hit,
     input logic                  cpl_rmw,
+    input logic                  cpl_stale,
     input logic                  cpl_waiting,
     input logic [HoldCountW-1:0] hold_stamp_count,
     input logic [HoldCountW-1:0] hold_data_count
@@ -284,7 +285,7 @@ module pls_ioshim_chk
         a_read_after_writes : assert (!posted_before(extended(rp_in_np_flit.stamp), 1'b0));
       end
 
-      if (cpl_take && cpl_hit) begin
+      if (cpl_take && cpl_hit && !cpl_stale) begin
         if (stop && cpl_rmw) begin
           expect_debt_q.push_back(posted_before(extended(rp_in_cpl_flit.stamp), 1'b0));
         end else begin
@@ -334,6 +335,8 @@ module pls_ioshim_chk
   cover property (@(posedge clk) disable iff (!rst_n) stop && cpl_waiting && posted_go);
   c_credit_forward :
   cover property (@(posedge clk) disable iff (!rst_n) stop && !cpl_waiting && !flush && posted_go);
+  c_stale_executor_drop :
+  cover property (@(posedge clk) disable iff (!rst_n) cpl_take && cpl_stale && stop);
   c_debt :
   cover property (@(posedge clk) disable iff (!rst_n) fb_tgt_data_valid && fb_tgt_data_flit.debt);
   c_flush_push :
@@ -406,6 +409,7 @@ bind pls_ioshim pls_ioshim_chk #(
     .read_go          (read_go),
     .cpl_hit          (cpl_hit),
     .cpl_rmw          (cpl_rmw),
+    .cpl_stale        (cpl_stale),
     .cpl_waiting      (cpl_waiting),
     .hold_stamp_count (hold_stamp_count),
     .hold_data_count  (hold_data_count)

@@ -24,6 +24,7 @@ class tb_target;
   int shim_tag = -1;
   bit completion_created = 1'b0;
   bit completion_accepted = 1'b0;
+  bit late = 1'b0;  // executor read outstanding at the port in an open cycle
   int unsigned cpl_seq;
   pcie_tlp_t cpl;
 endclass
@@ -59,12 +60,14 @@ class tb_device;
   tb_target targets[$];
   bit traffic_on = 1'b0;
   int unsigned dma_budget = 0;
+  bit stop_seen = 1'b1;  // port stop in the cycle before the last edge
 
   // STATISTICS
   int unsigned dma_writes = 0;
   int unsigned dma_reads = 0;
   int unsigned mmio_reads = 0;
   int unsigned mmio_writes = 0;
+  int unsigned late_drops = 0;
 
   function new(tb_env env, int unsigned socket, int unsigned index);
     this.env = env;
@@ -200,14 +203,26 @@ class tb_device;
     return 1'b0;
   endfunction
 
+  // The port drops the completion of an executor read that was still out in
+  // one of its open cycles, because the executor gave that read up before its
+  // epoch's Resume.
   function void on_in_cpl_fire();
     int unsigned seq;
     void'(cpl_q.pop_front());
     seq = cpl_seq.pop_front();
-    foreach (targets[i])
-    if (targets[i].completion_created && targets[i].cpl_seq == seq)
-      targets[i].completion_accepted = 1'b1;
     consumed++;
+    foreach (targets[i]) begin
+      if (targets[i].completion_created && targets[i].cpl_seq == seq) begin
+        if (targets[i].late) begin
+          env.model.rmw_completion(targets[i].req.src.socket, targets[i].req.tag);
+          late_drops++;
+          targets.delete(i);
+        end else begin
+          targets[i].completion_accepted = 1'b1;
+        end
+        return;
+      end
+    end
   endfunction
 
   // Every posted write older than seq has completed in the fabric
@@ -375,6 +390,7 @@ class tb_device;
           targets[i].req.addr == tlp.addr && targets[i].req.byte_en == tlp.byte_en) begin
         line_t prior;
         targets[i].sent = 1'b1;
+        targets[i].late = is_rmw_node(targets[i].req.src) && !stop_seen;
         targets[i].shim_tag = int'(tlp.tag);
         prior = register_value(tb_reg_line_of(tlp.addr));
         if (is_rmw_node(targets[i].req.src)) begin
@@ -481,7 +497,10 @@ class tb_device;
         if (older_posted_held(target.cpl_seq) && !data.debt)
           env.error($sformatf(
                     "root port %0d.%0d: debt not set on a locked MMIO completion", socket, index));
-        if (data.debt) env.model.note_debt(socket);
+        // An expired read's completion is stray at the executor, and no core
+        // waits behind its debt.
+        if (data.debt && !env.model.expired_tag[data.dst.socket].exists(int'(data.tag)))
+          env.model.note_debt(socket);
       end else begin
         if (!older_posted_complete(target.cpl_seq))
           env.error($sformatf(
@@ -499,6 +518,12 @@ class tb_device;
 
   // CYCLE
   function void step();
+    if (!stop_seen)
+      foreach (targets[i])
+      if (targets[i].sent && targets[i].req.op == OpReadNoSnoop && is_rmw_node(targets[i].req.src)
+          && !targets[i].completion_accepted)
+        targets[i].late = 1'b1;
+    stop_seen = env.vif[socket].hs_stop[0];
     while (cpl_wait.ready(
         env.cycle
     )) begin
