@@ -47,6 +47,7 @@ module tb_pls_ioshim;
     tag_t            tag;
     longint unsigned due;
     line_t           data;
+    logic            poison;
   } fab_cpl_t;
 
   typedef struct {
@@ -128,6 +129,7 @@ module tb_pls_ioshim;
   pcie_tlp_t in_tlp[int];
   int in_rq[int];  // CPL: the MMIO read it answers
   line_t in_rdata[int];  // NP: fabric data
+  bit in_rpoison[int];  // NP: fabric data poisoned
   bit in_rsp_error[int];  // NP: answered by a response instead of data
   bit open_idx[int];  // unconsumed link indices
   bit p_open[int];  // P neither completed nor void
@@ -156,6 +158,7 @@ module tb_pls_ioshim;
   fab_req_t rq_flit[int];
   rq_state_e rq_state[int];
   bit rq_exec[int];
+  bit rq_expired[int];  // executor read outstanding in an open cycle
   bit rq_write[int];
   bit rq_other[int];  // neither a read nor a write, answered RspError
   tag_t rq_shim_tag[int];
@@ -191,6 +194,7 @@ module tb_pls_ioshim;
   int acks_seen = 0;
   int debt_deliveries = 0;
   int clean_exec_deliveries = 0;
+  int late_exec_drops = 0;
   int flush_done_seen = 0;
 
   // Output hold tracking
@@ -512,14 +516,16 @@ module tb_pls_ioshim;
     in_state[idx] = StForwarded;
     fab_tag_idx[int'(req.tag)] = idx;
     if (req.op == OpWriteUnique) begin
-      fab_rsp_pend.push_back('{req.tag, cycle + urange(fab_lat_min, fab_lat_max), '0});
+      fab_rsp_pend.push_back('{req.tag, cycle + urange(fab_lat_min, fab_lat_max), '0, 1'b0});
     end else begin
       in_rdata[idx] = random_line();
+      in_rpoison[idx] = chance(10);
       in_rsp_error[idx] = chance(5);
       if (in_rsp_error[idx])
-        fab_rsp_pend.push_back('{req.tag, cycle + urange(fab_lat_min, fab_lat_max), '0});
+        fab_rsp_pend.push_back('{req.tag, cycle + urange(fab_lat_min, fab_lat_max), '0, 1'b0});
       else
-        fab_din_pend.push_back('{req.tag, cycle + urange(fab_lat_min, fab_lat_max), in_rdata[idx]});
+        fab_din_pend.push_back('{req.tag, cycle + urange(fab_lat_min, fab_lat_max), in_rdata[idx],
+                                 in_rpoison[idx]});
     end
   endtask
 
@@ -554,6 +560,7 @@ module tb_pls_ioshim;
     if (rd_by_shim_tag.exists(int'(tlp.tag)))
       fail($sformatf("rp_out_np tag %0d already outstanding", tlp.tag));
     rq_state[rq] = RqSent;
+    rq_expired[rq] = rq_exec[rq] && !stop_port.stop;
     rq_shim_tag[rq] = tlp.tag;
     rq_sent_cycle[rq] = cycle;
     rd_by_shim_tag[int'(tlp.tag)] = rq;
@@ -577,6 +584,8 @@ module tb_pls_ioshim;
            tlp.tag,
            in_rsp_error[idx]
            ));
+    if (tlp.poison != (!in_rsp_error[idx] && in_rpoison[idx]))
+      fail($sformatf("rp_out_cpl poison %0b for device tag %0d", tlp.poison, tlp.tag));
     if (!in_rsp_error[idx] && !masked_equal(tlp.data, in_rdata[idx], in_tlp[idx].byte_en))
       fail($sformatf("rp_out_cpl data mismatch for device tag %0d", tlp.tag));
     in_state[idx] = StDone;
@@ -666,6 +675,15 @@ module tb_pls_ioshim;
         stale_dev_cpls--;
         in_state[idx] = StVoid;
         consume(idx);
+        return;
+      end
+      if (rq_expired[in_rq[idx]]) begin
+        in_state[idx] = StDone;
+        consume(idx);
+        rq_state[in_rq[idx]] = RqDone;
+        rq_by_key.delete(key_of(rq_flit[in_rq[idx]].src, rq_flit[in_rq[idx]].tag));
+        rd_by_shim_tag.delete(int'(in_tlp[idx].tag));
+        late_exec_drops++;
         return;
       end
       rq_state[in_rq[idx]] = RqCompleted;
@@ -904,7 +922,7 @@ module tb_pls_ioshim;
         tag: fab_din_cur.tag,
         data: fab_din_cur.data,
         byte_en: '1,
-        poison: 1'b0,
+        poison: fab_din_cur.poison,
         debt: 1'b0
     };
     fb_tgt.valid <= tgt_q.size() != 0;
@@ -964,6 +982,12 @@ module tb_pls_ioshim;
 
     record_holds();
     if (stop_d1 && !stop_port.stop) debt_limit = -1;
+
+    // The executor has given up every read still out in an open cycle
+    if (!stop_port.stop)
+      foreach (rq_state[rq])
+        if (rq_exec[rq] && !rq_write[rq] && rq_state[rq] == RqSent) rq_expired[rq] = 1'b1;
+
     stop_d2  = stop_d1;
     stop_d1  = stop_port.stop;
     ack_d1   = stop_port.ack;
@@ -1291,6 +1315,57 @@ module tb_pls_ioshim;
     resume();
   endtask
 
+  // An executor read that expired in one epoch completes after its Resume,
+  // while the port is open or in the next stop behind held writes
+  task automatic late_exec_round(bit in_next_stop);
+    int late_rq;
+    int read_rq;
+    int posts[];
+    int debt_before;
+    int drops_before;
+    raise_stop();
+    wait_until_ack(DrainBound);
+    cpl_hold = 1'b1;
+    do late_rq = tgt_request(1'b0, 1'b1, chance(50)); while (late_rq < 0);
+    wait_rq(late_rq, RqSent, 400);
+    cycles(urange(1, 20));
+    resume();
+    drops_before = late_exec_drops;
+    if (!in_next_stop) begin
+      cpl_hold = 1'b0;
+      wait_rq(late_rq, RqDone, 400);
+      cycles(urange(1, 4));
+    end
+    raise_stop();
+    wait_until_ack(DrainBound);
+    posts = new[urange(1, 8)];
+    foreach (posts[i]) begin
+      posts[i] = next_idx;
+      device_post();
+    end
+    cycles(20);
+    debt_before = debt_deliveries;
+    cpl_hold = 1'b0;
+    wait_rq(late_rq, RqDone, 400);
+    if (late_exec_drops != drops_before + 1) fail("late executor completion was not dropped");
+    cycles(20);
+    if (stop_port.debt) fail("late executor completion left an order debt");
+
+    // The epoch's own read behind the same writes still passes with debt
+    do read_rq = tgt_request(1'b0, 1'b1, chance(50)); while (read_rq < 0);
+    wait_rq(read_rq, RqDone, ExecBound + 400);
+    if (debt_deliveries != debt_before + 1) fail("executor completion after a late one lost its debt");
+    foreach (posts[i])
+      if (!(in_state[posts[i]] inside {StDevice, StAccepted}))
+        fail("posted write forwarded during the hold before the flush");
+    @(negedge clk);
+    stop_port.flush = 1'b1;
+    wait_flush_done();
+    foreach (posts[i]) if (in_state[posts[i]] != StCompleted) fail("flush left a write");
+    cycles(5);
+    resume();
+  endtask
+
   task automatic scenario_hold_debt();
     int debt_before;
     int clean_before;
@@ -1300,6 +1375,8 @@ module tb_pls_ioshim;
     if (debt_deliveries != debt_before + 1) fail("executor completion did not carry debt");
     hold_round(1'b0);
     if (clean_exec_deliveries != clean_before + 1) fail("clean executor completion not seen");
+    late_exec_round(1'b1);
+    late_exec_round(1'b0);
   endtask
 
   task automatic scenario_link_order();
