@@ -95,6 +95,13 @@ completion for anyone else pushes the writes ahead of it, because another socket
 may still be draining. ``pls_ioshim_tgt`` carries the outbound MMIO path and a
 32-entry table of device-side read tags.
 
+The tag table marks an executor read stale in every cycle in which stop is low.
+Such a read has expired at its executor, since every executor access ends
+before its epoch's ``Resume``. Its completion is dropped when it arrives, so it
+can neither pass held writes nor leave a debt in a later stop that no ``Unlock``
+reports. Stale completions from before a reset, which match no tag, are dropped
+the same way.
+
 The two-entry output queues of MMIO completions, DMA read completions and MMIO
 write responses hold only the fields that vary. The source node, the data kind,
 the zero stamp and address of a completion to the device and the zero result of

@@ -33,6 +33,14 @@ pls_far     ops, errors, random, backpressure, rate, chain, close,
             same_cycle, reset
 =========== ===================================================================
 
+The root-port shim testbench models the device, the fabric and the MMIO
+requesters and checks every transfer against stamp order. Fabric read data is
+poisoned at random, and the poison must reach the device. The hold_debt test
+also lets an executor read outlive its epoch and complete after ``Resume``,
+either while the port is open or in the next stop behind held writes. The shim
+must drop that completion without debt, and the next executor completion of the
+stop must still carry debt.
+
 The regulator testbench keeps its own model of both buckets of every tenant: the
 refill of one tenant per cycle by its rate up to 64 times its depth, the lock
 taken at a grant, the quiesced cycles taken at the end of a tenure (going
