@@ -142,6 +142,8 @@ module tb_pls_xmsg;
   int init_drop_destination = -1;
   int resyncs = 0;
   longint unsigned init_ack_cycle[NumSockets][NumSockets];
+  bit init_ack_open[NumSockets][NumSockets];  // InitAck from a to b not yet acknowledged
+  seq_t init_ack_seq[NumSockets][NumSockets];
   int deliveries = 0;
   int max_same_cycle_sources = 0;
   int replays_seen = 0;
@@ -484,6 +486,22 @@ module tb_pls_xmsg;
       ack_last_known[a][b] = 1'b1;
     end
     if (!flit.msg_valid) return;
+
+    // No lock message leaves while our own InitAck is unacknowledged
+    if (flit.msg.mtype == MsgInitAck) begin
+      init_ack_open[a][b] = 1'b1;
+      init_ack_seq[a][b]  = flit.seq;
+    end else if (flit.msg.mtype == MsgInit) begin
+      init_ack_open[a][b] = 1'b0;
+    end else if (init_ack_open[a][b]) begin
+      fail($sformatf(
+           "link %0d to %0d sent a lock message while its InitAck (seq %0d) is unacknowledged",
+           a,
+           b,
+           init_ack_seq[a][b]
+           ));
+    end
+
     if (flit.msg.mtype == MsgInitAck && b == int'(master_socket)) begin
       if (init_wait_check && !exec_idle[a])
         fail($sformatf("socket %0d answered the master's Init with its executor busy", a));
@@ -576,6 +594,8 @@ module tb_pls_xmsg;
   function automatic void monitor_rx(int a, int b, link_flit_t flit);
     int id;
     if (flit.msg_valid && flit.msg.mtype == MsgInit) init_arrived[a][b]++;
+    if (flit.ack_valid && init_ack_open[b][a] && covers(flit.ack, init_ack_seq[b][a]))
+      init_ack_open[b][a] = 1'b0;
     if (flit.ack_valid) begin
       if (mon_known[b][a] && seq_t'(mon_next[b][a] - flit.ack) > seq_t'(ReplayDepth) &&
           cycle >= mon_lenient_until[b][a])
@@ -683,6 +703,8 @@ module tb_pls_xmsg;
       ack_owed[b][r] = 1'b0;
       ack_last_known[r][b] = 1'b0;
       ack_last_known[b][r] = 1'b0;
+      init_ack_open[r][b] = 1'b0;
+      init_ack_open[b][r] = 1'b0;
     end
     foreach (report_q[r][i]) report_q[r][i].required = 1'b0;
   endfunction
