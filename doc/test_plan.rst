@@ -430,7 +430,9 @@ P04 pls_xmsg   the acknowledgement leaves in the cycle of the delivery      ever
 
 The messenger testbench checks every acknowledgement on every link, including
 the first one after a reset, against the deliveries of earlier cycles, so P04 is
-caught although it covers each message only one cycle early.
+caught although it covers each message only one cycle early. It also fails a
+lock message that a link sends before the peer's acknowledgement covers that
+link's own ``InitAck``.
 
 Not yet covered
 ---------------
