@@ -67,7 +67,6 @@ class tb_device;
   int unsigned dma_reads = 0;
   int unsigned mmio_reads = 0;
   int unsigned mmio_writes = 0;
-  int unsigned late_drops = 0;
 
   function new(tb_env env, int unsigned socket, int unsigned index);
     this.env = env;
@@ -215,7 +214,6 @@ class tb_device;
       if (targets[i].completion_created && targets[i].cpl_seq == seq) begin
         if (targets[i].late) begin
           env.model.rmw_completion(targets[i].req.src.socket, targets[i].req.tag);
-          late_drops++;
           targets.delete(i);
         end else begin
           targets[i].completion_accepted = 1'b1;
