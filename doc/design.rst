@@ -329,6 +329,15 @@ if stop was high in its cycle and the one before, so a stop that falls for one
 cycle cannot read a stale one. StopAck also waits for an idle executor, and
 AbortAck for the executor's answer to that ``Abort``.
 
+An abort can cut a flush phase short while some of the flushed writes are still
+in the fabric, so the sequencer does not count a flush as run until every
+``FlushAck`` is in. After the last ``AbortAck`` it sends ``Flush`` again, and a
+socket whose flush is still running answers it when that flush is done. The
+repeated flush is marked by a flag (``flush_again``) that the recovery unit
+sees. While it is set the sequencer takes no abort request, so an epoch never
+cycles between aborts and flushes, and the flush watchdog's request ends the
+phase with ``Resume``.
+
 Recovery
 --------
 
@@ -339,8 +348,16 @@ in that cycle. A replay report of a message of the open epoch requests an abort
 with the link-loss cause, except for ``Unlock``. A replayed ``Unlock`` is the
 commit itself, and aborting on it would make the outcome depend on whether the
 hold ended in a flush, so it is only logged, like a replayed ``LockReq`` or
-``Deny``. The local watchdog releases the agents once the socket has been
-stopped for the local limit and the executor has no access outstanding. The
+``Deny``. A replay during the repeated flush after an abort is logged and
+requests nothing. The abort-ack limit latched for an epoch is the larger of the
+register and six access timeouts plus ``link_timeout``, because a split lock
+across two MMIO lines has six timed accesses after its commit point. The floor
+is registered from the timer registers and compared when ``StopReq`` latches the
+limits. The local limit carried by ``StopReq`` adds the floor to the programmed
+abort-ack limit rather than taking the larger one, which keeps the seven-operand
+sum in a single cycle, and it counts the flush limit twice. The local watchdog
+releases the agents once the socket has been stopped for the local limit and the
+executor has no access outstanding. The
 error log keeps the first error in full and counts the rest. When several errors
 arrive in one cycle the first is chosen in this order: abort, torn write, local
 watchdog, replay, stuck agent.

@@ -540,11 +540,17 @@ After every ``AbortAck(E)`` the master sends ``Resume(E)``, unless a flush is
 owed. A flush is owed when an ``AbortAck(E)`` carries ``debt``, or when an
 ``Unlock(E)`` with ``debt`` reached the master during the abort. The master then
 runs the flush phase of E (``Flush(E)``, every ``FlushAck(E)``, under the flush
-watchdog) and sends ``Resume(E)`` after it. A flush phase of E that had already
-begun before the abort is not run again, whether the abort came from its
-watchdog or from a lost message. After the abort-ack timeout the
-master sends ``Resume(E)`` at once, without a flush. Every stop therefore ends
-in ``Resume``.
+watchdog) and sends ``Resume(E)`` after it. A flush phase of E that the abort
+interrupted counts as not run, whether the abort came from its watchdog or from
+a lost message, because some of its writes may still be in flight. The master
+therefore runs the flush phase of E again in full after the last
+``AbortAck(E)``, and a socket answers the second ``Flush(E)`` once its flush is
+done. The flush phase that follows an abort is never aborted. A lost message in
+it is only replayed and logged, and a restarted peer gets the final ``Resume``.
+It ends when every ``FlushAck(E)`` has arrived or when the flush watchdog
+expires, and the master then sends ``Resume(E)``. After the abort-ack timeout
+the master sends ``Resume(E)`` at once, without a flush. Every stop therefore
+ends in ``Resume``.
 
 The holder's socket owns the outcome and answers the core exactly once:
 
@@ -685,11 +691,14 @@ bounds each MMIO access by ``access_timeout``.
 
 The master latches its stop, hold, flush and abort-ack limits in the cycle in
 which it queues ``StopReq``, and uses the latched values until the next
-``StopReq``, so a register write takes effect from the next epoch. ``StopReq``
-carries in ``local_limit`` the sum of the four latched limits and three times
-the master's ``link_timeout``, saturated at 2\ :sup:`20` - 1. Because
-``link_timeout`` exceeds two link latencies, this sum meets the rule for
-``local_timeout`` below. Each socket arms its local watchdog
+``StopReq``, so a register write takes effect from the next epoch. The
+abort-ack limit in use is the larger of ``abort_ack_timeout`` and six times
+``access_timeout`` plus ``link_timeout``, all of the master. ``StopReq`` carries
+in ``local_limit`` the sum of the stop, hold and abort-ack limits, twice the
+flush limit, six times ``access_timeout`` and four times ``link_timeout``, all
+as latched, saturated at 2\ :sup:`20` - 1. The flush limit counts twice for a
+flush phase run again after an abort. Because ``link_timeout`` exceeds two link
+latencies, this sum meets the rule for ``local_timeout`` below. Each socket arms its local watchdog
 with the larger of the ``local_limit`` of the last ``StopReq`` it took and its
 own ``local_timeout``. Until its first ``StopReq`` after a reset it uses its own.
 
@@ -703,23 +712,28 @@ stop_timeout       4,096     Above ``link_timeout`` plus one link latency.
 hold_timeout       4,096     As above.
 flush_timeout      4,096     As above.
 access_timeout     1,024     Above the longest MMIO access, device included.
-abort_ack_timeout  4,096     Above ``link_timeout`` plus one link latency, and above
-                             three access timeouts (the MMIO read, write and
-                             confirming read of a committed operation) plus two
+abort_ack_timeout  4,096     Above ``link_timeout`` plus one link latency. The
+                             master raises the limit in use to six access
+                             timeouts plus ``link_timeout`` (see below).
+local_timeout      32,768    Above the sum of the stop and hold limits, twice the
+                             flush limit and the abort-ack limit in use, plus six
                              link latencies.
-local_timeout      32,768    Above the sum of the stop, hold, flush and abort-ack
-                             limits plus six link latencies.
 init_timeout       4,096     Master waits this long for ``InitAck`` after its reset.
 settle_time        1,024     Above the longest completion latency in the fabric.
 link_down_replays  8         Replays without progress before a link is down.
 ================== ========= =========================================================
 
 The defaults assume a link latency of at most 200 cycles one way. The abort-ack
-rule covers the committed tail of an MMIO lock: ``Abort`` can reach the holder
-just after its MMIO read was issued, and the read, the write and the confirming
-read may each take up to ``access_timeout`` before ``AbortAck`` travels back.
-With the defaults this is 3 x 1,024 + 2 x 200 = 3,472 cycles, below the 4,096 of
-the abort-ack limit. The abort-ack and init timeouts must also exceed the
+limit must cover the committed tail of an MMIO lock. ``Abort`` can reach the
+holder just after its first MMIO read was issued, and every timed access that
+follows may take up to ``access_timeout`` before ``AbortAck`` travels back. A
+single MMIO line has three (the read, the write and the confirming read), and a
+split lock across two MMIO lines has six (two reads, then a write and its
+confirming read per line). With the defaults the tail is 6 x 1,024 + 2 x 200 =
+6,544 cycles, more than the 4,096 of ``abort_ack_timeout``, so the master uses
+6 x 1,024 + 512 = 6,656 cycles. The floor uses the master's own
+``access_timeout``, so no copy may have a larger ``access_timeout`` than the
+master. The abort-ack and init timeouts must also exceed the
 longest fabric access other than MMIO, because only MMIO accesses have their own
 limit, so that ``Resume`` never leaves while an executor still has a write
 outstanding. The local watchdog releases a socket's agents only while its own

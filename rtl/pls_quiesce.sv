@@ -59,6 +59,7 @@ module pls_quiesce
       .phase           (watch.phase),
       .epoch           (watch.epoch),
       .holder          (watch.holder),
+      .flush_again     (watch.flush_again),
       .abort_req       (watch.abort_req),
       .abort_cause     (watch.abort_cause),
       .link_up         (linkstat.link_up),

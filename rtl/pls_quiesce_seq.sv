@@ -37,6 +37,7 @@ module pls_quiesce_seq
     output seq_phase_e   phase,
     output epoch_t       epoch,
     output requester_t   holder,
+    output logic         flush_again,  // the flush phase runs again after an abort
     input  logic         abort_req,
     input  abort_cause_e abort_cause,
     input  socket_mask_t link_up,
@@ -78,10 +79,10 @@ module pls_quiesce_seq
   logic         unlock_q;  // Unlock of the open epoch seen, the commit
   logic         debt_q;
   logic         abort_debt_q;  // an AbortAck of the open epoch reported order debt
-  logic         flushed_q;
+  logic         again_q;  // a flush was sent after an abort of the open epoch
   logic         abort_owed_q;
   abort_cause_e cause_q;
-  logic         expired_q;  // abort-ack timeout
+  logic         expired_q;  // abort-ack timeout, or the flush watchdog after an abort
   socket_mask_t restart_q;  // restarted peers owed a Resume or an Abort
   socket_mask_t asked_again_q;  // peers asked again during the abort of this epoch
   socket_mask_t drop_q;
@@ -145,11 +146,13 @@ module pls_quiesce_seq
         (epoch_msg || msg.mtype inside {MsgInit, MsgInitAck});
 
     // Acknowledgements of the stop or the flush still arrive after an abort
-    // has overtaken them. A peer restarted during the abort can answer both
-    // Aborts, the broadcast that was still queued when its Init arrived and
-    // the one sent again. A doubled Init on the link is answered twice, so a
-    // second InitAck can come at any time.
-    assign legal = (phase_q == PhaseAbort && msg.mtype inside {MsgStopAck, MsgFlushAck}) ||
+    // has overtaken them, and a socket answers both the interrupted flush and
+    // the one run after the abort. A peer restarted during the abort can
+    // answer both Aborts, the broadcast that was still queued when its Init
+    // arrived and the one sent again. A doubled Init on the link is answered
+    // twice, so a second InitAck can come at any time.
+    assign legal = ((phase_q == PhaseAbort || again_q) &&
+                    msg.mtype inside {MsgStopAck, MsgFlushAck}) ||
         (msg.mtype == MsgAbortAck && asked_again_q[s]) || msg.mtype == MsgInitAck;
     assign rx_bad[s] = rx_unexpected[s] && !legal;
   end
@@ -186,7 +189,7 @@ module pls_quiesce_seq
   assign all_got = (got_q & AllSockets) == AllSockets;
   assign peers_got = (got_q & peers) == peers;
   assign init_done = peers_got || init_count_q >= init_timeout;
-  assign flush_owed = ((unlock_q && debt_q) || abort_debt_q) && !flushed_q;
+  assign flush_owed = ((unlock_q && debt_q) || abort_debt_q) && !again_q;
 
   always_comb begin
     action = ActNone;
@@ -208,11 +211,12 @@ module pls_quiesce_seq
           else if (abort_owed_q) action = ActAbortAll;
         end
         PhaseFlush: begin
-          if (all_got) action = ActResumeAll;
+          if (all_got || expired_q) action = ActResumeAll;
           else if (abort_owed_q) action = ActAbortAll;
         end
-        // The abort-ack timeout resumes at once, without a flush owed by a
-        // commit seen during the abort.
+        // An abort may have cut a flush short while its writes were still in
+        // flight, so every flush owed is run again in full after the last
+        // AbortAck. The abort-ack timeout resumes at once, without a flush.
         PhaseAbort: begin
           if (expired_q) action = ActResumeAll;
           else if (all_got) action = flush_owed ? ActFlush : ActResumeAll;
@@ -347,12 +351,12 @@ module pls_quiesce_seq
       unlock_q     <= 1'b0;
       debt_q       <= 1'b0;
       abort_debt_q <= 1'b0;
-      flushed_q    <= 1'b0;
+      again_q      <= 1'b0;
     end else if (action == ActStopReq || action == ActResumeAll) begin
       unlock_q     <= 1'b0;
       debt_q       <= 1'b0;
       abort_debt_q <= 1'b0;
-      flushed_q    <= 1'b0;
+      again_q      <= 1'b0;
     end else begin
       if (|rx_unlock) begin
         unlock_q <= 1'b1;
@@ -361,8 +365,8 @@ module pls_quiesce_seq
       if (|(rx_abort_ack & rx_debt)) begin
         abort_debt_q <= 1'b1;
       end
-      if (action == ActFlush) begin
-        flushed_q <= 1'b1;
+      if (action == ActFlush && phase_q == PhaseAbort) begin
+        again_q <= 1'b1;
       end
     end
   end
@@ -370,11 +374,14 @@ module pls_quiesce_seq
   // ABORT REQUESTS
   // A request that arrives while the epoch is ending is dropped, because the
   // broadcast queued in the same cycle reaches every socket anyway. An abort
-  // owed when the stop completes is carried into the hold.
+  // owed when the stop completes is carried into the hold. The flush run
+  // after an abort is never aborted, so the epoch cannot cycle between the
+  // two phases. A lost message there is only replayed, and a restarted peer
+  // that never answers leaves it to the flush watchdog.
   logic in_open;
   logic abort_in;
 
-  assign in_open = phase_q inside {PhaseStop, PhaseHold, PhaseFlush};
+  assign in_open = phase_q inside {PhaseStop, PhaseHold} || (phase_q == PhaseFlush && !again_q);
   assign abort_in = in_open && (abort_req || restart_in != '0) ||
       (action == ActStopReq && restart_in != '0);
 
@@ -391,11 +398,15 @@ module pls_quiesce_seq
   end
 
   // A further request from the recovery unit during the abort is the
-  // abort-ack timeout.
+  // abort-ack timeout, and during the flush after it the flush watchdog.
+  logic expiry_phase;
+
+  assign expiry_phase = phase_q == PhaseAbort || (phase_q == PhaseFlush && again_q);
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       expired_q <= 1'b0;
-    end else if (leave_abort || phase_q != PhaseAbort) begin
+    end else if (!expiry_phase || action inside {ActResumeAll, ActFlush}) begin
       expired_q <= 1'b0;
     end else if (abort_req) begin
       expired_q <= 1'b1;
@@ -536,6 +547,7 @@ module pls_quiesce_seq
 
   // PUBLISHED STATE
   assign phase = phase_q;
+  assign flush_again = again_q;
   assign epoch = epoch_q;
   assign holder = holder_q;
 

@@ -27,7 +27,7 @@ module pls_ras
   localparam int unsigned EvStuck = EvAccess + 1;  // one per source socket
   localparam int unsigned NumEvents = EvStuck + MaxSockets;
   localparam int unsigned EventCountW = $clog2(NumEvents + 1);
-  localparam int unsigned SumW = TimerW + 3;
+  localparam int unsigned SumW = TimerW + 4;
 
   typedef logic [EventCountW-1:0] event_count_t;
 
@@ -35,13 +35,12 @@ module pls_ras
     return !(mtype inside {MsgLockReq, MsgDeny, MsgUnlock, MsgInit, MsgInitAck});
   endfunction
 
-  // The access, init and settle timers belong to the executor, the messenger
-  // and the stop controller. The holder reaches the log through the Abort
-  // message, and the log keeps only the first line of a torn pair.
+  // The init and settle timers belong to the messenger and the stop
+  // controller. The holder reaches the log through the Abort message, and the
+  // log keeps only the first line of a torn pair.
   logic unused_inputs;
 
   assign unused_inputs = ^{
-    timers.access_timeout,
     timers.ack_interval,
     timers.link_down_replays,
     timers.init_timeout,
@@ -60,20 +59,35 @@ module pls_ras
   // StopReq is queued, so the StopReq and the watchdogs see one setting.
   typedef logic [SumW-1:0] sum_t;
 
+  localparam timer_t TailDefault = timer_t'(6 * int'(TimerCfgDefault.access_timeout) +
+                                            int'(TimerCfgDefault.link_timeout));
+  localparam timer_t AbortDefault = TailDefault > TimerCfgDefault.abort_ack_timeout ?
+      TailDefault : TimerCfgDefault.abort_ack_timeout;
+
   timer_t copy_stop_q;
   timer_t copy_hold_q;
   timer_t copy_flush_q;
   timer_t copy_abort_q;
+  timer_t copy_tail_q;
   timer_t copy_local_q;
   timer_t epoch_stop_q;
   timer_t epoch_hold_q;
   timer_t epoch_flush_q;
   timer_t epoch_abort_q;
+  sum_t   tail_sum;
   sum_t   derived_sum;
 
+  // A committed pair of MMIO lines has six timed accesses after its commit
+  // point, so the abort-ack limit never falls below six access timeouts plus
+  // link_timeout. The local limit adds that floor to the programmed abort-ack
+  // limit instead of taking the larger of the two, to keep the sum in one
+  // cycle, and counts the flush twice for a flush run again after an abort.
+  assign tail_sum = sum_t'({timers.access_timeout, 2'b00}) +
+      sum_t'({timers.access_timeout, 1'b0}) + sum_t'(timers.link_timeout);
+
   assign derived_sum = sum_t'(timers.stop_timeout) + sum_t'(timers.hold_timeout) +
-      sum_t'(timers.flush_timeout) + sum_t'(timers.abort_ack_timeout) +
-      sum_t'(timers.link_timeout) + sum_t'({timers.link_timeout, 1'b0});
+      sum_t'({timers.flush_timeout, 1'b0}) + sum_t'(timers.abort_ack_timeout) + tail_sum +
+      sum_t'({timers.link_timeout, 1'b0}) + sum_t'(timers.link_timeout);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -81,22 +95,24 @@ module pls_ras
       copy_hold_q   <= TimerCfgDefault.hold_timeout;
       copy_flush_q  <= TimerCfgDefault.flush_timeout;
       copy_abort_q  <= TimerCfgDefault.abort_ack_timeout;
+      copy_tail_q   <= TailDefault;
       copy_local_q  <= TimerCfgDefault.local_timeout;
       epoch_stop_q  <= TimerCfgDefault.stop_timeout;
       epoch_hold_q  <= TimerCfgDefault.hold_timeout;
       epoch_flush_q <= TimerCfgDefault.flush_timeout;
-      epoch_abort_q <= TimerCfgDefault.abort_ack_timeout;
+      epoch_abort_q <= AbortDefault;
     end else begin
       copy_stop_q  <= timers.stop_timeout;
       copy_hold_q  <= timers.hold_timeout;
       copy_flush_q <= timers.flush_timeout;
       copy_abort_q <= timers.abort_ack_timeout;
+      copy_tail_q  <= tail_sum[SumW-1:TimerW] != '0 ? '1 : tail_sum[TimerW-1:0];
       copy_local_q <= derived_sum[SumW-1:TimerW] != '0 ? '1 : derived_sum[TimerW-1:0];
       if (watch.stop_latch) begin
         epoch_stop_q  <= copy_stop_q;
         epoch_hold_q  <= copy_hold_q;
         epoch_flush_q <= copy_flush_q;
-        epoch_abort_q <= copy_abort_q;
+        epoch_abort_q <= copy_tail_q > copy_abort_q ? copy_tail_q : copy_abort_q;
       end
     end
   end
@@ -147,10 +163,13 @@ module pls_ras
 
   assign phase_expired = master && watched && !phase_changed && phase_elapsed_q >= phase_limit;
 
-  // A replayed LockReq, Deny or Unlock (the commit), or a replay of an ended epoch, is only logged
+  // A replayed LockReq, Deny or Unlock (the commit), or a replay of an ended
+  // epoch, is only logged, and so is a replay during the flush run again
+  // after an abort.
   assign replay_open = aborts_epoch(linkstat.replay_type) && linkstat.replay_epoch == watch.epoch;
   assign link_loss = master && linkstat.replay_valid && replay_open &&
-      watch.phase inside {PhaseStop, PhaseHold, PhaseFlush};
+      (watch.phase inside {PhaseStop, PhaseHold} ||
+       (watch.phase == PhaseFlush && !watch.flush_again));
 
   // The request is raised in the cycle it is detected, so it always refers to
   // the phase and epoch that the sequencer shows in that cycle.

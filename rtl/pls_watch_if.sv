@@ -5,6 +5,7 @@ interface pls_watch_if;
   seq_phase_e   phase;
   epoch_t       epoch;
   requester_t   holder;
+  logic         flush_again;  // the flush phase runs again after an abort
   logic         abort_req;
   abort_cause_e abort_cause;
   logic         stop_latch;  // StopReq queued, latch the limits of the epoch
@@ -14,6 +15,7 @@ interface pls_watch_if;
       output phase,
       output epoch,
       output holder,
+      output flush_again,
       output stop_latch,
       input abort_req,
       input abort_cause,
@@ -23,6 +25,7 @@ interface pls_watch_if;
       input phase,
       input epoch,
       input holder,
+      input flush_again,
       input stop_latch,
       output abort_req,
       output abort_cause,

@@ -10,6 +10,7 @@ module pls_ras_chk
 
     input seq_phase_e   phase,
     input epoch_t       epoch,
+    input logic         flush_again,
     input logic         abort_req,
     input abort_cause_e abort_cause,
     input logic         stop_latch,
@@ -32,6 +33,7 @@ module pls_ras_chk
   logic   phase_changed;
   logic   phase_timeout;
   timer_t phase_limit;
+  timer_t abort_limit;
   timer_t phase_cycles_q;  // cycles the phase was shown before this one
   timer_t stopped_cycles_q;
   logic   requested_q;  // an abort was requested in the current phase
@@ -56,12 +58,22 @@ module pls_ras_chk
     end
   end
 
+  // The abort-ack limit in use covers six access timeouts and link_timeout
+  int unsigned tail_cycles;
+
+  always_comb begin
+    tail_cycles = 6 * int'(epoch_timers_q.access_timeout) + int'(epoch_timers_q.link_timeout);
+    if (tail_cycles > int'(timer_t'('1))) tail_cycles = int'(timer_t'('1));
+    abort_limit = epoch_timers_q.abort_ack_timeout;
+    if (tail_cycles > int'(abort_limit)) abort_limit = timer_t'(tail_cycles);
+  end
+
   always_comb begin
     unique case (phase)
       PhaseStop: phase_limit = epoch_timers_q.stop_timeout;
       PhaseHold: phase_limit = epoch_timers_q.hold_timeout;
       PhaseFlush: phase_limit = epoch_timers_q.flush_timeout;
-      default: phase_limit = epoch_timers_q.abort_ack_timeout;
+      default: phase_limit = abort_limit;
     endcase
   end
 
@@ -86,7 +98,8 @@ module pls_ras_chk
 
   a_abort_link_loss_phase :
   assert property (abort_req && abort_cause == CauseLinkLoss |->
-                   phase inside {PhaseStop, PhaseHold, PhaseFlush});
+                   phase inside {PhaseStop, PhaseHold, PhaseFlush} &&
+                   !(phase == PhaseFlush && flush_again));
 
   // A second request needs a new phase or epoch
   a_abort_pulse :
@@ -147,6 +160,9 @@ module pls_ras_chk
   c_abort_ack_timeout :
   cover property (abort_req && $past(phase) == PhaseAbort);
 
+  c_flush_again_timeout :
+  cover property (abort_req && phase == PhaseFlush && flush_again);
+
   c_local_release :
   cover property (release_agents);
 
@@ -166,6 +182,7 @@ bind pls_ras pls_ras_chk u_chk (
     .timers        (timers),
     .phase         (watch.phase),
     .epoch         (watch.epoch),
+    .flush_again   (watch.flush_again),
     .abort_req     (watch.abort_req),
     .abort_cause   (watch.abort_cause),
     .stop_latch    (watch.stop_latch),
