@@ -142,18 +142,18 @@ module pls_quiesce_seq
     assign taken = rx_stop_ack[s] || rx_flush_ack[s] || rx_abort_ack[s] || rx_unlock[s] ||
         rx_init_ack[s] || rx_init[s];
     assign rx_stale[s] = valid && epoch_msg && !current;
-    assign rx_unexpected[s] = valid && !taken && !rx_stale[s] &&
-        (epoch_msg || msg.mtype inside {MsgInit, MsgInitAck});
+    // Only epoch messages count. An InitAck outside the init phase answers
+    // the Init of a link that went down, or a doubled Init, and is ignored.
+    assign rx_unexpected[s] = valid && epoch_msg && !taken && !rx_stale[s];
 
     // Acknowledgements of the stop or the flush still arrive after an abort
     // has overtaken them, and a socket answers both the interrupted flush and
     // the one run after the abort. A peer restarted during the abort can
     // answer both Aborts, the broadcast that was still queued when its Init
-    // arrived and the one sent again. A doubled Init on the link is answered
-    // twice, so a second InitAck can come at any time.
+    // arrived and the one sent again.
     assign legal = ((phase_q == PhaseAbort || again_q) &&
                     msg.mtype inside {MsgStopAck, MsgFlushAck}) ||
-        (msg.mtype == MsgAbortAck && asked_again_q[s]) || msg.mtype == MsgInitAck;
+        (msg.mtype == MsgAbortAck && asked_again_q[s]);
     assign rx_bad[s] = rx_unexpected[s] && !legal;
   end
 
