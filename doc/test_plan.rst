@@ -234,8 +234,26 @@ hold_stuck_split     A cacheable split-line lock whose first write outlasts the
                      hold limit. The core gets ``RspFaultPoison``, exactly the
                      first line is written and both lines are poisoned.
 flush_stuck          A posted write forwarded by the flush never completes. The
-                     flush times out, ``Resume`` follows, the committed lock is
+                     flush times out, the flush is run again after the abort and
+                     times out too, ``Resume`` follows, the committed lock is
                      answered ``RspOk`` and the next lock succeeds (DR9).
+flush_abort          Posted writes are held behind the lock's MMIO completion,
+                     and one write forwarded by the flush stays at its home until
+                     1,000 cycles after the abort. The flush is cut by a lost
+                     ``Flush`` to the device's socket (link loss) or, with
+                     ``+flush_timeout``, by its watchdog. No ``Resume`` of the
+                     epoch leaves and the core gets no result before every older
+                     posted write is visible, and the device's socket answers a
+                     ``Flush`` before ``Resume``.
+abort_tail           A split lock across two lines of one device, with
+                     ``access_timeout`` raised to 2,000 on every copy, links of
+                     200 cycles and the hold limit at 700. The hold timeout fires
+                     after the first MMIO read, and both reads and both
+                     confirming reads take 1,900 cycles, so the abort lasts
+                     longer than the programmed abort-ack limit of 4,096. The
+                     core gets ``RspOk`` before any ``Resume`` of the epoch
+                     leaves, four reads and two writes reach the device, and
+                     ``AbortAck`` says committed.
 stop_offer           A cluster with nothing outstanding offers an uncached write
                      to the locked line from 4 cycles before to 3 cycles after
                      the stop arrives, while the fabric holds ready low. The

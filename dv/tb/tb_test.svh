@@ -741,6 +741,8 @@ class tb_test;
       "snoop_blocked_wb": recovery.snoop_blocked_wb();
       "dir_overflow_stop": recovery.dir_overflow_stop();
       "link_loss_stale": recovery.link_loss_stale();
+      "flush_abort": recovery.flush_abort($test$plusargs("flush_timeout"));
+      "abort_tail": recovery.abort_tail();
       "fairness": regs.fairness();
       "regs_reset_rw": regs.regs_reset_rw();
       "policy": regs.policy();

@@ -2,6 +2,7 @@
 // Registers of the register map used here
 localparam logic [ApbAddrW-1:0] RegTimerHold = 12'h010;
 localparam logic [ApbAddrW-1:0] RegTimerLocal = 12'h01C;
+localparam logic [ApbAddrW-1:0] RegTimerAccess = 12'h028;
 localparam logic [ApbAddrW-1:0] RegIrqEnable = 12'h044;
 localparam logic [ApbAddrW-1:0] RegErrStatus = 12'h050;
 localparam logic [ApbAddrW-1:0] RegErrInfo = 12'h054;
@@ -630,6 +631,197 @@ class tb_test_recovery;
     expect_lock_ok(requester, tb_mem_addr(RegionUncached, requester.socket, 1, 0), what);
   endtask
 
+  // FLUSH CUT BY AN ABORT
+  // The lock's MMIO completion passes held DMA writes, and one of the writes
+  // that the flush forwards stays at its home. The flush is cut by a lost
+  // Flush to the device's socket (link loss) or by its own watchdog, and the
+  // write completes later. The writes must be visible before Resume and
+  // before the core sees its result.
+  task flush_abort(bit timeout);
+    localparam int unsigned StallAfterAbort = 1000;
+    tb_device device;
+    tb_cluster requester;
+    int unsigned done;
+    int unsigned last_seq;
+    int epoch;
+    longint released;
+    bit resume_checked;
+    line_addr_t stalled;
+    string what;
+    what = timeout ? "flush cut by its watchdog" : "flush cut by a lost Flush";
+    device = env.devices[base.non_master(0)][0];
+    requester = env.clusters[base.non_master(1)][9];
+    cfg.device_latency_min = 60;
+    cfg.device_latency_max = 80;
+    stalled = tb_line_of(tb_mem_addr(RegionCacheable, device.socket, DmaLineBase + 1, 0));
+    if (!timeout) begin
+      cfg.fault_enable = 1'b1;
+      cfg.fault_type = MsgFlush;
+      cfg.fault_source = cfg.master;
+      cfg.fault_destination = device.socket;
+    end
+    prepare();
+
+    done = requester.locks_done;
+    requester.push_locked(
+        base.locked(tb_mmio_addr(device.socket, 0, 1, 8), AttrMmio, AmoAdd, Size8, 128'h71, '0));
+    while (env.model.holder == null && !env.finished) env.wait_cycles(1);
+    while (env.model.rmw_open[requester.socket] == 0 && !env.finished) env.wait_cycles(1);
+    epoch = env.model.holder.epoch;
+    env.line_stalled[stalled] = 1'b1;
+    for (int i = 0; i < 4; i++)
+      device.new_dma_write(tb_mem_addr(RegionCacheable, device.socket, DmaLineBase + i, 0), '1,
+                           device.random_line());
+    last_seq = device.next_seq;
+
+    // The stalled write completes some time after the abort
+    while (!env.model.aborted.exists(epoch) && requester.locks_done == done && !env.finished)
+      env.wait_cycles(1);
+    if (!env.model.aborted.exists(epoch)) begin
+      env.error($sformatf("%s: epoch %0d was not aborted", what, epoch));
+      env.line_stalled.delete(stalled);
+      return;
+    end
+    resume_checked = 1'b0;
+    released = env.cycle + StallAfterAbort;
+    while (requester.locks_done == done && !env.finished) begin
+      env.wait_cycles(1);
+      if (env.cycle == released) env.line_stalled.delete(stalled);
+      if (!resume_checked && env.model.resume_sent.exists(epoch)) begin
+        resume_checked = 1'b1;
+        $display("flush_abort: epoch %0d aborted at %0d, write held until %0d, first Resume at %0d",
+                 epoch, env.model.abort_time[epoch], released, env.cycle);
+        if (posted_open_below(device, last_seq) != 0)
+          env.error($sformatf(
+                    "%s: Resume %0d left with %0d older posted writes not yet visible",
+                    what,
+                    epoch,
+                    posted_open_below(
+                        device, last_seq
+                    )
+                    ));
+      end
+      if (env.cycle > released + 30000) break;
+    end
+    env.line_stalled.delete(stalled);
+    if (requester.locks_done == done) begin
+      env.error($sformatf("%s: the lock was never answered", what));
+      return;
+    end
+    if (posted_open_below(device, last_seq) != 0)
+      env.error($sformatf(
+                "%s: the core got its result with %0d older posted writes not yet visible",
+                what,
+                posted_open_below(
+                    device, last_seq
+                )
+                ));
+    if (requester.last_lock_rsp.status != RspOk)
+      env.error($sformatf(
+                "%s: answered %s, expected RspOk", what, requester.last_lock_rsp.status.name()));
+    expect_abort(epoch, timeout ? CauseFlushTimeout : CauseLinkLoss, what);
+    if (!(env.model.flush_acked.exists(
+            epoch
+        ) && env.model.flush_acked[epoch][device.socket]))
+      env.error($sformatf(
+                "%s: socket %0d never finished its flush before Resume %0d", what, device.socket,
+                epoch));
+    expect_resumed(epoch, what);
+    expect_logged(cfg.master, timeout ? CauseFlushTimeout : CauseLinkLoss, epoch, -1, what);
+    cfg.fault_enable = 1'b0;
+    expect_lock_ok(requester, tb_mem_addr(RegionUncached, requester.socket, 15, 0), what);
+  endtask
+
+  // LONGEST COMMITTED TAIL
+  // A lock across two lines of one device is aborted by the hold watchdog
+  // just after its first MMIO read. The reads, and both writes' confirming
+  // reads, each take almost the access timeout, so the tail outlasts the
+  // programmed abort-ack limit. Resume must still wait for the holder's
+  // AbortAck, which follows the last access.
+  task abort_tail();
+    localparam int unsigned AccessLimit = 2000;
+    localparam int unsigned DeviceWait = 1900;
+    localparam int unsigned AbortAckLimit = 4096;
+    tb_device device;
+    tb_cluster requester;
+    int unsigned done;
+    int unsigned reads;
+    int unsigned writes;
+    int epoch;
+    bit limit_set;
+    bit error;
+    bit answered_at_resume;
+    logic [31:0] rdata;
+    string what;
+    what = "abort of a committed lock across two device lines";
+    device = env.devices[base.non_master(0)][1];
+    requester = env.clusters[device.socket][5];
+    prepare();
+    for (int s = 0; s < cfg.num_sockets; s++) begin
+      apb_access(s, 1'b1, RegTimerAccess, 32'(AccessLimit), rdata, error);
+      if (error) begin
+        env.error("the access limit cannot be raised over APB");
+        return;
+      end
+    end
+    cfg.access_timeout = AccessLimit;
+    set_hold_limit(700, limit_set);
+    if (!limit_set) return;
+
+    reads = device.mmio_reads;
+    writes = device.mmio_writes;
+    done = requester.locks_done;
+    cfg.rmw_mmio_latency = DeviceWait;
+    cfg.rmw_confirm_latency = DeviceWait;
+    requester.push_locked(
+        base.locked(tb_mmio_addr(device.socket, 1, 4, 60), AttrMmio, AmoAdd, Size8, 128'h0101, '0));
+    while (env.model.holder == null && !env.finished) env.wait_cycles(1);
+    epoch = env.model.holder.epoch;
+
+    // the core's answer must come before any Resume of the epoch
+    answered_at_resume = 1'b0;
+    while (!env.model.resume_sent.exists(epoch) && !env.finished) begin
+      env.wait_cycles(1);
+      if (env.cycle > requester.last_accept_cycle + 40000) break;
+    end
+    answered_at_resume = requester.locks_done != done;
+    base.wait_locks(requester, done + 1, 40000);
+    cfg.rmw_mmio_latency = 0;
+    cfg.rmw_confirm_latency = 0;
+    set_hold_limit(4096, limit_set);
+
+    if (!answered_at_resume)
+      env.error($sformatf("%s: Resume %0d left while the executor was still busy", what, epoch));
+    if (requester.last_lock_rsp.status != RspOk)
+      env.error($sformatf(
+                "%s: answered %s, expected RspOk", what, requester.last_lock_rsp.status.name()));
+    expect_abort(epoch, CauseHoldTimeout, what);
+    expect_committed(epoch, requester.socket, 1'b1, what);
+    if (device.mmio_reads - reads != 4 || device.mmio_writes - writes != 2)
+      env.error($sformatf(
+                "%s: the device saw %0d reads and %0d writes, expected two locked reads, two writes and their zero-length reads",
+                what,
+                device.mmio_reads - reads,
+                device.mmio_writes - writes
+                ));
+    if (env.model.abort_time.exists(epoch) && env.model.resume_time.exists(epoch) &&
+        env.model.resume_time[epoch] - env.model.abort_time[epoch] <= AbortAckLimit)
+      env.error($sformatf(
+                "%s: the abort took %0d cycles, not past the programmed abort-ack limit",
+                what,
+                env.model.resume_time[epoch] - env.model.abort_time[epoch]
+                ));
+    if (env.model.abort_time.exists(epoch) && env.model.resume_time.exists(epoch))
+      $display("abort_tail: epoch %0d, abort to last Resume %0d cycles", epoch,
+               env.model.resume_time[epoch] - env.model.abort_time[epoch]);
+    expect_resumed(epoch, what);
+    expect_logged(cfg.master, CauseHoldTimeout, epoch, -1, what);
+    expect_lock_ok(requester, tb_mem_addr(RegionUncached, requester.socket, 16, 0), what);
+
+    // Unlock and Resume take 200 cycles each way here, after the core's answer
+    while (env.model.open_epoch >= 0 && !env.finished) env.wait_cycles(8);
+  endtask
+
   // OFFER OPEN AT STOP
   // A cluster with nothing outstanding offers an uncached write to the locked
   // line around the cycle the stop arrives, while the fabric holds ready low (DR12).
@@ -1189,8 +1381,12 @@ class tb_test_recovery;
     case (cfg.test_name)
       "stop_stuck_cluster", "stop_stuck_root_port", "stop_stuck_home", "hold_stuck_single",
           "hold_stuck_split", "flush_stuck", "mmio_commit", "mmio_dead", "mmio_debt_abort",
-          "split_mmio_abort", "split_mmio_poison", "link_loss_stale":
+          "split_mmio_abort", "split_mmio_poison", "link_loss_stale", "flush_abort":
       cfg.max_cycles = 60000;
+      "abort_tail": begin
+        foreach (cfg.link_latency_fixed[i, j]) cfg.link_latency_fixed[i][j] = 200;
+        cfg.max_cycles = 80000;
+      end
       "hold_limit_reset": begin
         cfg.lock_permille = 0;
         cfg.max_cycles = 80000;
