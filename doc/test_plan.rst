@@ -301,6 +301,86 @@ seeds.
 ``reset_holder``, ``link_fault`` and ``lock_mid_quiesce`` on 20 fresh seeds each
 at two and four sockets. It is not part of CI. The seeds it drew are kept in its
 list in the build folder, and a failing seed is copied into ``system.list``.
+
+Status tests
+~~~~~~~~~~~~
+
+These tests drive one fault or event and then read the error log, the interrupt
+registers and the event counters of every copy through the testbench's APB
+master. Each runs at two and four sockets.
+
+The counters below are compared exactly on every copy. A counter that the
+stimulus does not move must read zero, and each counter is read twice, so a read
+that clears it is caught. The abort counts are taken from the ``Abort`` messages
+on the links, the other counts from the stimulus. After the first check each
+test writes zero and then one to ``ERR_STATUS`` and ``IRQ_STATUS``. The zero
+must change nothing. The one must empty the log, so that every field and
+``ERR_COUNT`` read zero, and must drop ``irq_o``, and the counters must read as
+before.
+
+* ``ABORT_STOP_TIMEOUT``, ``ABORT_HOLD_TIMEOUT``, ``ABORT_FLUSH_TIMEOUT``,
+  ``ABORT_LINK_LOSS`` and ``ABORT_PEER_RESTART``
+* ``LINK_DOWN_COUNT`` of every link
+* ``STALE_INTAKE``, ``STALE_SEQ``, ``STALE_LOCAL``, ``UNEXPECTED_SEQ``,
+  ``UNEXPECTED_LOCAL`` and ``STRAY_COMPLETIONS``
+* ``FAR_SLICE_COUNT`` of every slice and ``FAR_STATUS_COUNT`` of every status
+
+===================== ===========================================================
+test                  what it shows
+===================== ===========================================================
+status_stop_timeout   Two home slices of one socket never acknowledge the stop.
+                      Every copy logs cause 1 with the epoch and the holder. The
+                      master's entry names agent 21 of the stuck socket, the
+                      others name no agent. ``ABORT_STOP_TIMEOUT`` is 1 on the
+                      master.
+status_flush_timeout  A posted write forwarded by the flush never completes.
+                      Every copy logs cause 3 with the epoch and the holder, and
+                      ``ABORT_FLUSH_TIMEOUT`` is 1 on the master.
+status_access_timeout The device answers the locked MMIO read after 1,600
+                      cycles. The core gets ``RspError`` with result 0, only the
+                      holder's copy logs cause 7 with its own socket, the holder
+                      and the line address, and its ``STRAY_COMPLETIONS`` is 1.
+status_link_loss      One ``StopAck`` is dropped. Its replay aborts the epoch,
+                      every copy logs cause 4 with the epoch, and
+                      ``ABORT_LINK_LOSS`` is 1 on the master.
+status_peer_restart   A copy other than the master is reset while the master's
+                      own cluster holds the lock with its write issued. The lock
+                      commits, the other copies log cause 5 with the epoch and
+                      the holder, and ``ABORT_PEER_RESTART`` is 1.
+status_link_down      Both directions of one socket's link to the master are cut
+                      while its ``LockReq`` is unacknowledged, until that
+                      socket's end sends ``Init``. Its ``LINK_DOWN_COUNT`` of the
+                      master link is exactly 1, both interrupt sources are set,
+                      its log holds cause 4, and the waiting lock is answered
+                      ``RspFaultAbort``.
+status_local_watchdog The master's link to one socket is cut after that socket's
+                      ``StopAck`` has been acknowledged, so ``Resume`` is lost.
+                      With its own limit lowered to 8,192, the socket is
+                      released within 64 cycles after the 17,920 cycles carried
+                      by ``StopReq`` and logs cause 6 with no agent.
+status_stale          The link-loss stimulus of ``link_loss_stale``.
+                      ``STALE_INTAKE`` equals the number of ``Grant`` messages
+                      that found no waiting entry, as the reference model saw
+                      them.
+status_far            At every slice of every copy, adds that succeed, misaligned
+                      atomics, an undefined operation and size, 16-byte adds and
+                      atomics to a poisoned line, in numbers that differ per
+                      slice and status. Each copy's slice and status counts
+                      match, and the trap, abort and deny counts are zero.
+===================== ===========================================================
+
+We read the specification as follows where it leaves a field open:
+
+* Only the two errors that carry an address (a torn split write and an expired
+  MMIO access) log one. Every other entry must read address zero.
+* ``SOCKET`` is checked where it names the socket of a logged agent and, for an
+  expired access, the holder's copy. Elsewhere it is printed only.
+* ``STALE_INTAKE`` counts ``Grant`` and ``Deny`` messages that find no entry, as
+  the register table says, and not the ``StopReq`` messages that are dropped for
+  the same reason.
+* A copy reset during an epoch may take that epoch's ``Abort`` after its reset.
+  How it counts that message is not fixed, so its stale and unexpected local
+  counts are printed only.
 =======
 The register tests take expected values from the generated register table of
 the register description, and the lock-path expectations from the reference
@@ -429,11 +509,13 @@ Not yet covered
 
 * Far atomics beyond the unsupported-operation answer, because the engine is not
   yet built.
-* The counters of stale messages, stray completions, link-down events, the
-  abort causes other than the hold timeout, and the far-atomics statuses other
-  than ``RspOk`` are read by no top-level test yet. The register file's bound
-  checker compares every read of the stale, stray, abort, replay and far slice
-  counters with its own count of the events.
+* No test drives a message that moves ``STALE_SEQ``, ``STALE_LOCAL``,
+  ``UNEXPECTED_SEQ`` or ``UNEXPECTED_LOCAL``, so the status tests check them
+  only at zero. The ``STALE_INTAKE`` count of ``status_stale`` depends on a race
+  and can be zero on a given seed. The address logged for a torn split write is
+  not read, because the holder's ``Abort`` entry comes first. The register
+  file's bound checker compares every read of the stale, stray, abort, replay
+  and far slice counters with its own count of the events.
 * The system test weighted_share has not finished a run on a loaded machine,
   so its shares are unmeasured. It does not hang. The four-socket testbench
   simulates about 450 cycles per CPU second and the test needs about 225,000

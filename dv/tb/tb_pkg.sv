@@ -20,5 +20,6 @@ package tb_pkg;
   `include "tb_test_recovery.svh"
   `include "tb_apb.svh"
   `include "tb_test_regs.svh"
+  `include "tb_test_status.svh"
   `include "tb_test.svh"
 endpackage

@@ -749,6 +749,15 @@ class tb_test;
       "isolation": regs.isolation();
       "counters_irq": regs.counters_irq();
       "reg_off": regs.reg_off();
+      "status_stop_timeout": tb_test_status::run(this);
+      "status_flush_timeout": tb_test_status::run(this);
+      "status_access_timeout": tb_test_status::run(this);
+      "status_link_loss": tb_test_status::run(this);
+      "status_peer_restart": tb_test_status::run(this);
+      "status_link_down": tb_test_status::run(this);
+      "status_stale": tb_test_status::run(this);
+      "status_local_watchdog": tb_test_status::run(this);
+      "status_far": tb_test_status::run(this);
       default: env.error($sformatf("unknown test %s", cfg.test_name));
     endcase
     // Home scrubs are background traffic too. One that starts after the quiet

@@ -1,0 +1,732 @@
+// Top-level tests that read the error log, the interrupt and the event counters over APB
+class tb_test_status;
+  tb_env env;
+  tb_cfg cfg;
+  tb_test base;
+  tb_apb apb;
+
+  // Counter values each copy must hold. A name that is absent reads zero.
+  int unsigned expected[MaxSockets][string];
+  bit ignored[MaxSockets][string];  // counts the stimulus does not fix
+  logic [1:0] irq_enable[MaxSockets];
+
+  localparam int DontCare = -2;
+  localparam int NoAgent = -1;
+
+  function new(tb_test base);
+    this.base = base;
+    this.env  = base.env;
+    this.cfg  = base.cfg;
+    apb = new(env);
+    foreach (irq_enable[s]) irq_enable[s] = 2'b00;
+  endfunction
+
+  static task run(tb_test base);
+    tb_test_status test;
+    test = new(base);
+    case (base.cfg.test_name)
+      "status_stop_timeout": test.stop_timeout();
+      "status_flush_timeout": test.flush_timeout();
+      "status_access_timeout": test.access_timeout();
+      "status_link_loss": test.link_loss();
+      "status_peer_restart": test.peer_restart();
+      "status_link_down": test.link_down();
+      "status_stale": test.stale();
+      "status_local_watchdog": test.local_watchdog();
+      "status_far": test.far_statuses();
+      default: base.env.error($sformatf("unknown status test %s", base.cfg.test_name));
+    endcase
+  endtask
+
+  // REGISTER ACCESS
+  function int unsigned offset(string name);
+    for (int i = 0; i < TbNumRegs; i++) if (TbRegName[i] == name) return TbRegOffset[i];
+    env.error($sformatf("register %s is not in the register table", name));
+    return 0;
+  endfunction
+
+  task read_reg(int unsigned socket, string name, output logic [31:0] data);
+    apb.read_ok(socket, offset(name), data);
+  endtask
+
+  task write_reg(int unsigned socket, string name, logic [31:0] data);
+    apb.write_ok(socket, offset(name), data);
+  endtask
+
+  task enable_irq(int unsigned socket, logic [1:0] enable);
+    write_reg(socket, "IRQ_ENABLE", 32'(enable));
+    irq_enable[socket] = enable;
+  endtask
+
+  // Every copy with both interrupt sources enabled
+  task prepare();
+    env.wait_cycles(1200);
+    for (int s = 0; s < cfg.num_sockets; s++) enable_irq(s, 2'b11);
+  endtask
+
+  // The recovery tests enable the error source only
+  function void recovery_enables();
+    for (int s = 0; s < cfg.num_sockets; s++) irq_enable[s] = 2'b01;
+  endfunction
+
+  // COUNTERS
+  function void counter_names(ref string names[$]);
+    names = {
+        "ABORT_STOP_TIMEOUT",
+        "ABORT_HOLD_TIMEOUT",
+        "ABORT_FLUSH_TIMEOUT",
+        "ABORT_LINK_LOSS",
+        "ABORT_PEER_RESTART",
+        "STALE_INTAKE",
+        "STALE_SEQ",
+        "STALE_LOCAL",
+        "UNEXPECTED_SEQ",
+        "UNEXPECTED_LOCAL",
+        "STRAY_COMPLETIONS"
+    };
+    for (int n = 0; n < MaxSockets; n++) names.push_back($sformatf("LINK_DOWN_COUNT[%0d]", n));
+    for (int n = 0; n < NumHomeSlices; n++) names.push_back($sformatf("FAR_SLICE_COUNT[%0d]", n));
+    for (int n = 0; n <= int'(RspUnsupported); n++)
+      names.push_back($sformatf("FAR_STATUS_COUNT[%0d]", n));
+  endfunction
+
+  function int unsigned expected_count(int unsigned socket, string name);
+    return expected[socket].exists(name) ? expected[socket][name] : 0;
+  endfunction
+
+  // Each counter is read twice, so a count that a read clears shows as well.
+  task check_counters(string what);
+    string names[$];
+    logic [31:0] first;
+    logic [31:0] second;
+    counter_names(names);
+    for (int s = 0; s < cfg.num_sockets; s++)
+    foreach (names[i]) begin
+      read_reg(s, names[i], first);
+      read_reg(s, names[i], second);
+      if (second !== first)
+        env.error($sformatf("%s: %s of socket %0d read %0d, then %0d", what, names[i], s, first,
+                            second));
+      if (ignored[s].exists(names[i])) begin
+        $display("%s: %s of socket %0d reads %0d (not fixed by the stimulus)", what, names[i], s,
+                 first);
+        continue;
+      end
+      if (first !== 32'(expected_count(s, names[i])))
+        env.error($sformatf("%s: %s of socket %0d read %0d, expected %0d", what, names[i], s,
+                            first, expected_count(s, names[i])));
+    end
+  endtask
+
+  // ERROR LOG
+  // A field given as DontCare is printed, not checked.
+  task check_log(int unsigned socket, abort_cause_e cause, int epoch, int requester, int agent,
+                 int agent_socket, longint addr, int count, string what);
+    logic [31:0] status;
+    logic [31:0] info;
+    logic [31:0] addr_lo;
+    logic [31:0] addr_hi;
+    logic [31:0] later;
+    paddr_t logged_addr;
+    read_reg(socket, "ERR_STATUS", status);
+    read_reg(socket, "ERR_INFO", info);
+    read_reg(socket, "ERR_ADDR_LO", addr_lo);
+    read_reg(socket, "ERR_ADDR_HI", addr_hi);
+    read_reg(socket, "ERR_COUNT", later);
+    logged_addr = paddr_t'({addr_hi[19:0], addr_lo});
+    $display(
+        "%s: socket %0d log valid %0b cause %0d socket %0d requester %0d epoch %0d agent %0d (valid %0b) address %h, %0d later",
+        what, socket, status[0], info[2:0], info[5:4], info[13:8], info[23:16], info[28:24],
+        info[31], logged_addr, later);
+    if (status !== 32'h1) begin
+      env.error($sformatf("%s: ERR_STATUS of socket %0d reads %h, expected a logged error", what,
+                          socket, status));
+      return;
+    end
+    if (info[2:0] != cause)
+      env.error($sformatf("%s: socket %0d logged cause %0d, expected %s", what, socket, info[2:0],
+                          cause.name()));
+    if (epoch != DontCare && info[23:16] != epoch_t'(epoch))
+      env.error($sformatf("%s: socket %0d logged epoch %0d, expected %0d", what, socket,
+                          info[23:16], epoch));
+    if (requester != DontCare && info[13:8] != requester_t'(requester))
+      env.error($sformatf("%s: socket %0d logged requester %0d, expected %0d", what, socket,
+                          info[13:8], requester));
+    if (agent == NoAgent && info[31])
+      env.error($sformatf("%s: socket %0d logged agent %0d, expected none", what, socket,
+                          info[28:24]));
+    if (agent >= 0 && (!info[31] || info[28:24] != agent_t'(agent)))
+      env.error($sformatf("%s: socket %0d logged agent %0d (valid %0b), expected %0d", what,
+                          socket, info[28:24], info[31], agent));
+    if (agent_socket != DontCare && info[5:4] != socket_t'(agent_socket))
+      env.error($sformatf("%s: socket %0d logged socket %0d, expected %0d", what, socket,
+                          info[5:4], agent_socket));
+    if (addr != DontCare && logged_addr != paddr_t'(addr))
+      env.error($sformatf("%s: socket %0d logged address %h, expected %h", what, socket,
+                          logged_addr, paddr_t'(addr)));
+    if ({addr_hi[31:20], info[30:29], info[15:14], info[7:6], info[3]} != '0)
+      env.error($sformatf("%s: socket %0d error log has bits set outside its fields", what,
+                          socket));
+    if (count != DontCare && later != 32'(count))
+      env.error($sformatf("%s: ERR_COUNT of socket %0d reads %0d, expected %0d", what, socket,
+                          later, count));
+  endtask
+
+  task check_log_empty(int unsigned socket, string what);
+    logic [31:0] data;
+    string names[4] = '{"ERR_STATUS", "ERR_INFO", "ERR_ADDR_LO", "ERR_COUNT"};
+    foreach (names[i]) begin
+      read_reg(socket, names[i], data);
+      if (data !== '0)
+        env.error($sformatf("%s: %s of socket %0d reads %h, expected an empty log", what, names[i],
+                            socket, data));
+    end
+  endtask
+
+  // Status bits compared where mask is set
+  task check_irq(int unsigned socket, logic [1:0] status, logic [1:0] mask, string what);
+    logic [31:0] seen;
+    logic [31:0] pending;
+    read_reg(socket, "IRQ_STATUS", seen);
+    read_reg(socket, "IRQ_PENDING", pending);
+    if ((seen[1:0] & mask) != (status & mask) || seen[31:2] != '0)
+      env.error($sformatf("%s: IRQ_STATUS of socket %0d reads %h, expected %b", what, socket, seen,
+                          status));
+    if (pending !== (seen & 32'(irq_enable[socket])))
+      env.error($sformatf("%s: IRQ_PENDING of socket %0d reads %h with status %h and enable %b",
+                          what, socket, pending, seen, irq_enable[socket]));
+    if (env.vif[socket].irq !== (pending != 0))
+      env.error($sformatf("%s: irq_o of socket %0d is %b with IRQ_PENDING %h", what, socket,
+                          env.vif[socket].irq, pending));
+  endtask
+
+  // A zero write leaves both write-one-to-clear registers alone, a one clears them
+  task clear_status(int unsigned socket, string what);
+    logic [31:0] old_value;
+    logic [31:0] new_value;
+    read_reg(socket, "ERR_STATUS", old_value);
+    write_reg(socket, "ERR_STATUS", 32'h0);
+    read_reg(socket, "ERR_STATUS", new_value);
+    if (new_value !== old_value)
+      env.error($sformatf("%s: writing zero to ERR_STATUS of socket %0d changed it from %h to %h",
+                          what, socket, old_value, new_value));
+    read_reg(socket, "IRQ_STATUS", old_value);
+    write_reg(socket, "IRQ_STATUS", 32'h0);
+    read_reg(socket, "IRQ_STATUS", new_value);
+    if (new_value !== old_value)
+      env.error($sformatf("%s: writing zero to IRQ_STATUS of socket %0d changed it from %h to %h",
+                          what, socket, old_value, new_value));
+
+    write_reg(socket, "ERR_STATUS", 32'h1);
+    check_log_empty(socket, {what, ", after the clear"});
+    write_reg(socket, "IRQ_STATUS", 32'h3);
+    env.wait_cycles(2);
+    check_irq(socket, 2'b00, 2'b11, {what, ", after the clear"});
+  endtask
+
+  // The whole status of every copy, cleared, and the counters again
+  task check_all(string what, logic [1:0] irq_status[MaxSockets], logic [1:0] irq_mask[MaxSockets]);
+    for (int s = 0; s < cfg.num_sockets; s++) check_irq(s, irq_status[s], irq_mask[s], what);
+    check_counters(what);
+    for (int s = 0; s < cfg.num_sockets; s++) clear_status(s, what);
+    check_counters({what, ", after the clear"});
+  endtask
+
+  // HELPERS
+  function int only_abort(string what);
+    int epochs[$];
+    foreach (env.model.aborted[epoch]) epochs.push_back(epoch);
+    if (epochs.size() != 1) begin
+      env.error($sformatf("%s: %0d epochs aborted, expected one", what, epochs.size()));
+      return epochs.size() == 0 ? -1 : epochs[0];
+    end
+    return epochs[0];
+  endfunction
+
+  function int holder_of(int epoch);
+    if (epoch < 0 || !env.model.epoch_holder.exists(epoch)) return DontCare;
+    return int'(env.model.epoch_holder[epoch]);
+  endfunction
+
+  function void expect_aborts();
+    expected[cfg.master]["ABORT_STOP_TIMEOUT"] = count_of_cause(CauseStopTimeout);
+    expected[cfg.master]["ABORT_HOLD_TIMEOUT"] = count_of_cause(CauseHoldTimeout);
+    expected[cfg.master]["ABORT_FLUSH_TIMEOUT"] = count_of_cause(CauseFlushTimeout);
+    expected[cfg.master]["ABORT_LINK_LOSS"] = count_of_cause(CauseLinkLoss);
+    expected[cfg.master]["ABORT_PEER_RESTART"] = count_of_cause(CausePeerRestart);
+  endfunction
+
+  function int unsigned count_of_cause(abort_cause_e cause);
+    return env.model.aborts_by_cause.exists(int'(cause)) ? env.model.aborts_by_cause[int'(cause)] : 0;
+  endfunction
+
+  // TESTS
+  // Two home slices of one socket never acknowledge the stop
+  task stop_timeout();
+    string what;
+    int epoch;
+    int holder;
+    int unsigned victim;
+    logic [1:0] irq_status[MaxSockets];
+    logic [1:0] irq_mask[MaxSockets];
+    what = "stop timeout";
+    victim = base.non_master(0);
+    base.recovery.stop_stuck(2);
+    recovery_enables();
+    epoch  = only_abort(what);
+    holder = holder_of(epoch);
+    if (count_of_cause(CauseStopTimeout) != 1)
+      env.error($sformatf("%s: the links carried %0d stop timeout aborts", what,
+                          count_of_cause(CauseStopTimeout)));
+    expect_aborts();
+
+    // The master fills the agent named by the AbortAck into its own entry.
+    for (int s = 0; s < cfg.num_sockets; s++) begin
+      if (s == cfg.master)
+        check_log(s, CauseStopTimeout, epoch, holder, AgentHomeBase + 1, victim, 0, DontCare, what);
+      else check_log(s, CauseStopTimeout, epoch, holder, NoAgent, DontCare, 0, 0, what);
+      irq_status[s] = 2'b01;
+      irq_mask[s] = 2'b11;
+    end
+    check_all(what, irq_status, irq_mask);
+  endtask
+
+  // A posted write forwarded by the flush never completes
+  task flush_timeout();
+    string what;
+    int epoch;
+    int holder;
+    logic [1:0] irq_status[MaxSockets];
+    logic [1:0] irq_mask[MaxSockets];
+    what = "flush timeout";
+    base.recovery.flush_stuck();
+    recovery_enables();
+    epoch  = only_abort(what);
+    holder = holder_of(epoch);
+    if (count_of_cause(CauseFlushTimeout) != 1)
+      env.error($sformatf("%s: the links carried %0d flush timeout aborts", what,
+                          count_of_cause(CauseFlushTimeout)));
+    expect_aborts();
+    for (int s = 0; s < cfg.num_sockets; s++) begin
+      check_log(s, CauseFlushTimeout, epoch, holder, NoAgent, DontCare, 0, 0, what);
+      irq_status[s] = 2'b01;
+      irq_mask[s] = 2'b11;
+    end
+    check_all(what, irq_status, irq_mask);
+  endtask
+
+  // The device answers the locked read new_value the access timeout. The core
+  // gets RspError, the holder logs the line, and the late completion is a stray.
+  task access_timeout();
+    string what;
+    tb_device device;
+    tb_cluster requester;
+    paddr_t addr;
+    rsp_status_e status;
+    int epoch;
+    int unsigned waited;
+    logic [1:0] irq_status[MaxSockets];
+    logic [1:0] irq_mask[MaxSockets];
+    what = "MMIO access timeout";
+    device = env.devices[base.non_master(0)][2];
+    requester = env.clusters[base.non_master(1)][11];
+    addr = tb_mmio_addr(device.socket, 2, 2, 0);  // line aligned, so line and access agree
+    prepare();
+
+    cfg.rmw_mmio_latency = 1600;
+    base.recovery.run_lock(requester, base.locked(addr, AttrMmio, AmoAdd, Size8, 128'h9, '0),
+                           30000, status, epoch);
+    waited = 0;
+    while (env.model.stray_completions == 0 && waited < 4000 && !env.finished) begin
+      env.wait_cycles(8);
+      waited += 8;
+    end
+    cfg.rmw_mmio_latency = 0;
+    env.wait_cycles(100);
+
+    if (status != RspError)
+      env.error($sformatf("%s: the lock was answered %s, expected RspError", what, status.name()));
+    if (requester.last_lock_rsp.result != '0)
+      env.error($sformatf("%s: RspError carried result %h", what, requester.last_lock_rsp.result));
+    if (env.model.stray_completions != 1)
+      env.error($sformatf("%s: %0d late completions reached the executor, expected one", what,
+                          env.model.stray_completions));
+    if (env.model.aborted.num() != 0) env.error($sformatf("%s: an epoch was aborted", what));
+    expected[requester.socket]["STRAY_COMPLETIONS"] = env.model.stray_completions;
+
+    for (int s = 0; s < cfg.num_sockets; s++) begin
+      if (s == requester.socket) begin
+        check_log(s, CauseAccessTimeout, epoch,
+                  int'(requester_of(socket_t'(requester.socket), cluster_t'(requester.index))),
+                  NoAgent, requester.socket, longint'(tb_line_base(tb_line_of(addr))), 0, what);
+        irq_status[s] = 2'b01;
+      end else begin
+        check_log_empty(s, what);
+        irq_status[s] = 2'b00;
+      end
+      irq_mask[s] = 2'b11;
+    end
+    check_all(what, irq_status, irq_mask);
+    base.recovery.expect_lock_ok(requester, tb_mem_addr(RegionUncached, requester.socket, 12, 0),
+                                 what);
+  endtask
+
+  // One StopAck is lost on the link to the master. Its replay aborts the epoch.
+  task link_loss();
+    string what;
+    tb_cluster requester;
+    tb_link link;
+    rsp_status_e status;
+    int epoch;
+    int holder;
+    int unsigned sender;
+    logic [1:0] irq_status[MaxSockets];
+    logic [1:0] irq_mask[MaxSockets];
+    what = "lost StopAck";
+    sender = base.non_master(0);
+    requester = env.clusters[base.non_master(1)][5];
+    prepare();
+
+    cfg.fault_enable = 1'b1;
+    cfg.fault_type = MsgStopAck;
+    cfg.fault_duplicate = 1'b0;
+    cfg.fault_occurrence = 1;
+    cfg.fault_source = sender;
+    cfg.fault_destination = cfg.master;
+    base.recovery.run_lock(requester, base.locked(tb_mem_addr(
+                           RegionUncached, requester.socket, 4, 0), AttrUncached, AmoAdd, Size8,
+                           128'h7, '0), 30000, status, epoch);
+    link = env.links[sender][cfg.master];
+    if (link.dropped != 1) begin
+      env.error($sformatf("%s: %0d StopAck dropped from socket %0d", what, link.dropped, sender));
+      return;
+    end
+    epoch  = int'(link.fault_epoch);
+    holder = holder_of(epoch);
+    base.recovery.expect_abort(epoch, CauseLinkLoss, what);
+    if (status != RspFaultAbort)
+      env.error($sformatf("%s: the lock was answered %s, expected RspFaultAbort", what,
+                          status.name()));
+    base.recovery.wait_resume(epoch);
+    env.wait_cycles(200);
+    expect_aborts();
+
+    // The sender and the master log the replay itself, which carries no requester.
+    for (int s = 0; s < cfg.num_sockets; s++) begin
+      if (s == cfg.master || s == sender)
+        check_log(s, CauseLinkLoss, epoch, DontCare, NoAgent, DontCare, 0, DontCare, what);
+      else check_log(s, CauseLinkLoss, epoch, holder, NoAgent, DontCare, 0, 0, what);
+      irq_status[s] = 2'b01;
+      irq_mask[s] = 2'b11;
+    end
+    check_all(what, irq_status, irq_mask);
+    base.recovery.expect_lock_ok(requester, tb_mem_addr(RegionUncached, requester.socket, 5, 0),
+                                 what);
+  endtask
+
+  // Another copy is reset while the master's own cluster holds the lock
+  task peer_restart();
+    string what;
+    tb_cluster requester;
+    int unsigned target;
+    int epoch;
+    int holder;
+    logic [1:0] irq_status[MaxSockets];
+    logic [1:0] irq_mask[MaxSockets];
+    what = "peer restart";
+    requester = env.clusters[cfg.master][7];
+    target = base.non_master(0);
+    prepare();
+
+    cfg.rmw_write_latency = 2500;
+    requester.push_locked(base.locked(tb_mem_addr(RegionUncached, cfg.master, 7, 8), AttrUncached,
+                                      AmoAdd, Size8, 128'h23, '0));
+    while (!(env.model.holder != null && env.model.holder.write_issued) && !env.finished)
+      env.wait_cycles(1);
+    epoch = env.model.holder.epoch;
+    holder = holder_of(epoch);
+    env.reset_socket(target, 8);
+    base.wait_locks(requester, 1, 30000);
+    cfg.rmw_write_latency = 0;
+    if (requester.last_lock_rsp.status != RspOk)
+      env.error($sformatf("%s: the committed lock was answered %s", what,
+                          requester.last_lock_rsp.status.name()));
+    base.recovery.expect_abort(epoch, CausePeerRestart, what);
+    base.recovery.wait_resume(epoch);
+    env.wait_cycles(500);
+    expect_aborts();
+    irq_enable[target] = 2'b00;
+
+    // The reset copy may have taken the Abort new_value its reset, and how a copy
+    // stopped since its reset counts an Abort is not fixed, so its stale and
+    // unexpected counts and its log are only printed.
+    ignored[target]["STALE_LOCAL"] = 1'b1;
+    ignored[target]["UNEXPECTED_LOCAL"] = 1'b1;
+    for (int s = 0; s < cfg.num_sockets; s++) begin
+      irq_mask[s] = 2'b11;
+      irq_status[s] = 2'b01;
+      if (s == target) begin
+        irq_mask[s] = 2'b10;
+        check_log(s, CausePeerRestart, DontCare, DontCare, DontCare, DontCare, DontCare, DontCare,
+                  {what, ", reset copy"});
+      end else if (s == cfg.master)
+        check_log(s, CausePeerRestart, epoch, holder, DontCare, DontCare, 0, DontCare, what);
+      else check_log(s, CausePeerRestart, epoch, holder, NoAgent, DontCare, 0, 0, what);
+    end
+    check_all(what, irq_status, irq_mask);
+    base.recovery.expect_lock_ok(env.clusters[target][3], tb_mem_addr(RegionUncached, target, 8, 0),
+                                 what);
+  endtask
+
+  // Both directions of one socket's link to the master are cut while its
+  // LockReq waits for acknowledgement, until that socket's end goes down.
+  task link_down();
+    string what;
+    tb_cluster requester;
+    int unsigned socket;
+    int unsigned waited;
+    bit init_seen;
+    logic [1:0] irq_status[MaxSockets];
+    logic [1:0] irq_mask[MaxSockets];
+    what = "link down";
+    socket = base.non_master(0);
+    requester = env.clusters[socket][4];
+    prepare();
+
+    env.model.link_lossy[socket] = 1'b1;
+    env.model.stale_allowed[socket] = 1'b1;
+    cfg.link_cut[socket][cfg.master] = 1'b1;
+    cfg.link_cut[cfg.master][socket] = 1'b1;
+    requester.push_locked(base.locked(tb_mem_addr(RegionUncached, socket, 9, 0), AttrUncached,
+                                      AmoAdd, Size8, 128'h31, '0));
+
+    // The Init sent new_value the drop marks the end going down. The cut ends
+    // old_value that Init is replayed, so the link goes down exactly once.
+    init_seen = 1'b0;
+    waited = 0;
+    while (!init_seen && waited < 30000 && !env.finished) begin
+      env.wait_cycles(1);
+      waited++;
+      init_seen = env.vif[socket].link_tx_valid_q[cfg.master] &&
+          env.vif[socket].link_tx_flit_q[cfg.master].msg_valid &&
+          env.vif[socket].link_tx_flit_q[cfg.master].msg.mtype == MsgInit;
+    end
+    cfg.link_cut[socket][cfg.master] = 1'b0;
+    cfg.link_cut[cfg.master][socket] = 1'b0;
+    env.model.link_lossy[socket] = 1'b0;
+    if (!init_seen) begin
+      env.error($sformatf("%s: socket %0d sent no Init within 30000 cycles of the cut", what,
+                          socket));
+      return;
+    end
+    $display("%s: socket %0d sent Init %0d cycles new_value the cut", what, socket, waited);
+
+    base.wait_locks(requester, 1, 20000);
+    if (requester.last_lock_rsp.status != RspFaultAbort)
+      env.error($sformatf("%s: the lock was answered %s, expected RspFaultAbort", what,
+                          requester.last_lock_rsp.status.name()));
+    env.wait_cycles(6000);
+    env.model.stale_allowed[socket] = 1'b0;
+    expect_aborts();
+    expected[socket]["STALE_INTAKE"] = env.model.stale_grant.num();
+    expected[socket][$sformatf("LINK_DOWN_COUNT[%0d]", cfg.master)] = 1;
+
+    for (int s = 0; s < cfg.num_sockets; s++) begin
+      irq_mask[s] = 2'b11;
+      irq_status[s] = 2'b00;
+      if (s == socket) begin
+        check_log(s, CauseLinkLoss, DontCare, DontCare, NoAgent, DontCare, DontCare, DontCare,
+                  what);
+        irq_status[s] = 2'b11;
+      end else if (s == cfg.master) begin
+        // The master takes the restored link's Init as a restart and may log its replay.
+        irq_mask[s] = 2'b10;
+      end else begin
+        check_log_empty(s, what);
+      end
+    end
+    check_all(what, irq_status, irq_mask);
+    base.recovery.expect_lock_ok(env.clusters[socket][6], tb_mem_addr(RegionUncached, socket, 10, 0
+                                 ), what);
+  endtask
+
+  // The master's Resume to one socket is lost after that socket's StopAck has
+  // been acknowledged, so the socket has nothing to replay and logs nothing
+  // before its local watchdog releases it.
+  task local_watchdog();
+    localparam int unsigned ReleaseSlack = 64;
+    string what;
+    tb_cluster requester;
+    int unsigned target;
+    int unsigned limit;
+    int unsigned waited;
+    int epoch;
+    longint stopped_at;
+    longint released_at;
+    logic [1:0] irq_status[MaxSockets];
+    logic [1:0] irq_mask[MaxSockets];
+    what = "local watchdog";
+    target = base.non_master(0);
+    requester = env.clusters[cfg.master][2];
+    prepare();
+
+    // The socket's own limit is lowered below the one StopReq carries (the
+    // four latched limits and three link timeouts), and the larger one holds.
+    write_reg(target, "TIMER_LOCAL", 8192);
+    limit = 4 * 4096 + 3 * 512;
+    requester.push_locked(base.locked(tb_mem_addr(RegionUncached, cfg.master, 11, 0), AttrUncached,
+                                      AmoAdd, Size8, 128'h41, '0));
+    while (env.model.holder == null && !env.finished) env.wait_cycles(1);
+    epoch = env.model.holder.epoch;
+    env.wait_cycles(100);
+    cfg.link_cut[cfg.master][target] = 1'b1;
+    base.wait_locks(requester, 1, 20000);
+    if (requester.last_lock_rsp.status != RspOk)
+      env.error($sformatf("%s: the lock was answered %s", what,
+                          requester.last_lock_rsp.status.name()));
+
+    waited = 0;
+    while (env.vif[target].hs_stop != '0 && waited < 2 * limit && !env.finished) begin
+      env.wait_cycles(1);
+      waited++;
+    end
+    released_at = env.cycle;
+    stopped_at = env.model.stop_delivery[epoch][target];
+    $display("%s: socket %0d stopped at %0d, released at %0d, local limit %0d", what, target,
+             stopped_at, released_at, limit);
+    if (env.vif[target].hs_stop != '0) begin
+      env.error($sformatf("%s: socket %0d was never released", what, target));
+      return;
+    end
+    if (released_at < stopped_at + limit || released_at > stopped_at + limit + ReleaseSlack)
+      env.error($sformatf("%s: socket %0d released %0d cycles after StopReq, limit %0d", what,
+                          target, released_at - stopped_at, limit));
+    env.wait_cycles(50);
+
+    // Nothing reaches the released socket before the link is restored.
+    check_log(target, CauseLocalWatchdog, DontCare, DontCare, NoAgent, DontCare, 0, 0, what);
+    check_irq(target, 2'b01, 2'b11, what);
+    ignored[cfg.master][$sformatf("LINK_DOWN_COUNT[%0d]", target)] = 1'b1;
+    expect_aborts();
+    check_counters({what, ", link still cut"});
+
+    cfg.link_cut[cfg.master][target] = 1'b0;
+    env.wait_cycles(4000);
+    expect_aborts();
+    for (int s = 0; s < cfg.num_sockets; s++) begin
+      irq_mask[s] = 2'b11;
+      irq_status[s] = 2'b00;
+      if (s == target) begin
+        check_log(s, CauseLocalWatchdog, DontCare, DontCare, NoAgent, DontCare, 0, DontCare, what);
+        irq_status[s] = 2'b01;
+      end else if (s == cfg.master) begin
+        irq_mask[s] = 2'b00;
+      end else begin
+        check_log_empty(s, what);
+      end
+    end
+    check_all(what, irq_status, irq_mask);
+    base.recovery.expect_lock_ok(env.clusters[target][6], tb_mem_addr(RegionUncached, target, 13, 0
+                                 ), what);
+  endtask
+
+  // Locks of one socket issued back to back while its link to the master is
+  // cut. A Grant of an entry the intake has already answered is counted.
+  task stale();
+    string what;
+    int unsigned socket;
+    string link_names[2];
+    what = "stale Grant";
+    socket = base.non_master(0);
+    base.recovery.link_loss_stale();
+    recovery_enables();
+    env.wait_cycles(200);
+    expect_aborts();
+    expected[socket]["STALE_INTAKE"] = env.model.stale_grant.num();
+    $display("%s: %0d Grants found no waiting entry", what, env.model.stale_grant.num());
+
+    // The cut lasts a fixed time, so how often each end went down is not fixed.
+    ignored[socket][$sformatf("LINK_DOWN_COUNT[%0d]", cfg.master)] = 1'b1;
+    ignored[cfg.master][$sformatf("LINK_DOWN_COUNT[%0d]", socket)] = 1'b1;
+    check_counters(what);
+  endtask
+
+  // FAR-ATOMIC STATUS
+  // Status of an injected atomic by the specification's rules
+  function rsp_status_e far_status(fab_req_t req, bit poisoned);
+    int unsigned bytes;
+    if (!cfg.far_enable) return RspUnsupported;
+    if (int'(req.amo) > int'(AmoCas) || int'(req.size) > int'(Size16)) return RspError;
+    bytes = 1 << int'(req.size);
+    if (int'(req.addr[5:0]) % bytes != 0) return RspError;
+    if (req.size == Size16 && req.amo != AmoCas) return RspUnsupported;
+    if (poisoned) return RspFaultPoison;
+    return RspOk;
+  endfunction
+
+  // Every status the engine can give, at every slice of every copy, in
+  // numbers that differ per slice and per status
+  task far_statuses();
+    string what;
+    int unsigned by_status[MaxSockets][rsp_status_e];
+    line_addr_t poisoned_lines[$];
+    logic [1:0] irq_status[MaxSockets];
+    logic [1:0] irq_mask[MaxSockets];
+    what = "far-atomic statuses";
+    prepare();
+
+    for (int s = 0; s < cfg.num_sockets; s++)
+    for (int h = 0; h < NumHomeSlices; h++) begin
+      fab_req_t requests[$];
+      paddr_t good;
+      paddr_t bad;
+      tb_home home;
+      good = base.far.far_addr(s, h, 0, 8);
+      bad  = base.far.far_addr(s, h, 1, 16);
+      home = env.homes[s][h];
+      home.far_home_write(tb_line_of(bad), env.mem.read_actual(tb_line_of(bad)), 1'b1);
+      poisoned_lines.push_back(tb_line_of(bad));
+
+      for (int i = 0; i < 2 + h + s; i++)
+        requests.push_back(base.far.atomic(good, AmoAdd, Size8, operand_t'(i + 1), '0));
+      for (int i = 0; i < 1 + (h + s) % 2; i++)
+        requests.push_back(base.far.atomic(good + 4, AmoAdd, Size8, operand_t'(1), '0));
+      requests.push_back(base.far.atomic(good, amo_op_e'(4'd12), Size4, operand_t'(1), '0));
+      requests.push_back(base.far.atomic(good, AmoAdd, amo_size_e'(3'd5), operand_t'(1), '0));
+      for (int i = 0; i < 1 + h % 2; i++)
+        requests.push_back(base.far.atomic(good - 8, AmoAdd, Size16, operand_t'(1), '0));
+      for (int i = 0; i < 1 + s; i++)
+        requests.push_back(base.far.atomic(bad, AmoOr, Size4, operand_t'(i + 1), '0));
+
+      foreach (requests[i]) begin
+        rsp_status_e status;
+        status = far_status(requests[i], tb_line_of(requests[i].addr) == tb_line_of(bad));
+        if (!by_status[s].exists(status)) by_status[s][status] = 0;
+        by_status[s][status]++;
+        base.far.inject(requests[i], env.cycle + 1 + i);
+      end
+      expected[s][$sformatf("FAR_SLICE_COUNT[%0d]", h)] = requests.size();
+    end
+    base.far.wait_far_quiet(20000);
+    env.wait_cycles(100);
+
+    for (int s = 0; s < cfg.num_sockets; s++) begin
+      for (int n = 0; n <= int'(RspUnsupported); n++)
+        if (by_status[s].exists(rsp_status_e'(n)))
+          expected[s][$sformatf("FAR_STATUS_COUNT[%0d]", n)] = by_status[s][rsp_status_e'(n)];
+      check_log_empty(s, what);
+      irq_status[s] = 2'b00;
+      irq_mask[s] = 2'b11;
+    end
+    base.far.summary();
+    check_all(what, irq_status, irq_mask);
+
+    // The home rewrites the poisoned lines so that memory ends clean.
+    foreach (poisoned_lines[i]) begin
+      tb_home home;
+      home = env.homes[tb_socket_of(tb_line_base(poisoned_lines[i]))][tb_slice_of(tb_line_base(
+          poisoned_lines[i]))];
+      home.far_home_write(poisoned_lines[i], {16{$urandom}}, 1'b0);
+    end
+  endtask
+endclass
