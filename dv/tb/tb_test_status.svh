@@ -32,7 +32,8 @@ class tb_test_status;
       "status_peer_restart": test.peer_restart();
       "status_link_down": test.link_down();
       "status_stale": test.stale();
-      "status_local_watchdog": test.local_watchdog();
+      "status_local_watchdog": test.local_watchdog(1'b0);
+      "status_stale_resume": test.local_watchdog(1'b1);
       "status_far": test.far_statuses();
       default: base.env.error($sformatf("unknown status test %s", base.cfg.test_name));
     endcase
@@ -552,12 +553,15 @@ class tb_test_status;
 
   // The master's Resume to one socket is lost after that socket's StopAck has
   // been acknowledged, so the socket has nothing to replay and logs nothing
-  // before its local watchdog releases it.
-  task local_watchdog();
+  // before its local watchdog releases it. With late_resume the master's link
+  // timeout and replay count are raised, so its end stays up and its replayed
+  // Resume reaches the socket after the release.
+  task local_watchdog(bit late_resume);
     localparam int unsigned ReleaseSlack = 64;
     string what;
     tb_cluster requester;
     int unsigned target;
+    int unsigned link_timeout;
     int unsigned limit;
     int unsigned waited;
     int epoch;
@@ -565,15 +569,22 @@ class tb_test_status;
     longint released_at;
     logic [1:0] irq_status[MaxSockets];
     logic [1:0] irq_mask[MaxSockets];
-    what = "local watchdog";
+    what = late_resume ? "Resume after the local watchdog" : "local watchdog";
     target = base.non_master(0);
     requester = env.clusters[cfg.master][2];
     prepare();
 
+    link_timeout = 512;
+    if (late_resume) begin
+      link_timeout = 2048;
+      write_reg(cfg.master, "TIMER_LINK", link_timeout);
+      write_reg(cfg.master, "LINK_DOWN_REPLAYS", 15);
+    end
+
     // The socket's own limit is lowered below the one StopReq carries (the
     // four latched limits and three link timeouts), and the larger one holds.
     write_reg(target, "TIMER_LOCAL", 8192);
-    limit = 4 * 4096 + 3 * 512;
+    limit = 4 * 4096 + 3 * link_timeout;
     requester.push_locked(base.locked(tb_mem_addr(RegionUncached, cfg.master, 11, 0), AttrUncached,
                                       AmoAdd, Size8, 128'h41, '0));
     while (env.model.holder == null && !env.finished) env.wait_cycles(1);
@@ -606,13 +617,31 @@ class tb_test_status;
     // Nothing reaches the released socket before the link is restored.
     check_log(target, CauseLocalWatchdog, DontCare, DontCare, NoAgent, DontCare, 0, 0, what);
     check_irq(target, 2'b01, 2'b11, what);
-    ignored[cfg.master][$sformatf("LINK_DOWN_COUNT[%0d]", target)] = 1'b1;
+    if (!late_resume) ignored[cfg.master][$sformatf("LINK_DOWN_COUNT[%0d]", target)] = 1'b1;
     expect_aborts();
     check_counters({what, ", link still cut"});
 
     cfg.link_cut[cfg.master][target] = 1'b0;
-    env.wait_cycles(4000);
+    if (late_resume) begin
+      waited = 0;
+      while (!(env.model.resume_delivered.exists(epoch) && env.model.resume_delivered[epoch][target])
+             && waited < 3 * link_timeout && !env.finished) begin
+        env.wait_cycles(8);
+        waited += 8;
+      end
+      if (!(env.model.resume_delivered.exists(epoch) && env.model.resume_delivered[epoch][target])) begin
+        env.error($sformatf("%s: the replayed Resume %0d never reached socket %0d", what, epoch,
+                            target));
+        return;
+      end
+      env.wait_cycles(100);
+      expected[target]["STALE_LOCAL"] = 1;
+    end else begin
+      env.wait_cycles(4000);
+    end
     expect_aborts();
+
+    // The master's own replays are logged there as link loss.
     for (int s = 0; s < cfg.num_sockets; s++) begin
       irq_mask[s] = 2'b11;
       irq_status[s] = 2'b00;
@@ -620,7 +649,7 @@ class tb_test_status;
         check_log(s, CauseLocalWatchdog, DontCare, DontCare, NoAgent, DontCare, 0, DontCare, what);
         irq_status[s] = 2'b01;
       end else if (s == cfg.master) begin
-        irq_mask[s] = 2'b00;
+        irq_mask[s] = late_resume ? 2'b10 : 2'b00;
       end else begin
         check_log_empty(s, what);
       end
@@ -635,7 +664,6 @@ class tb_test_status;
   task stale();
     string what;
     int unsigned socket;
-    string link_names[2];
     what = "stale Grant";
     socket = base.non_master(0);
     base.recovery.link_loss_stale();
