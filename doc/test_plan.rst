@@ -333,6 +333,12 @@ status_stop_timeout   Two home slices of one socket never acknowledge the stop.
                       master's entry names agent 21 of the stuck socket, the
                       others name no agent. ``ABORT_STOP_TIMEOUT`` is 1 on the
                       master.
+status_late_stop_ack  As ``status_stop_timeout`` with one stuck home slice that
+                      acknowledges 60 cycles before the stop limit, every link
+                      at 100 cycles. The socket's ``StopAck`` leaves before the
+                      ``Abort`` reaches it and reaches the master after the
+                      ``Abort`` left, so the master's ``UNEXPECTED_SEQ`` equals
+                      the number of such deliveries seen on the link (1).
 status_flush_timeout  A posted write forwarded by the flush never completes.
                       Every copy logs cause 3 with the epoch and the holder, and
                       ``ABORT_FLUSH_TIMEOUT`` is 1 on the master.
@@ -516,8 +522,8 @@ Not yet covered
 
 * Far atomics beyond the unsupported-operation answer, because the engine is not
   yet built.
-* No test drives a message that moves ``STALE_SEQ``, ``UNEXPECTED_SEQ`` or
-  ``UNEXPECTED_LOCAL`` on purpose, so the status tests check them only at zero. The ``STALE_INTAKE`` count of ``status_stale`` depends on a race
+* No test drives a message that moves ``STALE_SEQ`` or ``UNEXPECTED_LOCAL``
+  on purpose, so the status tests check them only at zero. The ``STALE_INTAKE`` count of ``status_stale`` depends on a race
   and can be zero on a given seed. The address logged for a torn split write is
   not read, because the holder's ``Abort`` entry comes first. The register
   file's bound checker compares every read of the stale, stray, abort, replay

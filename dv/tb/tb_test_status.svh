@@ -34,6 +34,7 @@ class tb_test_status;
       "status_stale": test.stale();
       "status_local_watchdog": test.local_watchdog(1'b0);
       "status_stale_resume": test.local_watchdog(1'b1);
+      "status_late_stop_ack": test.late_stop_ack();
       "status_far": test.far_statuses();
       default: base.env.error($sformatf("unknown status test %s", base.cfg.test_name));
     endcase
@@ -290,6 +291,90 @@ class tb_test_status;
       irq_mask[s] = 2'b11;
     end
     check_all(what, irq_status, irq_mask);
+  endtask
+
+  // A home slice of one socket acknowledges the stop just before the stop
+  // watchdog fires, so that socket's StopAck reaches the master after the
+  // Abort has left. Every link takes 100 cycles, which keeps the StopAck
+  // ahead of the Abort at the socket and behind it at the master.
+  task late_stop_ack();
+    localparam int unsigned StopLimit = 4096;
+    localparam int unsigned ReleaseLead = 60;
+    string what;
+    tb_cluster requester;
+    int unsigned victim;
+    int epoch;
+    int holder;
+    int unsigned late;
+    longint sent_at;
+    longint delivered[$];
+    bit watching;
+    logic [1:0] irq_status[MaxSockets];
+    logic [1:0] irq_mask[MaxSockets];
+    what = "StopAck after the stop timeout";
+    victim = base.non_master(0);
+    requester = env.clusters[base.non_master(1)][3];
+    foreach (cfg.link_latency_fixed[i, j]) cfg.link_latency_fixed[i][j] = 100;
+    prepare();
+
+    env.homes[victim][1].refuse_stop = 1'b1;
+    requester.push_locked(base.locked(tb_mem_addr(RegionUncached, requester.socket, 2, 0),
+                                      AttrUncached, AmoAdd, Size8, 128'h15, '0));
+    epoch = -1;
+    while (epoch < 0 && !env.finished) begin
+      env.wait_cycles(1);
+      if (env.model.open_epoch >= 0 && env.model.stop_sent.exists(env.model.open_epoch) &&
+          env.model.stop_sent[env.model.open_epoch][victim])
+        epoch = env.model.open_epoch;
+    end
+    sent_at = env.cycle;
+
+    // StopAck deliveries at the master, timed against the Abort afterwards
+    watching = 1'b1;
+    fork
+      while (watching && !env.finished) begin
+        env.wait_cycles(1);
+        if (env.vif[cfg.master].link_rx_valid[victim] &&
+            env.vif[cfg.master].link_rx_flit[victim].msg_valid &&
+            env.vif[cfg.master].link_rx_flit[victim].msg.mtype == MsgStopAck &&
+            env.vif[cfg.master].link_rx_flit[victim].msg.epoch == epoch_t'(epoch))
+          delivered.push_back(env.cycle);
+      end
+    join_none
+
+    while (env.cycle < sent_at + StopLimit - ReleaseLead && !env.finished) env.wait_cycles(1);
+    env.homes[victim][1].refuse_stop = 1'b0;
+    base.wait_locks(requester, 1, 20000);
+    base.recovery.wait_resume(epoch);
+    env.wait_cycles(200);
+    watching = 1'b0;
+    if (requester.last_lock_rsp.status != RspFaultAbort)
+      env.error($sformatf("%s: the lock was answered %s, expected RspFaultAbort", what,
+                          requester.last_lock_rsp.status.name()));
+    base.recovery.expect_abort(epoch, CauseStopTimeout, what);
+    if (!env.model.abort_time.exists(epoch)) return;
+
+    late = 0;
+    foreach (delivered[i]) if (delivered[i] > env.model.abort_time[epoch]) late++;
+    $display("%s: StopAck %0d delivered at %p, Abort left at %0d", what, epoch, delivered,
+             env.model.abort_time[epoch]);
+    if (late == 0)
+      env.error($sformatf("%s: no StopAck of socket %0d reached the master after the Abort",
+                          what, victim));
+    expected[cfg.master]["UNEXPECTED_SEQ"] = late;
+    expect_aborts();
+
+    holder = holder_of(epoch);
+    for (int s = 0; s < cfg.num_sockets; s++) begin
+      if (s == cfg.master)
+        check_log(s, CauseStopTimeout, epoch, holder, DontCare, DontCare, 0, DontCare, what);
+      else check_log(s, CauseStopTimeout, epoch, holder, NoAgent, DontCare, 0, 0, what);
+      irq_status[s] = 2'b01;
+      irq_mask[s] = 2'b11;
+    end
+    check_all(what, irq_status, irq_mask);
+    base.recovery.expect_lock_ok(requester, tb_mem_addr(RegionUncached, requester.socket, 3, 0),
+                                 what);
   endtask
 
   // A posted write forwarded by the flush never completes
