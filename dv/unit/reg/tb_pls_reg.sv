@@ -17,7 +17,6 @@ module tb_pls_reg;
   localparam int unsigned RefillLag = 2;  // sweep read to the cycle its refill shows
   localparam longint LevelMax = 64'sd2147483647;
   localparam longint LevelMin = -64'sd2147483648;
-  localparam int unsigned WatchdogCycles = 200000;
 
   // CLOCK AND RESET
   logic clk = 1'b0;
@@ -93,6 +92,7 @@ module tb_pls_reg;
   bit calibrating = 1'b0;
   bit trace_on = 1'b0;
   longint checking_since = 0;
+  longint watchdog_cycles = 200000;
 
   bucket_t bucket[NumTenants][NumBuckets];
   int phase[NumTenants];  // sampled cycle of each tenant's refill, modulo the sweep
@@ -121,6 +121,30 @@ module tb_pls_reg;
   int unsigned big_tenure_pct = 0;
   int unsigned tenant_span = NumTenants;
   bit collide = 1'b0;  // aim events at the cycle of the tenant's sweep
+
+  // Use case 2 schedule: one lock at a time, each tenure charged at its end
+  localparam int unsigned ShareTenants = 4;
+  localparam int unsigned ShareRequesters = 64;
+  localparam real ShareTolerance = 0.05;
+  bit share_on = 1'b0;
+  bit share_random_demand = 1'b0;  // a requester draws a new tenant for every request
+  int unsigned share_depth = 128;
+  int unsigned share_window = 200000;
+  int unsigned share_quiesce_min = 80;  // StopReq to Resume
+  int unsigned share_quiesce_max = 160;
+  int unsigned share_rates[ShareTenants] = '{262, 163, 131, 98};  // 40, 25, 20 and 15% of 16%
+  int share_tenant_of[ShareRequesters];
+  bit share_waiting[ShareRequesters];
+  longint share_ready_at[ShareRequesters];
+  longint share_arrived[ShareRequesters];
+  int share_holder = -1;
+  int unsigned share_length;
+  longint share_resume_at = 0;
+  longint share_free_at = 0;
+  longint share_from = 0;
+  longint share_to = 0;
+  longint share_quiesced[ShareTenants];
+  longint share_capped[ShareTenants];  // sweeps that found a waiting tenant at its depth
 
   // Statistics
   int unsigned grants = 0;
@@ -462,12 +486,69 @@ module tb_pls_reg;
     return tenant_t'($urandom);
   endfunction
 
+  // A requester asks again some cycles after its tenure. The lock is granted to
+  // the oldest waiting request whose tenant is eligible, and the tenure's
+  // quiesced cycles are charged when it ends.
+  function automatic void share_events();
+    int oldest;
+    tenant_t t;
+    for (int r = 0; r < int'(ShareRequesters); r++) begin
+      if (share_waiting[r] || r == share_holder || cycle < share_ready_at[r]) continue;
+      share_waiting[r] = 1'b1;
+      share_arrived[r] = cycle;
+      if (share_random_demand) share_tenant_of[r] = int'($urandom % ShareTenants);
+    end
+
+    // Waiting tenants at their depth lose refill
+    for (int k = 0; k < int'(ShareTenants); k++) begin
+      bit waiting;
+      waiting = 1'b0;
+      for (int r = 0; r < int'(ShareRequesters); r++)
+      if (share_waiting[r] && share_tenant_of[r] == k) waiting = 1'b1;
+      if (waiting && phase[k] == sweep_slot(cycle) && cycle >= share_from && cycle < share_to &&
+          bucket[k][BucketQuiesce].level >= longint'(share_depth) * longint'(Frac))
+        share_capped[k]++;
+    end
+
+    if (share_holder >= 0 && cycle == share_resume_at) begin
+      t = tenant_t'(share_tenant_of[share_holder]);
+      budget.tenure_valid <= 1'b1;
+      budget.tenure_tenant <= t;
+      budget.tenure_cycles <= qcount_t'(share_length);
+      pending.push_back('{cycle + 1 + tenure_lag, 1, t, qcount_t'(share_length)});
+      mode_free_from[t] = cycle + ModeSettle;
+      tenures++;
+      if (cycle >= share_from && cycle < share_to) share_quiesced[t] += share_length;
+      share_ready_at[share_holder] = cycle + urange(20, 60);
+      share_holder = -1;
+      share_free_at = cycle + urange(20, 40);
+    end
+
+    if (share_holder >= 0 || cycle < share_free_at) return;
+    oldest = -1;
+    for (int r = 0; r < int'(ShareRequesters); r++) begin
+      if (!share_waiting[r] || !seen_eligible[0][share_tenant_of[r]]) continue;
+      if (oldest < 0 || share_arrived[r] < share_arrived[oldest]) oldest = r;
+    end
+    if (oldest < 0) return;
+    t = tenant_t'(share_tenant_of[oldest]);
+    budget.grant_valid <= 1'b1;
+    budget.grant_tenant <= t;
+    pending.push_back('{cycle + 1 + grant_lag, 0, t, '0});
+    mode_free_from[t] = cycle + ModeSettle;
+    grants++;
+    share_waiting[oldest] = 1'b0;
+    share_holder = oldest;
+    share_length = urange(share_quiesce_min, share_quiesce_max);
+    share_resume_at = cycle + urange(40, 70) + share_length;
+  endfunction
+
   // CYCLE
   task automatic step();
     bit eligible_now[NumTenants];
     bit deny_now[NumTenants];
     cycle++;
-    if (cycle > WatchdogCycles) fail("cycle watchdog expired");
+    if (cycle > watchdog_cycles) fail("cycle watchdog expired");
     check_off_build();
     if (!rst_n) begin
       // Inputs during reset must change nothing.
@@ -497,6 +578,7 @@ module tb_pls_reg;
       view_history[0] = tenant_t'($urandom % tenant_span);
       regcfg.view_tenant <= view_history[0];
       draw_events();
+      if (share_on) share_events();
     end
   endtask
 
@@ -700,6 +782,52 @@ module tb_pls_reg;
     cycles(2 * Sweep);
   endtask
 
+  // Quiesce buckets in throttle mode on the use case 2 rates, then the shares
+  // of the quiesced cycles over the window against the programmed shares
+  task automatic weighted_share();
+    longint total;
+    int unsigned rate_sum;
+    for (int r = 0; r < int'(ShareRequesters); r++) begin
+      share_tenant_of[r] = r % ShareTenants;
+      share_waiting[r] = 1'b0;
+      share_ready_at[r] = cycle + urange(0, 200);
+    end
+    rate_sum = 0;
+    for (int k = 0; k < int'(ShareTenants); k++) begin
+      directed.push_back('{tenant_t'(k), FieldQuiesceRate, share_rates[k]});
+      directed.push_back('{tenant_t'(k), FieldQuiesceDepth, share_depth});
+      directed.push_back('{tenant_t'(k), FieldMode, 32'h0000_0100});
+      rate_sum += share_rates[k];
+      share_quiesced[k] = 0;
+      share_capped[k] = 0;
+    end
+    while (directed.size() != 0) cycles(1);
+    share_from = cycle + 5000;
+    share_to = share_from + share_window;
+    share_on = 1'b1;
+    cycles(5000 + share_window);
+    share_on = 1'b0;
+
+    total = 0;
+    for (int k = 0; k < int'(ShareTenants); k++) total += share_quiesced[k];
+    $display("share: depth %0d, %s demand, quiesced %0d of %0d cycles (%0.2f%%)", share_depth,
+             share_random_demand ? "random" : "backlogged", total, share_window,
+             100.0 * real'(total) / real'(share_window));
+    for (int k = 0; k < int'(ShareTenants); k++) begin
+      real expected;
+      real measured;
+      expected = real'(share_rates[k]) / real'(rate_sum);
+      measured = total == 0 ? 0.0 : real'(share_quiesced[k]) / real'(total);
+      $display("share: tenant %0d %0.2f%%, programmed %0.2f%%, error %0.2f%%, %0d sweeps at depth",
+               k, 100.0 * measured, 100.0 * expected, 100.0 * (measured - expected) / expected,
+               share_capped[k]);
+      if (measured < (1.0 - ShareTolerance) * expected ||
+          measured > (1.0 + ShareTolerance) * expected)
+        fail($sformatf("tenant %0d took %0.2f%% of the quiesced cycles, programmed %0.2f%%", k,
+                       100.0 * measured, 100.0 * expected));
+    end
+  endtask
+
   // MAIN
   initial begin
     void'($value$plusargs("test=%s", test_name));
@@ -754,6 +882,12 @@ module tb_pls_reg;
         tenure_pct = 10;
         write_pct = 5;
       end
+      "share": begin
+        void'($value$plusargs("share_depth=%d", share_depth));
+        void'($value$plusargs("share_window=%d", share_window));
+        share_random_demand = $test$plusargs("share_random_demand");
+        watchdog_cycles = share_window + 20000;
+      end
       default: fail({"unknown test ", test_name});
     endcase
 
@@ -761,6 +895,15 @@ module tb_pls_reg;
     reset_reg(5);
     first_cycle_access();
     calibrate();
+
+    if (test_name == "share") begin
+      weighted_share();
+      if (views_checked == 0) fail("no level was checked");
+      if (!failed)
+        $display("RESULT PASS: %0d cycles, %0d grants, %0d tenures, %0d views", cycle, grants,
+                 tenures, views_checked);
+      $finish;
+    end
 
     // The collision test needs deep buckets that stay clear of the cap.
     if (collide) deep_buckets();
