@@ -67,6 +67,17 @@ quiesced cycle.
   most 64 cycles later. A new mode takes effect within two cycles. A depth below
   the level brings the level down to the depth at that sweep.
 
+A tenant in throttle mode on its quiesce bucket gets R/4096 of all cycles as
+quiesced cycles, where R is its quiesce rate, provided it always has a request
+waiting. A tenant that runs out of waiting requests takes only what it asks for.
+Because a tenure is charged when it ends, the level drops below zero by the
+tenure's length and the tenant stays ineligible until the refills bring it back
+above zero. The depth therefore need not hold a tenure's charge. It caps what a
+tenant saves while it waits for a grant or asks for nothing, and a refill above
+the depth is lost. For a weighted share the depth must hold what a tenant gains
+while it waits to be granted (R/4096 per cycle of waiting). A depth of 128
+covers a wait of 2,000 cycles at a rate of 262 (6.4% of the cycles).
+
 In a build without the regulator (``REG_ENABLE`` 0) every tenant is eligible, no
 request is denied, and the regulator's registers read zero and ignore writes.
 

@@ -453,9 +453,11 @@ class tb_test_regs;
 
   // USE CASE 2, WEIGHTED SHARES
   // Four tenants share a quiesce budget (+budget_percent, 40% of all cycles by
-  // default). Every requester saturates the lock with a random one of them, so
-  // each tenant is held to its rate and its share of the quiesced cycles
-  // follows the programmed share.
+  // default). Each requester asks for the lock again as soon as it is answered,
+  // always for the same tenant, so every tenant has requests waiting and is held
+  // to its rate. A tenant drawn at random per request would run out of waiting
+  // requests once it is granted more often than a quarter of the time, and its
+  // share would follow the demand instead of the budget.
   task weighted_share();
     int unsigned shares[4] = '{40, 25, 20, 15};
     int unsigned rates[4];
@@ -483,11 +485,9 @@ class tb_test_regs;
       rate_sum += rates[i];
       set_buckets(i, 0, 0, rates[i], 128, 0, 1);
     end
-    base.random_traffic(0, 1000000);
-    env.set_traffic(1'b1);
-    env.wait_cycles(5000);
+    keep_tenants_waiting(5000);
     foreach (start[i]) start[i] = env.model.quiesced[i];
-    env.wait_cycles(int'(window));
+    keep_tenants_waiting(window);
     total = 0;
     foreach (got[i]) begin
       got[i] = env.model.quiesced[i] - start[i];
@@ -509,10 +509,9 @@ class tb_test_regs;
     end
 
     // Drain with the budgets off, then the quiesce counters against the model
-    foreach (env.clusters[s, c]) env.clusters[s][c].lock_budget = 0;
     foreach (shares[i]) set_buckets(i, 0, 0, 0, 0, 0, 0);
+    env.wait_cycles(4);
     base.wait_lock_budgets(60000);
-    env.set_traffic(1'b0);
     env.wait_cycles(200);
     foreach (shares[i]) begin
       longint counted;
@@ -523,6 +522,24 @@ class tb_test_regs;
           counted > env.model.quiesced[i] + 8 * env.model.granted[i])
         env.error($sformatf("TENANT_QUIESCED of tenant %0d reads %0d, the links show %0d over %0d tenures",
                             i, counted, env.model.quiesced[i], env.model.granted[i]));
+    end
+  endtask
+
+  // Every requester keeps one lock of its own tenant waiting, with tenants 0 to
+  // 3 spread evenly over the clusters of each socket.
+  task keep_tenants_waiting(longint length);
+    for (longint c = 0; c < length && !env.finished; c++) begin
+      for (int s = 0; s < cfg.num_sockets; s++)
+      for (int k = 0; k < int'(cfg.active_clusters); k++) begin
+        tb_cluster requester;
+        fab_req_t req;
+        requester = env.clusters[s][k];
+        if (requester.lock_outstanding || requester.directed_q.size() != 0) continue;
+        req = requester.random_locked();
+        req.tenant = tenant_t'(k % 4);
+        requester.push_locked(req);
+      end
+      env.wait_cycles(1);
     end
   endtask
 
