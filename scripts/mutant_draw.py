@@ -26,10 +26,22 @@ OPERATORS = [
 CONTROL = re.compile(r"\b(if|case|state|valid|ready|stop|ack|idle|busy|full|empty|pending|phase)\w*")
 
 
-def candidate_lines(path):
+def changed_lines(path, commit):
+    diff = subprocess.run(["git", "diff", "-U0", commit, "--", path], capture_output=True, text=True, check=True).stdout
+    numbers = set()
+    for match in re.finditer(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", diff, re.M):
+        start = int(match.group(1))
+        length = 1 if match.group(2) is None else int(match.group(2))
+        numbers.update(range(start, start + length))
+    return numbers
+
+
+def candidate_lines(path, allowed=None):
     lines = open(path).read().split("\n")
     out = []
     for number, text in enumerate(lines, 1):
+        if allowed is not None and number not in allowed:
+            continue
         code = text.split("//")[0].rstrip()
         stripped = code.strip()
         if not stripped or stripped.startswith(("input", "output", "logic", "localparam", "parameter", "typedef", "import", "module", "endmodule", "`")):
@@ -61,14 +73,22 @@ def main():
     parser.add_argument("test")
     parser.add_argument("files", nargs="+")
     parser.add_argument("--seed", default="pls-mutants")
+    parser.add_argument("--changed-since", metavar="COMMIT", help="draw only from lines added or changed since COMMIT")
+    parser.add_argument("--control", type=int, help="control rows, by default half the count rounded up")
+    parser.add_argument("--count-only", action="store_true", help="print the candidate counts and draw nothing")
     args = parser.parse_args()
 
     candidates = []
     for path in args.files:
-        candidates += [(path,) + c for c in candidate_lines(path)]
+        allowed = changed_lines(path, args.changed_since) if args.changed_since else None
+        candidates += [(path,) + c for c in candidate_lines(path, allowed)]
     control = [c for c in candidates if c[2] == "control"]
     data = [c for c in candidates if c[2] == "data"]
-    n_control = (args.count + 1) // 2
+    if args.count_only:
+        print(f"{args.unit}\t{len(candidates)} candidates\t{len(control)} control\t{len(data)} data")
+        return
+
+    n_control = (args.count + 1) // 2 if args.control is None else args.control
     drawn = shuf(control, n_control, args.seed + "-c") + shuf(data, args.count - n_control, args.seed + "-d")
     if len(drawn) < args.count:
         sys.exit(f"only {len(drawn)} lines drawn for {args.unit}")
