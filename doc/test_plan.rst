@@ -402,10 +402,36 @@ Mutants
 The mutant table ``dv/mutants/mutants.tsv`` holds deliberate test bugs: one-line
 faults drawn with ``shuf`` from the units' RTL by ``scripts/mutant_draw.py``,
 which picks each fault from a fixed list of operators, half of them on control
-lines. A unit's share of the 30 follows its lines of logic, with 12 kept for the
-far-atomics engine, the regulator and the register file, which are not yet
-built. ``make mutants`` applies each row to a copy of the RTL and runs the test
+lines. The first draw put 30 rows on the 2,012 candidate lines of the files
+below. ``make mutants`` applies each row to a copy of the RTL and runs the test
 named in the row. A build error or a wall-clock time-out is not a kill.
+
+======= ================================================ ==========
+unit    files drawn                                      first draw
+======= ================================================ ==========
+ioshim  ``pls_ioshim``, ``pls_ioshim_tgt``               bf99fbd
+xmsg    ``pls_xmsg``, ``pls_xmsg_tx``, ``pls_xmsg_rx``   bf99fbd
+arb     ``pls_arb``                                      bf99fbd
+cshim   ``pls_cshim``                                    8cabeb4
+intake  ``pls_intake``                                   8cabeb4
+quiesce ``pls_quiesce``, ``pls_quiesce_seq``,            8cabeb4
+        ``pls_quiesce_local``
+rmw     ``pls_rmw``, ``pls_rmw_lanes``                   8cabeb4
+ras     ``pls_ras``                                      8cabeb4
+far     ``pls_far_track``, ``pls_far_exec``,             7d553b2
+        ``pls_far_rsp``
+reg     ``pls_reg``                                      6d46424
+csr     ``pls_csr``, ``pls_csr_tally``                   6d46424
+======= ================================================ ==========
+
+Lines added or changed after a draw get rows at the same density of 30 per
+2,012 candidate lines, and at least one for every unit with such lines. They are
+drawn with ``--changed-since``, which keeps only the lines that ``git diff``
+shows since the given commit. When each unit draws a single row, the units
+whose changed lines hold the largest share of control candidates draw the
+control rows, so that half the rows of the draw stay on control lines. The
+commit that adds the rows gives the draw commands, and a draw only adds rows.
+A row whose line moved keeps its text and takes the new line number.
 
 ``dv/mutants/planted.tsv`` has the same format and holds faults placed by hand to
 show that a named unit test catches them. It is run with ``MUTANT_TABLE`` set to
