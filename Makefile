@@ -65,10 +65,20 @@ synth:
 	$(SYN_FLOW) synth
 	@$(MAKE) --no-print-directory sta
 
+# Timing runs in OpenSTA on the Yosys netlist, outside the flow's loader.
+SYN_RESULTS = $(SYN_WORK)/results/asap7/$(DESIGN)/base
+SYN_REPORTS = $(SYN_WORK)/reports/asap7/$(DESIGN)/base
+SYN_LOGS = $(SYN_WORK)/logs/asap7/$(DESIGN)/base
+
 sta:
-	$(SYN_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/sta.tcl RUN_LOG_NAME_STEM=pls_sta
-	@python3 scripts/syn_report.py $(SYN_WORK)/reports/asap7/$(DESIGN)/base \
-	  $(SYN_WORK)/results/asap7/$(DESIGN)/base
+	@mkdir -p $(SYN_REPORTS) $(SYN_LOGS)
+	@rm -f $(SYN_REPORTS)/pls_sta.rpt $(SYN_REPORTS)/pls_sta_paths.rpt
+	python3 syn/sta_ring.py $(SYN_RESULTS)/1_2_yosys.v $(DESIGN) > $(SYN_RESULTS)/pls_sta_ring.v
+	DESIGN_NAME=$(DESIGN) PLS_LIB_DIR=$(FLOW_HOME)/platforms/asap7/lib/NLDM \
+	  PLS_SYN_RESULTS=$(SYN_RESULTS) PLS_SYN_REPORTS=$(SYN_REPORTS) \
+	  PLS_STA_RING=$(SYN_RESULTS)/pls_sta_ring.v \
+	  sta -no_init -no_splash -threads 2 -exit syn/sta.tcl > $(SYN_LOGS)/pls_sta.log 2>&1
+	@python3 scripts/syn_report.py $(SYN_REPORTS) $(SYN_RESULTS)
 
 clean:
 	rm -rf $(BUILD)

@@ -77,9 +77,11 @@ def main():
 
     wns = re.search(r"^worst slack max (-?[\d.]+)", timing, re.M)
     tns = re.search(r"^tns max (-?[\d.]+)", timing, re.M)
-    area = re.search(r"^Design area ([\d.]+) um\^2", timing, re.M)
-    if not (wns and tns and area):
-        fail("worst slack, total negative slack or area missing from the timing report")
+    area = re.search(r"^\s+Chip area for module \S+: ([\d.]+)$", stat, re.M)
+    if not (wns and tns):
+        fail("worst slack or total negative slack missing from the timing report")
+    if not area:
+        fail("chip area missing from the synthesis statistics")
     if not paths:
         fail("no paths in the path report")
 
@@ -91,7 +93,7 @@ def main():
         fail("cell total of the synthesis statistics does not match its cell table")
     print(f"cells                {total.group(1)}")
     print(f"flops                {flops}")
-    print(f"area um^2            {area.group(1)}")
+    print(f"area um^2            {float(area.group(1)):.0f}")
     for name in sorted(macros):
         print(f"macro {name:<20} {macros[name]}")
     if not macros:

@@ -1,16 +1,47 @@
-# Slow-corner timing of the synthesized netlist, run through the flow's loader.
-source $::env(SCRIPTS_DIR)/load.tcl
-load_design 1_synth.odb 1_synth.sdc
+# LIBRARIES
+set lib_dir $::env(PLS_LIB_DIR)
+foreach lib {
+  asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz
+  asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz
+  asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz
+  asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib
+  asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz
+  fakeregfile_32x46.lib
+  fakeregfile_64x64.lib
+  fakeregfile_128x64.lib
+} {
+  read_liberty $lib_dir/$lib
+}
 
-# The reset net has no buffers before placement, so its paths are left out
-# here. The constraint file still times it for layout.
-set_false_path -from [get_ports rst_n]
+# NETLIST AND LAUNCH RING
+# Every data input is driven from a launch flop in the ring instead of carrying
+# set_input_delay. OpenSTA keeps a separate tag for each input delay, and its
+# search time grows faster than the square of the port count (pls_top has
+# 77,848 input bits).
+set design $::env(DESIGN_NAME)
+read_verilog $::env(PLS_SYN_RESULTS)/1_2_yosys.v
+read_verilog $::env(PLS_STA_RING)
+link_design ${design}_sta
 
-sta::redirect_file_begin $::env(REPORTS_DIR)/pls_sta.rpt
+# CLOCKS AND PORT BUDGETS
+# These repeat the period and the 20% port budget of constraint.sdc. The ring
+# clock rises 60 ps early so that the launch flop's clock-to-output delay puts
+# the input arrival at about 600 ps. rst_n has no budget and stays untimed,
+# because its fan-out is buffered only after placement.
+set clk_period 3000
+set io_max [expr {$clk_period * 0.20}]
+set ring_edge [expr {$io_max - 60}]
+create_clock -name core_clock -period $clk_period [get_ports clk]
+create_clock -name io_clock -period $clk_period \
+  -waveform [list $ring_edge [expr {$ring_edge + $clk_period / 2}]] [get_ports io_clk]
+set_output_delay $io_max -clock core_clock [all_outputs]
+
+# REPORTS
+set reports $::env(PLS_SYN_REPORTS)
+sta::redirect_file_begin $reports/pls_sta.rpt
 report_worst_slack -max -digits 0
 report_tns -digits 0
-report_design_area
 sta::redirect_file_end
 
 report_checks -path_delay max -group_path_count 20 -endpoint_path_count 1 \
-  -fields {fanout} -digits 0 > $::env(REPORTS_DIR)/pls_sta_paths.rpt
+  -fields {fanout net} -digits 0 > $reports/pls_sta_paths.rpt
