@@ -12,6 +12,10 @@ export VERILOG_DEFINES = -D PLS_RAM_MACROS
 export SDC_FILE = $(PLS_ROOT)/syn/constraint.sdc
 
 export SYNTH_HDL_FRONTEND = slang
+# Interface ports without a type parameter stay as ports of a unit synthesized
+# alone, and slang flattens each into one port per modport signal. Channels take
+# their flit type from a parameter, so the shells in syn/ flatten those.
+export SYNTH_SLANG_ARGS = --allow-toplevel-iface-ports
 export SYNTH_ARGS = -noabc
 export ADDER_MAP_FILE :=
 

@@ -1,0 +1,9 @@
+pls_pkg.sv
+pls_chan_if.sv
+pls_msg_rx_if.sv
+pls_linkstat_if.sv
+pls_exec_if.sv
+pls_event_if.sv
+pls_ram_1r1w.sv
+pls_intake.sv
+../syn/pls_intake_syn.sv
