@@ -447,17 +447,31 @@ OpenROAD flow for ASAP7 (Yosys with the slang front end, no ABC in the coarse
 steps) and time the netlist at the slow corner. ``make synth`` runs the flow in
 ``SYN_DIR``, outside the repository, and then ``make sta``, which prints the
 cells, flops, area, macros, worst and total negative slack and the 20 worst
-paths. A missing or unreadable report fails it. ``DESIGN`` and ``PLS_RTL`` on
+paths. A missing or unreadable report fails it. ``DESIGN`` and ``PLS_FILES`` on
 the make command line synthesize one unit alone from the same config and
-constraint file, behind a flat-port wrapper when the unit has interface ports.
+constraint file. Interface ports without a type parameter stay ports of the
+unit. The shells in ``syn/`` flatten only the valid/ready channels, whose flit
+type is a parameter.
 
 The constraint file has one 3,000 ps clock on ``clk``. Every input and output
 port carries a maximum delay of 20% and a minimum delay of 2% of the period.
 There are no false paths or multicycle paths in it.
 
-Before placement the reset net has no buffers, so ``make sta`` leaves out paths
-from ``rst_n``. The reset is still timed in layout, because every flop must
-leave reset in the same cycle.
+``make sta`` runs OpenSTA on the Yosys netlist with the slow-corner libraries
+instead of going through the flow's loader. OpenSTA keeps a separate search
+tag for every port with an input delay, and its run time grows faster than the
+square of the number of such ports. A netlist of buffers took 7 s with 5,000
+inputs, 55 s with 10,000 and 283 s with 20,000. ``pls_top`` has 77,848 input
+bits, and the flow's timing step had not reported after 105 minutes. The
+timing script therefore wraps the netlist (``syn/sta_ring.py``) so that every
+data input is driven by a flop on a second clock, which rises 60 ps before the
+20% budget. The launch delay depends on the load, so the inputs of the
+reported paths arrive at 611 to 642 ps, slightly later than the 600 ps budget.
+Outputs keep their 600 ps output delay. The whole block is timed in 1 minute 46 s with 2.9 GB.
+
+Before placement the reset net has no buffers, so ``rst_n`` gets no launch
+flop and ``make sta`` does not time its paths. The reset is still timed in
+layout, because every flop must leave reset in the same cycle.
 
 With ``PLS_RAM_MACROS`` defined, as the config does, ``pls_ram_1r1w`` places an
 array over 4,096 bits in ``fakeregfile`` macros: the smallest shape that holds
@@ -467,53 +481,167 @@ FIFO's read-ahead head relies on. Simulation models of the three shapes are in
 ``syn/models``. They share one parameterised body (``pls_regfile_model``) and
 behave as the wrapper's behavioural array does.
 
+Results
+~~~~~~~
+
+The ``pls_top`` netlist was synthesized before three later changes: the
+trimmed root-port shim queues, the regulator's combined charge and refill, and
+the root-port debt in ``AbortAck``. The units marked current below were
+synthesized alone from the present RTL. Synthesis of the whole block takes
+about 2 hours, most of it in ABC.
+
 .. list-table::
    :header-rows: 1
-   :widths: 50 20 30
+   :widths: 40 30 30
 
    * - figure
      - value
      - measured by
-   * - cells, ``pls_top``
-     - 326,845
+   * - ``pls_top``: cells, flops, area incl. macros
+     - 727,401, 100,842, 104,349 um²
      - ``make synth``
-   * - flops, ``pls_top``
-     - 52,109
-     - ``make synth``
-   * - cell area incl. macros, ``pls_top``
-     - 48,842 um²
-     - ``make synth``
-   * - ``fakeregfile_32x46`` macros, ``pls_top``
-     - 65
+   * - ``pls_top``: macros
+     - 65 ``fakeregfile_32x46``, 20 ``fakeregfile_64x64``
      - ``make synth``
    * - arrays over 4,096 bits left in flops
      - 0
      - ``make synth``
-   * - worst slack, ``pls_arb`` alone
-     - +1,738 ps
-     - ``make synth DESIGN=pls_arb_syn``
-   * - slack of the oldest-eligible pick
-     - +1,978 ps
-     - ``sta``, paths to the pick register
-   * - ``pls_far`` alone: cells, flops, area incl. macros
-     - 59,265, 9,146, 9,352 um²
-     - ``make synth DESIGN=pls_far_syn``
-   * - ``pls_far`` alone: macros
-     - 5 ``fakeregfile_64x64`` (payload, 64 x 282 bits)
-     - ``make synth DESIGN=pls_far_syn``
-   * - ``pls_far`` alone: worst and total negative slack
-     - +1,690 ps, 0 ps
-     - ``make synth DESIGN=pls_far_syn``
+   * - ``pls_top``: worst and total negative slack
+     - +149 ps, 0 ps
+     - ``make sta``
 
-The slow-corner timing of the whole ``pls_top`` netlist has not yet completed,
-so no top-level slack is given here, and the intake classification, messenger
-round robin and stop acknowledgement tree have not been checked against the
-period.
+Every one of the 4,000 worst paths of ``pls_top`` starts at an input port. The
+worst runs from a root-port completion flit (``rp_in_cpl_i``) to its ready
+(``rp_in_cpl_ready_o``). The shim extends the completion's stamp against
+``mark_q`` and compares it with the held and in-flight posted writes before it
+raises ready, so this path spends both port budgets in one cycle. The straps
+(``socket_id_i``, ``master_socket_i``) reach many registers through long
+decode chains, but they are static, so those paths are not critical in use.
+The worst slack of each class of path is given below, measured in the same
+netlist with ``find_timing_paths`` filtered by start and end.
 
-The far-atomics engine is timed alone behind ``syn/pls_far_syn.sv``, with the
-file list ``syn/pls_far_syn.f`` given to the config as ``PLS_FILES``. Every
-path meets the period with more than half of it to spare, so the engine has
-no extra pipeline stage:
+.. list-table::
+   :header-rows: 1
+   :widths: 70 20
+
+   * - paths
+     - worst slack
+   * - input port to output port (``rp_in_cpl_i`` to ``rp_in_cpl_ready_o``)
+     - +149 ps
+   * - input port to register (``rp_in_np_i`` to the root-port hold buffer)
+     - +381 ps
+   * - ``socket_id_i`` to the messenger's replay entries
+     - +550 ps
+   * - register to output port (root-port ``posted_order_q`` to ``rp_in_cpl_ready_o``)
+     - +791 ps
+   * - register to register (root-port ``mark_q`` to the hold buffer)
+     - +949 ps
+   * - regulator refill to the bucket levels
+     - +968 ps
+   * - register file to regulator (``update_tenant_q`` to the bucket levels)
+     - +1,130 ps
+   * - APB inputs to regulator flops
+     - +1,439 ps
+   * - APB inputs to register file flops
+     - +890 ps
+   * - APB inputs to output ports
+     - no path
+
+Units synthesized alone, each behind its shell and with the same port
+budgets:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 14 10 14 14 14 12
+
+   * - unit (shell)
+     - cells
+     - flops
+     - area incl. macros
+     - worst slack
+     - register to register
+     - RTL
+   * - ``pls_ioshim`` (``pls_ioshim_syn``)
+     - 38,905
+     - 6,135
+     - 6,454 um²
+     - +635 ps
+     - +1,214 ps
+     - present
+   * - ``pls_cshim`` (``pls_cshim_syn``)
+     - 5,650
+     - 155
+     - 480 um²
+     - +1,438 ps
+     - +2,330 ps
+     - present
+   * - ``pls_intake`` (``pls_intake_syn``)
+     - 19,680
+     - 3,206
+     - 3,494 um²
+     - +1,426 ps
+     - +1,966 ps
+     - present
+   * - ``pls_xmsg`` (``pls_xmsg_syn``)
+     - 27,083
+     - 3,927
+     - 3,579 um²
+     - +1,003 ps
+     - +1,536 ps
+     - present
+   * - ``pls_arb`` (``pls_arb_syn``)
+     - 22,783
+     - 2,762
+     - 2,970 um²
+     - +1,722 ps
+     - +1,903 ps
+     - present
+   * - ``pls_quiesce`` (``pls_quiesce_syn``)
+     - 2,197
+     - 371
+     - 307 um²
+     - +1,347 ps
+     - +2,390 ps
+     - present
+   * - ``pls_ras`` (none)
+     - 2,833
+     - 388
+     - 399 um²
+     - +1,162 ps
+     - +2,212 ps
+     - present
+   * - ``pls_reg`` (``pls_reg_syn``)
+     - 91,972
+     - 10,130
+     - 11,166 um²
+     - +1,663 ps
+     - +1,663 ps
+     - present
+   * - ``pls_csr`` (``pls_csr_syn``)
+     - 106,720
+     - 15,027
+     - 13,572 um²
+     - +1,280 ps
+     - not measured
+     - earlier
+   * - ``pls_far`` (``pls_far_syn``)
+     - 59,265
+     - 9,146
+     - 9,352 um²
+     - +1,690 ps
+     - +1,984 ps
+     - earlier
+
+Each unit was synthesized with ``make synth DESIGN=<shell> PLS_FILES=$PWD/syn/<shell>.f``
+(``make synth DESIGN=pls_ras`` for the recovery unit, which needs no shell) and
+its register-to-register figure was read from the same netlist with
+``find_timing_paths``. The root-port shim keeps 6,135 flops, as in the
+``pls_top`` netlist before its queues were trimmed. Yosys had already removed
+the flops of the constant fields. The worst port paths of the intake, the
+messenger and the stop controller start at the straps.
+
+The far-atomics engine alone keeps more than half the period as slack on its
+internal paths, so the engine has no extra pipeline stage:
 
 .. list-table::
    :header-rows: 1
@@ -530,14 +658,7 @@ no extra pipeline stage:
    * - ``hs_far_rsp`` ready to the response register
      - +2,010 ps
 
-The 65 macros are the four root-port hold buffers (16 x 629 bits, 14 macros
-each) and the intake payload (16 x 378 bits, 9 macros). Most flops sit in the
-root-port shims (about 6,100 each, mostly flit FIFOs) and the cluster shims
-(about 1,050 each).
-
-The arbiter is timed alone, behind a flat-port wrapper (``pls_arb_syn``) that
-is kept with the build and not in the repository, because in the default build the regulator is left
-out and every tenant is eligible, so the eligibility lookup folds away in
-``pls_top``. Its two-cycle pick keeps more than half the period as slack, and
-its worst paths run from the ``msg_rx`` input through the arrival decode into
-the age matrix.
+The 65 ``fakeregfile_32x46`` macros are the four root-port hold buffers
+(16 x 629 bits, 14 macros each) and the intake payload (16 x 378 bits, 9
+macros). Most flops sit in the root-port shims (about 6,100 each, mostly flit
+FIFOs) and the cluster shims (about 150 each).
