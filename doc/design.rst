@@ -621,9 +621,9 @@ budgets:
      - 106,720
      - 15,027
      - 13,572 um²
-     - +1,280 ps
-     - not measured
-     - earlier
+     - +1,229 ps
+     - +2,040 ps
+     - present
    * - ``pls_far`` (``pls_far_syn``)
      - 59,265
      - 9,146
@@ -638,7 +638,9 @@ its register-to-register figure was read from the same netlist with
 ``find_timing_paths``. The root-port shim keeps 6,135 flops, as in the
 ``pls_top`` netlist before its queues were trimmed. Yosys had already removed
 the flops of the constant fields. The worst port paths of the intake, the
-messenger and the stop controller start at the straps.
+messenger and the stop controller start at the straps. The register file's
+worst path is its APB decode from ``paddr`` to the regulator's
+``write_valid`` in the same cycle.
 
 The far-atomics engine alone keeps more than half the period as slack on its
 internal paths, so the engine has no extra pipeline stage:
