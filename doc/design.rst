@@ -486,7 +486,7 @@ Results
 
 The ``pls_top`` netlist was synthesized before three later changes: the
 trimmed root-port shim queues, the regulator's combined charge and refill, and
-the root-port debt in ``AbortAck``. The units marked current below were
+the root-port debt in ``AbortAck``. The units marked present below were
 synthesized alone from the present RTL. Synthesis of the whole block takes
 about 2 hours, most of it in ABC.
 
