@@ -1,5 +1,4 @@
 #!/usr/bin/env python3
-"""Write a timing wrapper that drives every data input of a synthesized netlist from a flop."""
 import re
 import sys
 
