@@ -2,7 +2,8 @@
 # Build the system testbench at 2 and 4 sockets and run a test list.
 # Usage: dv/run_tests.sh [test list]
 # Environment: BUILD_DIR (default build/tb), SOCKETS (default "2 4"), JOBS, TEST_JOBS, TEST_TIMEOUT,
-# COVERAGE (1 instruments the RTL of the plain two-socket build and keeps one data file per test)
+# COVERAGE (1 instruments the RTL of the plain two-socket build and keeps one data file per test),
+# OPT_FAST (the compiler's optimization of the testbench's hot code, default -Os)
 # A list line may name a build variant after its socket count, as in 4:reg_off,
 # and a longer time limit in seconds as the option +time_limit=N.
 set -u
@@ -13,6 +14,7 @@ build="${BUILD_DIR:-$repo/build/tb}"
 jobs="${JOBS:-4}"
 test_jobs="${TEST_JOBS:-1}"
 timeout_s="${TEST_TIMEOUT:-600}"
+opt_fast="${OPT_FAST:--Os}"
 mkdir -p "$build/coverage"
 build="$(cd "$build" && pwd)"
 
@@ -30,9 +32,11 @@ covered() {
 
 # Build slots shared by every run on the machine (PLS_BUILD_SLOTS, default 4).
 # A slot is a lock file held for the length of one build, so parallel runs in
-# other folders queue instead of filling the memory.
+# other folders queue instead of filling the memory. A caller that holds a slot
+# already sets PLS_SLOT_HELD=1.
 take_slot() {
   local slots=${PLS_BUILD_SLOTS:-4} i
+  [[ "${PLS_SLOT_HELD:-0}" == 1 ]] && return 0
   while true; do
     for ((i = 0; i < slots; i++)); do
       exec {slot_fd}> "${TMPDIR:-/tmp}/pls_build_slot.$i"
@@ -76,7 +80,7 @@ build_one() {
       -Irtl -Idv/tb -Idv/unit/far \
       -F "${PLS_RTL:-$repo/rtl}/pls.f" "${checkers[@]}" -f dv/tb/tb.f \
       --Mdir "$out" -o tb_top &&
-    make -C "$out" -f Vtb_top.mk -j "$jobs") > "$out/build.log" 2>&1
+    make -C "$out" -f Vtb_top.mk -j "$jobs" OPT_FAST="$opt_fast") > "$out/build.log" 2>&1
 }
 
 targets=()
@@ -86,18 +90,17 @@ while read -r name target _; do
   [[ " ${targets[*]} " == *" $target "* ]] || targets+=("$target")
 done < "$list"
 
+# Each build leaves its exit status in its folder, so that its tests can start
+# while the other builds go on.
 declare -A build_pid
 for target in "${targets[@]}"; do
-  build_one "$target" &
+  out="$build/s${target/:/_}"
+  rm -f "$out/build.status"
+  (
+    build_one "$target"
+    echo $? > "$out/build.status"
+  ) &
   build_pid[$target]=$!
-done
-for target in "${targets[@]}"; do
-  if wait "${build_pid[$target]}"; then
-    built[$target]=1
-  else
-    built[$target]=0
-    echo "build $target failed, see $build/s${target/:/_}/build.log" >&2
-  fi
 done
 
 # RUN
@@ -126,20 +129,80 @@ run_one() {
   fi > "$build/$label.result"
 }
 
+# A build that ended without leaving a status, such as a killed one, failed,
+# and so does a target that was never built.
+build_ready() {
+  local target=$1
+  local status_file="$build/s${target/:/_}/build.status"
+  [[ -n "${built[$target]:-}" ]] && return 0
+  if [[ -n "${build_pid[$target]:-}" ]] && kill -0 "${build_pid[$target]}" 2> /dev/null; then
+    return 1
+  fi
+  if [[ "$(cat "$status_file" 2> /dev/null)" == 0 ]]; then
+    built[$target]=1
+  else
+    built[$target]=0
+    [[ -n "${build_pid[$target]:-}" ]] && echo "build $target failed, see $build/s${target/:/_}/build.log" >&2
+  fi
+  return 0
+}
+
 labels=()
+lines=()
 while read -r name sockets seed extra; do
   [[ -z "${name:-}" || "$name" == \#* ]] && continue
-  label="$name.s${sockets/:/_}.seed$seed"
-  labels+=("$label")
-  if [[ "${built[$sockets]:-0}" != 1 ]]; then
-    echo "FAIL $label: testbench did not build for $sockets" > "$build/$label.result"
-    continue
-  fi
-  while [[ $(jobs -rp | wc -l) -ge $test_jobs ]]; do
-    wait -n
-  done
-  run_one "$label" "$sockets" "$seed" "$name" "${extra:-}" &
+  labels+=("$name.s${sockets/:/_}.seed$seed")
+  lines+=("$name $sockets $seed ${extra:-}")
+  rm -f "$build/$name.s${sockets/:/_}.seed$seed.result"
 done < "$list"
+
+# With STOP_ON_FAIL=1, as in a mutant run, no test starts after one has failed
+# other than by a time-out, because one failure decides the kill.
+first_failure() {
+  local label
+  [[ "${STOP_ON_FAIL:-0}" == 1 ]] || return 1
+  for label in "${labels[@]}"; do
+    grep -s "^FAIL " "$build/$label.result" | grep -qv "timed out after" && return 0
+  done
+  return 1
+}
+
+# The 4-socket tests run longest, so they start first once their build is done.
+pending=()
+for i in "${!lines[@]}"; do
+  read -r _ sockets _ <<< "${lines[$i]}"
+  [[ "${sockets%%:*}" == 4 ]] && pending+=("$i")
+done
+for i in "${!lines[@]}"; do
+  read -r _ sockets _ <<< "${lines[$i]}"
+  [[ "${sockets%%:*}" != 4 ]] && pending+=("$i")
+done
+
+running=()
+while [[ ${#pending[@]} -gt 0 ]]; do
+  waiting=()
+  for i in "${pending[@]}"; do
+    read -r name sockets seed extra <<< "${lines[$i]}"
+    label="${labels[$i]}"
+    alive=()
+    for pid in "${running[@]}"; do
+      kill -0 "$pid" 2> /dev/null && alive+=("$pid")
+    done
+    running=("${alive[@]}")
+    if ! build_ready "$sockets" || [[ ${#running[@]} -ge $test_jobs ]]; then
+      waiting+=("$i")
+    elif first_failure; then
+      echo "FAIL $label: not run after an earlier failure" > "$build/$label.result"
+    elif [[ "${built[$sockets]}" != 1 ]]; then
+      echo "FAIL $label: testbench did not build for $sockets" > "$build/$label.result"
+    else
+      run_one "$label" "$sockets" "$seed" "$name" "${extra:-}" &
+      running+=($!)
+    fi
+  done
+  pending=("${waiting[@]}")
+  [[ ${#pending[@]} -gt 0 ]] && { wait -n 2> /dev/null || sleep 1; }
+done
 wait
 
 for label in "${labels[@]}"; do
