@@ -1,7 +1,8 @@
 #!/usr/bin/env bash
 # Build one unit testbench with Verilator and run its tests on fixed seeds.
 # Usage: dv/unit/run_unit.sh UNIT [BUILD_DIR] [TEST]
-# PLS_RTL names another RTL folder, such as a mutated copy.
+# PLS_RTL names another RTL folder, such as a mutated copy, and OPT_FAST the
+# compiler's optimization of the hot code (default -Os).
 set -u
 
 unit=${1:?usage: run_unit.sh UNIT [BUILD_DIR]}
@@ -13,13 +14,14 @@ work=$build/$unit
 tb_dir=$root/dv/unit/$unit
 rtl=$(cd "${PLS_RTL:-$root/rtl}" && pwd)
 time_limit=${UNIT_TIME_LIMIT:-300}
+opt_fast=${OPT_FAST:--Os}
 
 case $unit in
   ioshim) tests="order drain_hold drain_push hold_debt link_order mmio reset_settle" ;;
   arb) tests="order same_cycle deny eligible drop_init fairness non_master back_to_back" ;;
   far) tests="ops errors random backpressure rate chain close same_cycle reset" ;;
   xmsg) tests="deliver loss dup replay credits broadcast idle_ack link_down per_source init_wait both_restart" ;;
-  reg) tests="refill debit charge eligibility collide reprogram" ;;
+  reg) tests="refill debit charge eligibility collide reprogram share" ;;
   *) echo "FAIL $unit: unknown unit"; echo "0 passed, 1 failed"; exit 1 ;;
 esac
 seeds=${UNIT_SEEDS:-"1 2"}
@@ -34,6 +36,7 @@ report() {
   else
     echo "FAIL $2: $3"
     failed=$((failed + 1))
+    [[ -z "${first_failure:-}" && $3 != "time limit"* ]] && first_failure=$2
   fi
 }
 fail_all() {
@@ -65,7 +68,7 @@ sources+=("$tb_dir/tb_pls_$unit.sv")
 rm -rf "$work/obj"
 mkdir -p "$work"
 if ! verilator --binary --timing --assert --timescale 1ns/1ps -Wno-fatal -Werror-PINMISSING -O2 -j "${JOBS:-4}" \
-  --top-module "tb_pls_$unit" --Mdir "$work/obj" -o "tb_pls_$unit" \
+  -MAKEFLAGS "OPT_FAST=$opt_fast" --top-module "tb_pls_$unit" --Mdir "$work/obj" -o "tb_pls_$unit" \
   -I"$rtl" -I"$tb_dir" -y "$rtl" +libext+.sv \
   "${sources[@]}" >"$work/build.log" 2>&1; then
   tail -n 20 "$work/build.log"
@@ -74,10 +77,16 @@ fi
 binary=$work/obj/tb_pls_$unit
 
 # RUN
+# With STOP_ON_FAIL=1, as in a mutant run, the tests after the first failing
+# one are not run, because one failure decides the kill.
 for t in $tests; do
   for s in $seeds; do
     name=$unit.$t.s$s
     log=$work/$t.s$s.log
+    if [ "${STOP_ON_FAIL:-0}" = 1 ] && [ -n "${first_failure:-}" ]; then
+      report FAIL "$name" "not run after the failure of $first_failure"
+      continue
+    fi
     timeout "$time_limit" "$binary" +test="$t" +seed="$s" +verilator+seed+"$s" \
       +verilator+rand+reset+2 >"$log" 2>&1
     rc=$?
