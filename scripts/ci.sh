@@ -5,16 +5,38 @@ build=${BUILD:-build}
 mkdir -p "$build"
 passed=0
 failed=0
+declare -A pid status
+
+# Lint, elaboration and the proofs need no testbench, so they run beside the
+# test stage's builds. Each leaves its log and its exit status, and a stage
+# that leaves no status crashed.
+start() {
+  local name=$1
+  shift
+  rm -f "$build/ci_$name.status"
+  (
+    "$@" > "$build/ci_$name.log" 2>&1
+    echo $? > "$build/ci_$name.status"
+  ) &
+  pid[$name]=$!
+}
+
+finish() {
+  local name=$1
+  wait "${pid[$name]}"
+  cat "$build/ci_$name.log" 2> /dev/null
+  status[$name]=$(cat "$build/ci_$name.status" 2> /dev/null || echo none)
+}
 
 # A stage that has no count of its own counts as one check
 stage() {
   local name=$1
-  shift
-  if "$@"; then
+  finish "$name"
+  if [ "${status[$name]}" = 0 ]; then
     echo "PASS $name"
     passed=$((passed + 1))
   else
-    echo "FAIL $name"
+    echo "FAIL $name: exit status ${status[$name]}"
     failed=$((failed + 1))
   fi
 }
@@ -22,17 +44,14 @@ stage() {
 # A stage with its own closing count adds that count
 counted() {
   local name=$1
-  shift
   local out=$build/ci_$name.log
-  "$@" 2>&1 | tee "$out"
-  local status=${PIPESTATUS[0]}
   local last
-  last=$(grep -E '^[0-9]+ passed, [0-9]+ failed$' "$out" | tail -n 1)
+  last=$(grep -E '^[0-9]+ passed, [0-9]+ failed$' "$out" 2> /dev/null | tail -n 1)
   if [[ $last =~ ^([0-9]+)\ passed,\ ([0-9]+)\ failed$ ]]; then
     passed=$((passed + BASH_REMATCH[1]))
     failed=$((failed + BASH_REMATCH[2]))
-    if [ "$status" -ne 0 ] && [ "${BASH_REMATCH[2]}" -eq 0 ]; then
-      echo "FAIL $name: exit $status with no failed test"
+    if [ "${status[$name]}" != 0 ] && [ "${BASH_REMATCH[2]}" -eq 0 ]; then
+      echo "FAIL $name: exit status ${status[$name]} with no failed test"
       failed=$((failed + 1))
     fi
   else
@@ -41,14 +60,28 @@ counted() {
   fi
 }
 
-stage lint make --no-print-directory BUILD="$build" lint
-stage elab make --no-print-directory BUILD="$build" elab
-export COVERAGE=1
-counted test make --no-print-directory BUILD="$build" test
-unset COVERAGE
-counted coverage make --no-print-directory BUILD="$build" coverage
-counted formal make --no-print-directory BUILD="$build" formal
-counted mutants make --no-print-directory BUILD="$build" mutants
+# A foreground stage shows its output as it runs
+run() {
+  local name=$1
+  shift
+  "$@" 2>&1 | tee "$build/ci_$name.log"
+  status[$name]=${PIPESTATUS[0]}
+}
+
+start lint make --no-print-directory BUILD="$build" lint
+start elab make --no-print-directory BUILD="$build" elab
+start formal make --no-print-directory BUILD="$build" formal
+
+COVERAGE=1 run test make --no-print-directory BUILD="$build" test
+stage lint
+stage elab
+counted test
+run coverage make --no-print-directory BUILD="$build" coverage
+counted coverage
+finish formal
+counted formal
+run mutants make --no-print-directory BUILD="$build" mutants
+counted mutants
 
 echo "$passed passed, $failed failed"
 [ "$failed" -eq 0 ]
