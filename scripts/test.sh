@@ -30,16 +30,20 @@ run() {
   fi
 }
 
-# The unit tests build and run beside the system testbench builds. Each system
-# build compiles with two jobs, because four builds at once fill 24 GB otherwise.
+# The unit tests build and run beside the system testbench builds. The four
+# system builds share the cores, a quarter each, and never take more than two
+# jobs each, because four builds of eight jobs fill 24 GB.
+cores=$(nproc)
+jobs=${JOBS:-$(((cores + 3) / 4 < 2 ? (cores + 3) / 4 : 2))}
 (
   run alu bash dv/unit/alu/run.sh "$build/unit/alu"
   for unit in ioshim arb xmsg far reg; do
-    run "unit_$unit" env JOBS=2 bash dv/unit/run_unit.sh "$unit" "$build/unit/$unit"
+    run "unit_$unit" env JOBS="$jobs" bash dv/unit/run_unit.sh "$unit" "$build/unit/$unit"
   done
 ) &
 units=$!
-run system env BUILD_DIR="$build/tb" JOBS="${JOBS:-2}" TEST_JOBS="${TEST_JOBS:-$(nproc)}" bash dv/run_tests.sh
+run system env BUILD_DIR="$build/tb" JOBS="$jobs" TEST_JOBS="${TEST_JOBS:-$cores}" OPT_FAST="${OPT_FAST:--Os}" \
+  bash dv/run_tests.sh
 wait "$units"
 
 passed=0
