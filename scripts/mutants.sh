@@ -10,9 +10,25 @@ set -uo pipefail
 out=${1:-build/mutants}
 tables=${MUTANT_TABLE:-dv/mutants/mutants.tsv dv/mutants/planted.tsv}
 limit=${MUTANT_TIMEOUT:-1500}
-jobs=${MUTANT_JOBS:-3}
+cores=$(nproc)
+jobs=${MUTANT_JOBS:-$cores}
+build_jobs=$((cores < 4 ? 1 : 2))
 export OBJCACHE=${OBJCACHE:-$(command -v ccache || true)}
 mkdir -p "$out"
+
+# A system row takes its build slot before its time limit starts, so that the
+# wait behind other builds on the machine cannot time it out.
+take_slot() {
+  local slots=${PLS_BUILD_SLOTS:-4} i
+  while true; do
+    for ((i = 0; i < slots; i++)); do
+      exec {slot_fd}> "${TMPDIR:-/tmp}/pls_build_slot.$i"
+      flock -n "$slot_fd" && return 0
+      exec {slot_fd}>&-
+    done
+    sleep 10
+  done
+}
 
 run_one() {
   local id=$1 file=$2 line=$3 old=$4 new=$5 test=$6
@@ -28,8 +44,11 @@ run_one() {
   local name=${test#*:}
   local cmd
   case $runner in
-    system) cmd=(env SOCKETS=2 JOBS=3 BUILD_DIR="$dir/build" bash dv/run_tests.sh "dv/tests/cases/$name") ;;
-    unit) cmd=(bash dv/unit/run_unit.sh "$name" "$dir/build") ;;
+    system)
+      take_slot
+      cmd=(env PLS_SLOT_HELD=1 STOP_ON_FAIL=1 SOCKETS=2 JOBS="$build_jobs" OPT_FAST=-O0 BUILD_DIR="$dir/build" bash dv/run_tests.sh "dv/tests/cases/$name")
+      ;;
+    unit) cmd=(env STOP_ON_FAIL=1 JOBS="$build_jobs" bash dv/unit/run_unit.sh "$name" "$dir/build") ;;
     alu) cmd=(bash dv/unit/alu/run.sh "$dir/build") ;;
     *)
       echo "FAIL $id: unknown runner '$runner'" > "$dir/result"
@@ -61,18 +80,33 @@ for table in $tables; do
     exit 1
   fi
 done
-while IFS=$'\t' read -r id unit file line class operator old new test; do
+rows=()
+while IFS= read -r row; do
+  IFS=$'\t' read -r id _ _ _ _ _ _ _ test <<< "$row"
   [[ $id == \#* || -z $id ]] && continue
   if [[ $test == waived:* || $test == equivalent:* ]]; then
     echo "$id ${test%%:*}: ${test#*:}"
     continue
   fi
   ids+=("$id")
+  rows+=("$row")
+done < <(for table in $tables; do cat "$table"; done)
+
+# The system rows rebuild the testbench and take longest, so they start first.
+order=()
+for row in "${rows[@]}"; do
+  [[ $row == *$'\t'system:* ]] && order+=("$row")
+done
+for row in "${rows[@]}"; do
+  [[ $row != *$'\t'system:* ]] && order+=("$row")
+done
+for row in "${order[@]}"; do
+  IFS=$'\t' read -r id unit file line class operator old new test <<< "$row"
   run_one "$id" "$file" "$line" "$old" "$new" "$test" &
   while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do
     wait -n
   done
-done < <(for table in $tables; do cat "$table"; done)
+done
 wait
 
 killed=0
