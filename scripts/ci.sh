@@ -7,9 +7,9 @@ passed=0
 failed=0
 declare -A pid status
 
-# Lint, elaboration and the proofs need no testbench, so they run beside the
-# test stage's builds. Each leaves its log and its exit status, and a stage
-# that leaves no status crashed.
+# Each stage runs in the background and leaves its log and its exit status. A
+# stage that leaves no status crashed. Lint, elaboration and the proofs need no
+# testbench, so they run beside the test stage's builds.
 start() {
   local name=$1
   shift
@@ -68,19 +68,39 @@ run() {
   status[$name]=${PIPESTATUS[0]}
 }
 
+# The test stage's system builds are done when each build folder holds its status
+builds_done() {
+  local folder found=0
+  for folder in "$build"/tb/s*/; do
+    [ -d "$folder" ] || continue
+    [ -f "$folder/build.status" ] || return 1
+    found=1
+  done
+  [ $found = 1 ]
+}
+
 start lint make --no-print-directory BUILD="$build" lint
 start elab make --no-print-directory BUILD="$build" elab
 start formal make --no-print-directory BUILD="$build" formal
+rm -f "$build"/tb/s*/build.status
+COVERAGE=1 start test make --no-print-directory BUILD="$build" test
 
-COVERAGE=1 run test make --no-print-directory BUILD="$build" test
+# The mutants start once the test stage's system builds are done, so that they
+# share the cores with its tests and not with its builds.
+while kill -0 "${pid[test]}" 2> /dev/null && ! builds_done; do
+  sleep 5
+done
+start mutants make --no-print-directory BUILD="$build" mutants
+
 stage lint
 stage elab
+finish test
 counted test
 run coverage make --no-print-directory BUILD="$build" coverage
 counted coverage
 finish formal
 counted formal
-run mutants make --no-print-directory BUILD="$build" mutants
+finish mutants
 counted mutants
 
 echo "$passed passed, $failed failed"
