@@ -12,7 +12,9 @@ tables=${MUTANT_TABLE:-dv/mutants/mutants.tsv dv/mutants/planted.tsv}
 limit=${MUTANT_TIMEOUT:-1500}
 cores=$(nproc)
 jobs=${MUTANT_JOBS:-$cores}
-build_jobs=$((cores < 4 ? 1 : 2))
+# Build jobs as in the test stage, so that a mutant finds that stage's unit
+# builds in ccache
+build_jobs=$(((cores + 3) / 4 < 2 ? (cores + 3) / 4 : 2))
 export OBJCACHE=${OBJCACHE:-$(command -v ccache || true)}
 mkdir -p "$out"
 
