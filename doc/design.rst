@@ -95,7 +95,8 @@ completion for anyone else pushes the writes ahead of it, because another socket
 may still be draining. ``pls_ioshim_tgt`` carries the outbound MMIO path and a
 32-entry table of device-side read tags.
 
-The tag table marks an executor read stale in every cycle in which stop is low.
+The tag table marks an executor read stale in every cycle in which stop is low,
+and so does a count of the executor reads still waiting in the outbound queue.
 Such a read has expired at its executor, since every executor access ends
 before its epoch's ``Resume``. Its completion is dropped when it arrives, so it
 can neither pass held writes nor leave a debt in a later stop that no ``Unlock``

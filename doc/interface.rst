@@ -367,9 +367,9 @@ Stop at a root port runs as follows.
   or not the hold watchdog fires first, because an issued MMIO read is past the
   commit point.
 * Late executor completions. Every executor access has ended or expired before
-  the ``Resume`` of its epoch. An executor read that is still outstanding at the
-  port in a cycle in which the port's stop is low, or that the port sends to the
-  device in such a cycle, has therefore expired. The port drops its completion
+  the ``Resume`` of its epoch. An executor read that the port holds or has
+  outstanding at the device in a cycle in which the port's stop is low has
+  therefore expired. The port drops its completion
   whenever it arrives, stopped or not. That completion passes no held write,
   sets no debt and is not counted as a stray completion. An executor completion
   that arrives after its access expired but before that ``Resume`` is handled as

@@ -218,16 +218,32 @@ module pls_ioshim_tgt
 
   // STALE EXECUTOR READS
   // The executor settles every access before its epoch's Resume, so an
-  // executor read still outstanding in a cycle with stop low has expired
-  // there. Its late completion must not pass held writes with debt in a later
-  // stop, where no Unlock reports that debt.
+  // executor read still queued or outstanding in a cycle with stop low has
+  // expired there. Its late completion must not pass held writes with debt in
+  // a later stop, where no Unlock reports that debt. The queue keeps its
+  // order, so the number of stale entries at its head is enough.
+  logic [$clog2(3)-1:0] stale_queued_q;
+  logic                 head_stale;
+
+  assign head_stale = stale_queued_q != '0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stale_queued_q <= '0;
+    end else if (!stopped) begin
+      stale_queued_q <= queue_count + 2'(fb_tgt.valid && fb_tgt.ready) - 2'(head_pop);
+    end else if (head_pop && head_stale) begin
+      stale_queued_q <= stale_queued_q - 1'b1;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       stale_q <= '0;
     end else begin
       for (int i = 0; i < DeviceTags; i++) begin
         if (read_fire && read_slot == slot_t'(i)) begin
-          stale_q[i] <= !stopped;
+          stale_q[i] <= !stopped || head_stale;
         end else if (!stopped) begin
           stale_q[i] <= 1'b1;
         end
@@ -259,6 +275,6 @@ module pls_ioshim_tgt
 
   // Queue levels are for the bound checker only
   logic unused;
-  assign unused = ^{queue_count, rsp_count};
+  assign unused = ^{rsp_count};
 
 endmodule

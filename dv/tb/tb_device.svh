@@ -24,7 +24,7 @@ class tb_target;
   int shim_tag = -1;
   bit completion_created = 1'b0;
   bit completion_accepted = 1'b0;
-  bit late = 1'b0;  // executor read outstanding at the port in an open cycle
+  bit late = 1'b0;  // executor read at the port in an open cycle
   int unsigned cpl_seq;
   pcie_tlp_t cpl;
 endclass
@@ -202,9 +202,9 @@ class tb_device;
     return 1'b0;
   endfunction
 
-  // The port drops the completion of an executor read that was still out in
-  // one of its open cycles, because the executor gave that read up before its
-  // epoch's Resume.
+  // The port drops the completion of an executor read that was queued or out
+  // in one of its open cycles, because the executor gave that read up before
+  // its epoch's Resume.
   function void on_in_cpl_fire();
     int unsigned seq;
     void'(cpl_q.pop_front());
@@ -388,7 +388,7 @@ class tb_device;
           targets[i].req.addr == tlp.addr && targets[i].req.byte_en == tlp.byte_en) begin
         line_t prior;
         targets[i].sent = 1'b1;
-        targets[i].late = is_rmw_node(targets[i].req.src) && !stop_seen;
+        if (is_rmw_node(targets[i].req.src) && !stop_seen) targets[i].late = 1'b1;
         targets[i].shim_tag = int'(tlp.tag);
         prior = register_value(tb_reg_line_of(tlp.addr));
         if (is_rmw_node(targets[i].req.src)) begin
@@ -518,8 +518,8 @@ class tb_device;
   function void step();
     if (!stop_seen)
       foreach (targets[i])
-      if (targets[i].sent && targets[i].req.op == OpReadNoSnoop && is_rmw_node(targets[i].req.src)
-          && !targets[i].completion_accepted)
+      if (targets[i].req.op == OpReadNoSnoop && is_rmw_node(targets[i].req.src) &&
+          !targets[i].completion_accepted)
         targets[i].late = 1'b1;
     stop_seen = env.vif[socket].hs_stop[0];
     while (cpl_wait.ready(

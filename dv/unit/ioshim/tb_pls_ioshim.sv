@@ -112,6 +112,7 @@ module tb_pls_ioshim;
   bit strict_order = 1'b0;
   bit cpl_hold = 1'b0;
   bit reads_during_stop = 1'b0;
+  bit np_sink_blocked = 1'b0;  // device takes no MMIO read
   int unsigned p_rate = 20;
   int unsigned np_rate = 10;
   int unsigned rd_rate = 6;
@@ -560,7 +561,7 @@ module tb_pls_ioshim;
     if (rd_by_shim_tag.exists(int'(tlp.tag)))
       fail($sformatf("rp_out_np tag %0d already outstanding", tlp.tag));
     rq_state[rq] = RqSent;
-    rq_expired[rq] = rq_exec[rq] && !stop_port.stop;
+    if (rq_exec[rq] && !stop_port.stop) rq_expired[rq] = 1'b1;
     rq_shim_tag[rq] = tlp.tag;
     rq_sent_cycle[rq] = cycle;
     rd_by_shim_tag[int'(tlp.tag)] = rq;
@@ -929,7 +930,7 @@ module tb_pls_ioshim;
     if (tgt_q.size() != 0) fb_tgt.flit <= rq_flit[tgt_q[0]];
 
     rp_out_p.ready <= chance(sink_ready_pct);
-    rp_out_np.ready <= chance(sink_ready_pct);
+    rp_out_np.ready <= !np_sink_blocked && chance(sink_ready_pct);
     rp_out_cpl.ready <= chance(sink_ready_pct);
     fb_req.ready <= chance(sink_ready_pct);
     fb_tgt_rsp.ready <= chance(sink_ready_pct);
@@ -983,10 +984,11 @@ module tb_pls_ioshim;
     record_holds();
     if (stop_d1 && !stop_port.stop) debt_limit = -1;
 
-    // The executor has given up every read still out in an open cycle
+    // The executor has given up every read still at the port in an open cycle
     if (!stop_port.stop)
       foreach (rq_state[rq])
-        if (rq_exec[rq] && !rq_write[rq] && rq_state[rq] == RqSent) rq_expired[rq] = 1'b1;
+        if (rq_exec[rq] && !rq_write[rq] && rq_state[rq] inside {RqAccepted, RqSent})
+          rq_expired[rq] = 1'b1;
 
     stop_d2  = stop_d1;
     stop_d1  = stop_port.stop;
@@ -1316,8 +1318,9 @@ module tb_pls_ioshim;
   endtask
 
   // An executor read that expired in one epoch completes after its Resume,
-  // while the port is open or in the next stop behind held writes
-  task automatic late_exec_round(bit in_next_stop);
+  // while the port is open or in the next stop behind held writes. With
+  // held_in_queue the device takes the read only in the next stop.
+  task automatic late_exec_round(bit in_next_stop, bit held_in_queue);
     int late_rq;
     int read_rq;
     int posts[];
@@ -1326,18 +1329,22 @@ module tb_pls_ioshim;
     raise_stop();
     wait_until_ack(DrainBound);
     cpl_hold = 1'b1;
+    np_sink_blocked = held_in_queue;
     do late_rq = tgt_request(1'b0, 1'b1, chance(50)); while (late_rq < 0);
-    wait_rq(late_rq, RqSent, 400);
+    wait_rq(late_rq, held_in_queue ? RqAccepted : RqSent, 400);
     cycles(urange(1, 20));
     resume();
     drops_before = late_exec_drops;
     if (!in_next_stop) begin
+      np_sink_blocked = 1'b0;
       cpl_hold = 1'b0;
       wait_rq(late_rq, RqDone, 400);
       cycles(urange(1, 4));
     end
     raise_stop();
     wait_until_ack(DrainBound);
+    np_sink_blocked = 1'b0;
+    wait_rq(late_rq, in_next_stop ? RqSent : RqDone, 400);
     posts = new[urange(1, 8)];
     foreach (posts[i]) begin
       posts[i] = next_idx;
@@ -1375,8 +1382,9 @@ module tb_pls_ioshim;
     if (debt_deliveries != debt_before + 1) fail("executor completion did not carry debt");
     hold_round(1'b0);
     if (clean_exec_deliveries != clean_before + 1) fail("clean executor completion not seen");
-    late_exec_round(1'b1);
-    late_exec_round(1'b0);
+    late_exec_round(1'b1, 1'b0);
+    late_exec_round(1'b0, 1'b0);
+    late_exec_round(1'b1, 1'b1);
   endtask
 
   task automatic scenario_link_order();
