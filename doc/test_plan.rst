@@ -357,6 +357,11 @@ new request enters the fabric from a stopped agent, that no write reaches either
 line of a locked operation between its read and its write, that every stop ends
 in ``Resume``, and that every locked request is answered exactly once.
 
+A root port must not reuse a fabric tag while a request with that tag is still
+in the fabric. This includes a DMA read forwarded before its socket was reset.
+Its data returns after the reset, is matched to the old read and must not reach
+the device, and data that never returns fails the test.
+
 Under an abort the reference model holds each outcome to the rules of the
 specification's Abort section:
 

@@ -72,12 +72,14 @@ class tb_env;
   bit started = 1'b0;
   bit finished = 1'b0;
   bit in_reset[MaxSockets];
+  longint reset_release[MaxSockets];
   int unsigned errors = 0;
   string first_error = "";
   int unsigned far_atomics = 0;
   fab_req_t far_open[MaxSockets][NumHomeSlices][$];  // delivered, not yet answered
   bit far_direct[MaxSockets][NumHomeSlices][int];  // placed at the home by a test, by key
   int unsigned far_during_stop = 0;  // atomics accepted while a stop was open
+  tb_nonposted late_read[MaxSockets][NumRootPorts][int];  // in the fabric at a reset, by fabric tag
 
   // release tracking for the latency measurement
   bit ready_seen_low[MaxSockets][NumClusters];
@@ -94,6 +96,7 @@ class tb_env;
     model = new(this);
     for (int s = 0; s < MaxSockets; s++) begin
       in_reset[s] = 1'b1;
+      reset_release[s] = 0;
       for (int c = 0; c < NumClusters; c++) begin
         clusters[s][c] = new(this, s, c);
         fc_snp_q[s][c] = new();
@@ -341,8 +344,11 @@ class tb_env;
         fr_rsp_q[s][r].pop();
       end
       if (v.fr_din_fire_q[r]) begin
+        int tag;
         v.fr_din_valid[r] = 1'b0;
-        dev.on_fabric_data(fr_din_q[s][r].front());
+        tag = int'(fr_din_q[s][r].front().tag);
+        if (late_read[s][r].exists(tag)) late_read[s][r].delete(tag);
+        else dev.on_fabric_data(fr_din_q[s][r].front());
         fr_din_q[s][r].pop();
       end
       if (v.fr_tgt_fire_q[r]) begin
@@ -374,6 +380,30 @@ class tb_env;
       model.rmw_completion(s, rmw_din_q[s].front().tag);
       rmw_din_q[s].pop();
     end
+  endfunction
+
+  // A root port must not reuse a fabric tag while a request with it is still in
+  // the fabric, and that includes a read it forwarded before its own reset.
+  function void check_dma_tag(int unsigned s, int unsigned r, int tag);
+    tb_device dev;
+    bit busy;
+    dev  = devices[s][r];
+    busy = late_read[s][r].exists(tag);
+    foreach (dev.posted[i])
+    if (dev.posted[i].forwarded && !dev.posted[i].completed && dev.posted[i].fabric_tag == tag)
+      busy = 1'b1;
+    foreach (dev.nonposted[i])
+    if (dev.nonposted[i].forwarded && !dev.nonposted[i].data_seen &&
+          dev.nonposted[i].fabric_tag == tag)
+      busy = 1'b1;
+    if (busy)
+      error($sformatf(
+            "root port %0d.%0d: DMA request with fabric tag %0d, which is still in the fabric (%0d cycles after the last reset)",
+            s,
+            r,
+            tag,
+            cycle - reset_release[s]
+            ));
   endfunction
 
   // OUTPUT TRANSFERS OF THE LAST EDGE
@@ -455,6 +485,7 @@ class tb_env;
       if (v.fr_req_fire_q[r]) begin
         if (!(v.fr_req_flit_q[r].op == OpWriteUnique && dev.push_pending()))
           check_hold(s, "DMA request");
+        check_dma_tag(s, r, int'(v.fr_req_flit_q[r].tag));
         dev.on_fabric_request(v.fr_req_flit_q[r]);
         route_request(s, v.fr_req_flit_q[r]);
       end
@@ -835,7 +866,8 @@ class tb_env;
     reset_losses(s);
     wait_cycles(length);
     vif[s].rst_n = 1'b1;
-    in_reset[s]  = 1'b0;
+    in_reset[s] = 1'b0;
+    reset_release[s] = cycle;
   endtask
 
   // Work held inside the copy is lost with its reset
@@ -866,12 +898,14 @@ class tb_env;
         dev.posted.delete(i);
         i--;
       end
-      // A DMA read already in the fabric keeps its record, so that its data, which
-      // returns after the reset and must be dropped by the copy, is still known.
+      // The data of a DMA read already in the fabric returns after the reset and is
+      // dropped by the copy. Its fabric tag is kept until then, to match that data
+      // and to catch a later read that reuses the tag too early.
       for (int i = 0; i < dev.nonposted.size(); i++)
       if (dev.nonposted[i].accepted && !dev.nonposted[i].delivered) begin
         dev.dma_tag.delete(int'(dev.nonposted[i].tlp.tag));
-        if (dev.nonposted[i].forwarded && !dev.nonposted[i].data_seen) continue;
+        if (dev.nonposted[i].forwarded && !dev.nonposted[i].data_seen)
+          late_read[s][r][dev.nonposted[i].fabric_tag] = dev.nonposted[i];
         dev.nonposted.delete(i);
         i--;
       end
@@ -911,6 +945,15 @@ class tb_env;
   // END OF TEST
   function void final_check();
     model.final_check();
+    for (int s = 0; s < cfg.num_sockets; s++)
+    for (int r = 0; r < NumRootPorts; r++)
+    if (late_read[s][r].num() != 0)
+      error($sformatf(
+            "root port %0d.%0d: data of %0d DMA reads from before the reset never returned",
+            s,
+            r,
+            late_read[s][r].num()
+            ));
     for (int s = 0; s < cfg.num_sockets; s++)
     for (int h = 0; h < NumHomeSlices; h++) homes[s][h].far_final();
     for (int s = 0; s < cfg.num_sockets; s++)
