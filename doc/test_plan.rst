@@ -374,9 +374,16 @@ specification's Abort section:
 * Every peer's ``AbortAck`` says committed exactly when that socket sent the
   epoch's ``Unlock``, and carries debt when its executor took a completion with
   debt or one of its root ports delivered one.
-* An epoch with order debt has a flush before its ``Resume``, aborted or not,
-  unless an ``AbortAck`` was still missing. A flush begun before the abort counts,
-  because the specification does not say whether the master repeats it.
+* An epoch with order debt has a flush before its ``Resume``. Without an abort,
+  every peer has answered ``FlushAck`` by then. After an abort in which every
+  peer's ``AbortAck`` arrived, a ``Flush`` leaves after the last ``AbortAck``,
+  also when a flush had begun before the abort, and ``Resume`` waits for a
+  ``FlushAck`` from every peer or for the flush watchdog. An answer to the
+  interrupted flush counts.
+* At the first ``Resume`` of an epoch with order debt, every posted write that a
+  root port took ahead of its last completion with debt has completed. This is
+  not checked after the flush watchdog, after an abort with an ``AbortAck``
+  missing, or for a socket restarted during the epoch.
 
 A locked MMIO read with no completion at the executor within the access timeout
 (1,024 cycles after reset) must end in ``RspError`` with result 0 and no write,

@@ -136,6 +136,7 @@ class tb_cfg;
   int unsigned rmw_confirm_latency = 0;  // device latency of zero-length executor reads
   bit rmw_mmio_dead = 1'b0;  // the device never completes an executor read with bytes
   int unsigned access_timeout = 1024;  // executor MMIO access limit, the register's reset value
+  int unsigned flush_timeout = 4096;  // master's flush watchdog, the register's reset value
   int unsigned dir_capacity = 12;
   int unsigned scrub_permille = 2;
   int unsigned stop_ack_delay_max = 6;

@@ -494,6 +494,17 @@ class tb_env;
         send_rsp(s, v.fr_tgt_rsp_flit_q[r], 0);
       end
       if (v.fr_tgt_data_fire_q[r]) begin
+        fab_data_t data;
+        tb_target  target;
+        data   = v.fr_tgt_data_flit_q[r];
+        target = dev.find_target(data.dst, data.tag, OpReadNoSnoop);
+        if (data.debt && is_rmw_node(
+                data.dst
+            ) && target != null && target.completion_accepted &&
+                !model.expired_tag[data.dst.socket].exists(
+                int'(data.tag)
+            ))
+          model.note_debt_order(s, r, target.cpl_seq);
         dev.on_target_data(v.fr_tgt_data_flit_q[r]);
         send_data(s, v.fr_tgt_data_flit_q[r], 0);
       end

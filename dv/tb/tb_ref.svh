@@ -7,6 +7,9 @@ localparam int unsigned GrantSlack = 8;  // arbiter grant to StopReq on the link
 localparam int unsigned FairnessTenures = 64;
 // An MMIO read completing this close to the access timeout may go either way.
 localparam int unsigned AccessSlack = 2;
+// The flush watchdog starts when the master queues Flush, a few cycles before
+// the link carries it.
+localparam int unsigned FlushSlack = 8;
 
 class tb_lock;
   int unsigned socket;
@@ -113,6 +116,9 @@ class tb_ref;
   bit resume_delivered[int][MaxSockets];
   bit flush_sent[int][MaxSockets];
   bit flush_acked[int][MaxSockets];
+  longint flush_cycle[int][MaxSockets];  // last Flush on the link to each peer
+  longint abort_ack_last[int];  // last peer AbortAck delivered at the master
+  int unsigned debt_seq[int][int];  // last completion with debt, by socket and root port
   bit abort_acked[int][MaxSockets];
   longint abort_time[int];  // first Abort on any link
   bit stop_acked[int][MaxSockets];
@@ -535,6 +541,12 @@ class tb_ref;
     if (holder != null && holder.epoch == open_epoch) debt_socket[open_epoch][holder.socket] = 1'b1;
   endfunction
 
+  // Device order of the completion that passed held writes with debt
+  function void note_debt_order(int unsigned socket, int unsigned port, int unsigned seq);
+    if (open_epoch < 0) return;
+    debt_seq[open_epoch][socket*NumRootPorts+port] = seq;
+  endfunction
+
   // An offer made before the port saw stop stays open and may be taken later.
   function void check_accept(int unsigned socket, longint offered);
     if (socket_stopped[socket] && env.cycle > socket_stop_start[socket] &&
@@ -827,6 +839,7 @@ class tb_ref;
         MsgFlush: begin
           flushed[epoch] = 1'b1;
           flush_sent[epoch][destination] = 1'b1;
+          flush_cycle[epoch][destination] = env.cycle;
         end
         MsgAbort: begin
           if (open_epoch != epoch)
@@ -847,9 +860,9 @@ class tb_ref;
                       destination,
                       link_epoch[destination]
                       ));
-          if (debt_owed.exists(epoch) && !flushed.exists(epoch) && !aborted.exists(epoch))
-            env.error($sformatf("Resume %0d without the flush that its order debt needs", epoch));
+          if (debt_owed.exists(epoch) && !aborted.exists(epoch)) check_flush_acked(epoch);
           if (aborted.exists(epoch) && open_epoch == epoch) check_abort_flush(epoch);
+          if (!resume_sent.exists(epoch)) check_debt_visible(epoch);
           link_open[destination] = 1'b0;
           resume_sent[epoch][destination] = 1'b1;
           resume_cycle[epoch][destination] = env.cycle;
@@ -892,6 +905,9 @@ class tb_ref;
     resume_cycle.delete(epoch);
     flush_sent.delete(epoch);
     flush_acked.delete(epoch);
+    flush_cycle.delete(epoch);
+    abort_ack_last.delete(epoch);
+    debt_seq.delete(epoch);
     abort_acked.delete(epoch);
     abort_time.delete(epoch);
     stop_acked.delete(epoch);
@@ -923,7 +939,10 @@ class tb_ref;
         end
         MsgUnlock: unlock_cycle[epoch] = env.cycle;
         MsgFlushAck: flush_acked[epoch][source] = 1'b1;
-        MsgAbortAck: abort_acked[epoch][source] = 1'b1;
+        MsgAbortAck: begin
+          abort_acked[epoch][source] = 1'b1;
+          abort_ack_last[epoch] = env.cycle;
+        end
         MsgInit: begin
           restart_cycle[source] = env.cycle;
           if (open_epoch >= 0) restart_aborted[open_epoch] = 1'b1;
@@ -968,15 +987,95 @@ class tb_ref;
     end
   endfunction
 
-  // A flush is owed after an abort when the epoch carries order debt, unless an
-  // AbortAck was still missing at Resume. A flush phase of the epoch started
-  // before the abort counts, because the messages of a flush interrupted by the
-  // abort still reach every socket.
-  function void check_abort_flush(int epoch);
+  // FLUSH BEFORE RESUME
+  function bit peers_flush_acked(int epoch);
     for (int d = 0; d < cfg.num_sockets; d++)
-    if (d != master() && !(abort_acked.exists(epoch) && abort_acked[epoch][d])) return;
-    if (debt_owed.exists(epoch) && !flushed.exists(epoch))
-      env.error($sformatf("Resume %0d after an abort with order debt, without a flush", epoch));
+    if (d != master() && !(flush_acked.exists(epoch) && flush_acked[epoch][d])) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  function bit all_abort_acked(int epoch);
+    for (int d = 0; d < cfg.num_sockets; d++)
+    if (d != master() && !(abort_acked.exists(epoch) && abort_acked[epoch][d])) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  // First Flush of the epoch sent after the last AbortAck, or -1
+  function longint repeated_flush(int epoch);
+    longint first;
+    first = -1;
+    if (!flush_cycle.exists(epoch) || !abort_ack_last.exists(epoch)) return -1;
+    for (int d = 0; d < cfg.num_sockets; d++) begin
+      if (d == master()) continue;
+      if (!flush_sent[epoch][d] || flush_cycle[epoch][d] <= abort_ack_last[epoch]) return -1;
+      if (first < 0 || flush_cycle[epoch][d] < first) first = flush_cycle[epoch][d];
+    end
+    return first;
+  endfunction
+
+  function bit flush_watchdog_ran(int epoch);
+    longint start;
+    start = repeated_flush(epoch);
+    return start >= 0 && env.cycle + FlushSlack >= start + cfg.flush_timeout;
+  endfunction
+
+  // Without an abort, the flush watchdog would have aborted the epoch, so every
+  // peer must have answered.
+  function void check_flush_acked(int epoch);
+    if (!flushed.exists(epoch))
+      env.error($sformatf("Resume %0d without the flush that its order debt needs", epoch));
+    else if (!peers_flush_acked(epoch))
+      env.error($sformatf("Resume %0d before every FlushAck %0d", epoch, epoch));
+  endfunction
+
+  // With order debt and every AbortAck in, the master flushes again after the last
+  // AbortAck, also when a flush had begun before the abort, because writes of the
+  // cut flush can still be in the fabric. Resume then waits for a FlushAck from
+  // every peer or for the flush watchdog. A FlushAck answering the cut flush
+  // counts, since a socket answers only once its flush is done.
+  function void check_abort_flush(int epoch);
+    if (!all_abort_acked(epoch) || !debt_owed.exists(epoch)) return;
+    if (repeated_flush(epoch) < 0)
+      env.error($sformatf(
+                "Resume %0d after an abort with order debt, without a Flush after the last AbortAck",
+                epoch
+                ));
+    else if (!peers_flush_acked(epoch) && !flush_watchdog_ran(epoch))
+      env.error($sformatf(
+                "Resume %0d after an abort before every FlushAck %0d and before the flush watchdog",
+                epoch,
+                epoch
+                ));
+  endfunction
+
+  // At the first Resume of an epoch with debt, every posted write that a root port
+  // took ahead of its last completion with debt has completed. Not checked after
+  // an abort that ended without every AbortAck or by the flush watchdog, nor for a
+  // socket restarted during the epoch.
+  function void check_debt_visible(int epoch);
+    if (!debt_seq.exists(epoch)) return;
+    if (aborted.exists(epoch) && (!all_abort_acked(epoch) || flush_watchdog_ran(epoch))) return;
+    foreach (debt_seq[epoch][key]) begin
+      int unsigned s;
+      int unsigned r;
+      tb_device device;
+      s = key / NumRootPorts;
+      r = key % NumRootPorts;
+      if (stop_time.exists(epoch) && restart_cycle[s] >= stop_time[epoch]) continue;
+      device = env.devices[s][r];
+      foreach (device.posted[i])
+      if (device.posted[i].seq < debt_seq[epoch][key] && device.posted[i].accepted &&
+            !device.posted[i].completed) begin
+        env.error($sformatf(
+                  "Resume %0d left with a posted write of root port %0d.%0d (stamp %0d) not yet visible",
+                  epoch,
+                  s,
+                  r,
+                  device.posted[i].tlp.stamp
+                  ));
+        break;
+      end
+    end
   endfunction
 
   // Committed means the socket's executor sent Unlock of the epoch first. Debt is
@@ -1203,6 +1302,9 @@ class tb_ref;
       resume_cycle.delete();
       flush_sent.delete();
       flush_acked.delete();
+      flush_cycle.delete();
+      abort_ack_last.delete();
+      debt_seq.delete();
       abort_acked.delete();
       abort_time.delete();
       stop_acked.delete();
