@@ -385,9 +385,10 @@ specification's Abort section:
   not checked after the flush watchdog, after an abort with an ``AbortAck``
   missing, or for a socket restarted during the epoch.
 
-A locked MMIO read with no completion at the executor within the access timeout
-(1,024 cycles after reset) must end in ``RspError`` with result 0 and no write,
-and its late completion is a stray. The master's own ``AbortAck`` and ``Unlock``
+An MMIO access of the executor (read, write or confirming read) with no
+completion within the access timeout (1,024 cycles after reset) must end in
+``RspError`` with result 0 and no further access, and its late completion is a
+stray that owes no flush. The master's own ``AbortAck`` and ``Unlock``
 stay in its loopback and are not checked. An epoch that is open when a peer restarts counts as aborted, because
 with two sockets its ``Abort`` reaches no link in time.
 

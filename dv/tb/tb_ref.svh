@@ -31,7 +31,7 @@ class tb_lock;
   int epoch = -1;
   longint grant_cycle;
   bit lost = 1'b0;  // intake or master reset took it
-  bit access_lost = 1'b0;  // its device never answered the locked MMIO read
+  bit access_lost = 1'b0;  // an MMIO access of the executor expired
   bit expect_trap = 1'b0;
   bit expect_deny = 1'b0;
 
@@ -50,6 +50,7 @@ class tb_lock;
   bit write_issued = 1'b0;
   bit mmio_read_issued = 1'b0;  // commit point passed
   int read_tag[line_addr_t];
+  longint mmio_open[int];  // MMIO accesses taken by the fabric and not completed, by tag
   longint read_issue_cycle[line_addr_t];  // at the executor port
   longint read_return_cycle[line_addr_t];
   bit write_done[line_addr_t];
@@ -158,12 +159,14 @@ class tb_ref;
   bit hold_open = 1'b0;
   int unsigned hold_socket;
   int unsigned rmw_open[MaxSockets];
-  bit expired_tag[MaxSockets][int];  // executor reads given up at the access timeout
+  bit expired_tag[MaxSockets][int];  // executor accesses given up at the access timeout
   int unsigned stray_completions = 0;
+  bit trace;  // print every lock message as it leaves
 
   function new(tb_env env);
     this.env = env;
     this.cfg = env.cfg;
+    trace = $test$plusargs("trace_messages");
     foreach (tx_synced[i, j]) begin
       tx_synced[i][j] = 1'b0;
       rx_synced[i][j] = 1'b0;
@@ -325,11 +328,20 @@ class tb_ref;
       hold_open   = 1'b1;
       hold_socket = socket;
     end
-    if (holder == null || holder.socket != socket)
+    if (holder == null || holder.socket != socket) begin
       env.error($sformatf(
                 "executor of socket %0d issued %s with no lock granted to it", socket, req.op.name()
                 ));
-    else if (req.op == OpWriteUnique || req.op == OpWriteNoSnoop) begin
+      return;
+    end
+    if (holder.access_lost && !holder.lost)
+      env.error($sformatf(
+                "executor of socket %0d issued %s after an MMIO access of its lock expired",
+                socket,
+                req.op.name()
+                ));
+    if (tb_region(req.addr) == RegionMmio) holder.mmio_open[int'(req.tag)] = env.cycle;
+    if (req.op == OpWriteUnique || req.op == OpWriteNoSnoop) begin
       holder.write_issued = 1'b1;
       if (!req.poison) holder.writes_issued++;
     end else if (req.byte_en != '0 || req.op != OpReadNoSnoop) begin
@@ -359,6 +371,7 @@ class tb_ref;
       env.error($sformatf("executor of socket %0d got a completion with nothing open", socket));
     else rmw_open[socket]--;
     if (holder != null && holder.socket == socket) begin
+      holder.mmio_open.delete(int'(tag));
       foreach (holder.write_tag[line])
       if (holder.write_tag[line] == int'(tag)) holder.write_complete[line] = 1'b1;
       foreach (holder.read_tag[line])
@@ -592,15 +605,13 @@ class tb_ref;
     if (lock.access_lost) begin
       if (rsp.status != RspError)
         env.error($sformatf(
-                  "requester %0d answered %s after its MMIO read expired, expected RspError",
+                  "requester %0d answered %s after an MMIO access expired, expected RspError",
                   index,
                   rsp.status.name()
                   ));
       if (rsp.result != '0)
         env.error($sformatf(
                   "requester %0d got result %h with RspError, expected 0", index, rsp.result));
-      if (lock.write_issued)
-        env.error($sformatf("lock of requester %0d wrote after its MMIO read expired", index));
       locks_faulted++;
       return;
     end
@@ -797,6 +808,21 @@ class tb_ref;
   function void message_sent(int unsigned source, int unsigned destination, lock_msg_t msg);
     int epoch;
     epoch = int'(msg.epoch);
+    if (trace)
+      $display(
+          "[%0d] %0d->%0d %s epoch %0d requester %0d cause %s committed %0b debt %0b stuck %0b/%0d",
+          env.cycle,
+          source,
+          destination,
+          msg.mtype.name(),
+          epoch,
+          msg.requester,
+          msg.cause.name(),
+          msg.committed,
+          msg.debt,
+          msg.stuck_valid,
+          msg.stuck_agent
+      );
     if (!messages_sent.exists(msg.mtype)) messages_sent[msg.mtype] = 0;
     messages_sent[msg.mtype]++;
     if (source == master()) begin
@@ -1246,17 +1272,15 @@ class tb_ref;
     hold_open = 1'b0;
   endfunction
 
-  // A locked MMIO read with no completion at the executor within the access
-  // timeout is given up, and its late completion is a stray.
+  // An MMIO access of the executor (read, write or confirming read) with no
+  // completion within the access timeout is given up, and its late completion
+  // is a stray.
   function void expire_accesses();
     if (holder == null || holder.access_lost || holder.lost) return;
-    foreach (holder.read_issue_cycle[line])
-    if (tb_region(
-            tb_line_base(line)
-        ) == RegionMmio && !holder.read_return_cycle.exists(
-            line
-        ) && env.cycle > holder.read_issue_cycle[line] + cfg.access_timeout + AccessSlack) begin
-      expired_tag[holder.socket][holder.read_tag[line]] = 1'b1;
+    foreach (holder.mmio_open[tag])
+    if (env.cycle > holder.mmio_open[tag] + cfg.access_timeout + AccessSlack) begin
+      expired_tag[holder.socket][tag] = 1'b1;
+      holder.mmio_open.delete(tag);
       if (rmw_open[holder.socket] != 0) rmw_open[holder.socket]--;
       holder.access_lost = 1'b1;
       holder.complete = 1'b1;
