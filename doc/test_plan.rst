@@ -33,6 +33,14 @@ pls_far     ops, errors, random, backpressure, rate, chain, close,
             same_cycle, reset
 =========== ===================================================================
 
+The root-port shim testbench models the device, the fabric and the MMIO
+requesters and checks every transfer against stamp order. Fabric read data is
+poisoned at random, and the poison must reach the device. The hold_debt test
+also lets an executor read outlive its epoch and complete after ``Resume``,
+either while the port is open or in the next stop behind held writes. The shim
+must drop that completion without debt, and the next executor completion of the
+stop must still carry debt.
+
 The regulator testbench keeps its own model of both buckets of every tenant: the
 refill of one tenant per cycle by its rate up to 64 times its depth, the lock
 taken at a grant, the quiesced cycles taken at the end of a tenure (going
@@ -234,8 +242,26 @@ hold_stuck_split     A cacheable split-line lock whose first write outlasts the
                      hold limit. The core gets ``RspFaultPoison``, exactly the
                      first line is written and both lines are poisoned.
 flush_stuck          A posted write forwarded by the flush never completes. The
-                     flush times out, ``Resume`` follows, the committed lock is
+                     flush times out, the flush is run again after the abort and
+                     times out too, ``Resume`` follows, the committed lock is
                      answered ``RspOk`` and the next lock succeeds (DR9).
+flush_abort          Posted writes are held behind the lock's MMIO completion,
+                     and one write forwarded by the flush stays at its home until
+                     1,000 cycles after the abort. The flush is cut by a lost
+                     ``Flush`` to the device's socket (link loss) or, with
+                     ``+flush_timeout``, by its watchdog. No ``Resume`` of the
+                     epoch leaves and the core gets no result before every older
+                     posted write is visible, and the device's socket answers a
+                     ``Flush`` before ``Resume``.
+abort_tail           A split lock across two lines of one device, with
+                     ``access_timeout`` raised to 2,000 on every copy, links of
+                     200 cycles and the hold limit at 700. The hold timeout fires
+                     after the first MMIO read, and both reads and both
+                     confirming reads take 1,900 cycles, so the abort lasts
+                     longer than the programmed abort-ack limit of 4,096. The
+                     core gets ``RspOk`` before any ``Resume`` of the epoch
+                     leaves, four reads and two writes reach the device, and
+                     ``AbortAck`` says committed.
 stop_offer           A cluster with nothing outstanding offers an uncached write
                      to the locked line from 4 cycles before to 3 cycles after
                      the stop arrives, while the fabric holds ready low. The
@@ -301,6 +327,99 @@ seeds.
 ``reset_holder``, ``link_fault`` and ``lock_mid_quiesce`` on 20 fresh seeds each
 at two and four sockets. It is not part of CI. The seeds it drew are kept in its
 list in the build folder, and a failing seed is copied into ``system.list``.
+
+Status tests
+~~~~~~~~~~~~
+
+These tests drive one fault or event and then read the error log, the interrupt
+registers and the event counters of every copy through the testbench's APB
+master. Each runs at two and four sockets.
+
+The counters below are compared exactly on every copy. A counter that the
+stimulus does not move must read zero, and each counter is read twice, so a read
+that clears it is caught. The abort counts are taken from the ``Abort`` messages
+on the links, the other counts from the stimulus. After the first check each
+test writes zero and then one to ``ERR_STATUS`` and ``IRQ_STATUS``. The zero
+must change nothing. The one must empty the log, so that every field and
+``ERR_COUNT`` read zero, and must drop ``irq_o``, and the counters must read as
+before.
+
+* ``ABORT_STOP_TIMEOUT``, ``ABORT_HOLD_TIMEOUT``, ``ABORT_FLUSH_TIMEOUT``,
+  ``ABORT_LINK_LOSS`` and ``ABORT_PEER_RESTART``
+* ``LINK_DOWN_COUNT`` of every link
+* ``STALE_INTAKE``, ``STALE_SEQ``, ``STALE_LOCAL``, ``UNEXPECTED_SEQ``,
+  ``UNEXPECTED_LOCAL`` and ``STRAY_COMPLETIONS``
+* ``FAR_SLICE_COUNT`` of every slice and ``FAR_STATUS_COUNT`` of every status
+
+===================== ===========================================================
+test                  what it shows
+===================== ===========================================================
+status_stop_timeout   Two home slices of one socket never acknowledge the stop.
+                      Every copy logs cause 1 with the epoch and the holder. The
+                      master's entry names agent 21 of the stuck socket, the
+                      others name no agent. ``ABORT_STOP_TIMEOUT`` is 1 on the
+                      master.
+status_late_stop_ack  As ``status_stop_timeout`` with one stuck home slice that
+                      acknowledges 60 cycles before the stop limit, every link
+                      at 100 cycles. The socket's ``StopAck`` leaves before the
+                      ``Abort`` reaches it and reaches the master after the
+                      ``Abort`` left, so the master's ``UNEXPECTED_SEQ`` equals
+                      the number of such deliveries seen on the link (1).
+status_flush_timeout  A posted write forwarded by the flush never completes.
+                      Every copy logs cause 3 with the epoch and the holder, and
+                      ``ABORT_FLUSH_TIMEOUT`` is 1 on the master.
+status_access_timeout The device answers the locked MMIO read after 1,600
+                      cycles. The core gets ``RspError`` with result 0, only the
+                      holder's copy logs cause 7 with its own socket, the holder
+                      and the line address, and its ``STRAY_COMPLETIONS`` is 1.
+status_link_loss      One ``StopAck`` is dropped. Its replay aborts the epoch,
+                      every copy logs cause 4 with the epoch, and
+                      ``ABORT_LINK_LOSS`` is 1 on the master.
+status_peer_restart   A copy other than the master is reset while the master's
+                      own cluster holds the lock with its write issued. The lock
+                      commits, the other copies log cause 5 with the epoch and
+                      the holder, and ``ABORT_PEER_RESTART`` is 1.
+status_link_down      Both directions of one socket's link to the master are cut
+                      while its ``LockReq`` is unacknowledged, until that
+                      socket's end sends ``Init``. Its ``LINK_DOWN_COUNT`` of the
+                      master link is exactly 1, both interrupt sources are set,
+                      its log holds cause 4, and the waiting lock is answered
+                      ``RspFaultAbort``.
+status_local_watchdog The master's link to one socket is cut after that socket's
+                      ``StopAck`` has been acknowledged, so ``Resume`` is lost.
+                      With its own limit lowered to 8,192, the socket is
+                      released within 64 cycles after the 17,920 cycles carried
+                      by ``StopReq`` and logs cause 6 with no agent.
+status_stale_resume   As ``status_local_watchdog``, with the master's link
+                      timeout raised to 2,048 cycles and its replay count to 15,
+                      so its end of the link stays up. The replayed ``Resume``
+                      reaches the released socket once the cut ends, and that
+                      socket's ``STALE_LOCAL`` is 1, with no link down anywhere.
+status_stale          The link-loss stimulus of ``link_loss_stale``.
+                      ``STALE_INTAKE`` equals the number of ``Grant`` messages
+                      that found no waiting entry, as the reference model saw
+                      them.
+status_far            At every slice of every copy, adds that succeed, misaligned
+                      atomics, an undefined operation and size, 16-byte adds and
+                      atomics to a poisoned line, in numbers that differ per
+                      slice and status. Each copy's slice and status counts
+                      match, and the trap, abort and deny counts are zero.
+===================== ===========================================================
+
+We read the specification as follows where it leaves a field open:
+
+* Only the two errors that carry an address (a torn split write and an expired
+  MMIO access) log one. Every other entry must read address zero.
+* ``SOCKET`` is checked where it names the socket of a logged agent and, for an
+  expired access, the holder's copy. Elsewhere it is printed only.
+* A ``Resume`` that reaches a socket after its local watchdog released it is
+  counted in ``STALE_LOCAL``, because the socket has no open epoch then.
+* ``STALE_INTAKE`` counts ``Grant`` and ``Deny`` messages that find no entry, as
+  the register table says, and not the ``StopReq`` messages that are dropped for
+  the same reason.
+* A copy reset during an epoch may take that epoch's ``Abort`` after its reset.
+  How it counts that message is not fixed, so its stale and unexpected local
+  counts are printed only.
 =======
 The register tests take expected values from the generated register table of
 the register description, and the lock-path expectations from the reference
@@ -415,10 +534,36 @@ Mutants
 The mutant table ``dv/mutants/mutants.tsv`` holds deliberate test bugs: one-line
 faults drawn with ``shuf`` from the units' RTL by ``scripts/mutant_draw.py``,
 which picks each fault from a fixed list of operators, half of them on control
-lines. A unit's share of the 30 follows its lines of logic, with 12 kept for the
-far-atomics engine, the regulator and the register file, which are not yet
-built. ``make mutants`` applies each row to a copy of the RTL and runs the test
+lines. The first draw put 30 rows on the 2,012 candidate lines of the files
+below. ``make mutants`` applies each row to a copy of the RTL and runs the test
 named in the row. A build error or a wall-clock time-out is not a kill.
+
+======= ================================================ ==========
+unit    files drawn                                      first draw
+======= ================================================ ==========
+ioshim  ``pls_ioshim``, ``pls_ioshim_tgt``               bf99fbd
+xmsg    ``pls_xmsg``, ``pls_xmsg_tx``, ``pls_xmsg_rx``   bf99fbd
+arb     ``pls_arb``                                      bf99fbd
+cshim   ``pls_cshim``                                    8cabeb4
+intake  ``pls_intake``                                   8cabeb4
+quiesce ``pls_quiesce``, ``pls_quiesce_seq``,            8cabeb4
+        ``pls_quiesce_local``
+rmw     ``pls_rmw``, ``pls_rmw_lanes``                   8cabeb4
+ras     ``pls_ras``                                      8cabeb4
+far     ``pls_far_track``, ``pls_far_exec``,             7d553b2
+        ``pls_far_rsp``
+reg     ``pls_reg``                                      6d46424
+csr     ``pls_csr``, ``pls_csr_tally``                   6d46424
+======= ================================================ ==========
+
+Lines added or changed after a draw get rows at the same density of 30 per
+2,012 candidate lines, and at least one for every unit with such lines. They are
+drawn with ``--changed-since``, which keeps only the lines that ``git diff``
+shows since the given commit. When each unit draws a single row, the units
+whose changed lines hold the largest share of control candidates draw the
+control rows, so that half the rows of the draw stay on control lines. The
+commit that adds the rows gives the draw commands, and a draw only adds rows.
+A row whose line moved keeps its text and takes the new line number.
 
 ``dv/mutants/planted.tsv`` has the same format and holds faults placed by hand to
 show that a named unit test catches them. It is run with ``MUTANT_TABLE`` set to
@@ -435,18 +580,21 @@ P04 pls_xmsg   the acknowledgement leaves in the cycle of the delivery      ever
 
 The messenger testbench checks every acknowledgement on every link, including
 the first one after a reset, against the deliveries of earlier cycles, so P04 is
-caught although it covers each message only one cycle early.
+caught although it covers each message only one cycle early. It also fails a
+lock message that a link sends before the peer's acknowledgement covers that
+link's own ``InitAck``.
 
 Not yet covered
 ---------------
 
 * Far atomics beyond the unsupported-operation answer, because the engine is not
   yet built.
-* The counters of stale messages, stray completions, link-down events, the
-  abort causes other than the hold timeout, and the far-atomics statuses other
-  than ``RspOk`` are read by no top-level test yet. The register file's bound
-  checker compares every read of the stale, stray, abort, replay and far slice
-  counters with its own count of the events.
+* No test drives a message that moves ``STALE_SEQ`` or ``UNEXPECTED_LOCAL``
+  on purpose, so the status tests check them only at zero. The ``STALE_INTAKE`` count of ``status_stale`` depends on a race
+  and can be zero on a given seed. The address logged for a torn split write is
+  not read, because the holder's ``Abort`` entry comes first. The register
+  file's bound checker compares every read of the stale, stray, abort, replay
+  and far slice counters with its own count of the events.
 * The system test weighted_share has not finished a run on a loaded machine,
   so its shares are unmeasured. It does not hang. The four-socket testbench
   simulates about 450 cycles per CPU second and the test needs about 225,000
