@@ -476,6 +476,11 @@ new request enters the fabric from a stopped agent, that no write reaches either
 line of a locked operation between its read and its write, that every stop ends
 in ``Resume``, and that every locked request is answered exactly once.
 
+A root port must not reuse a fabric tag while a request with that tag is still
+in the fabric. This includes a DMA read forwarded before its socket was reset.
+Its data returns after the reset, is matched to the old read and must not reach
+the device, and data that never returns fails the test.
+
 Under an abort the reference model holds each outcome to the rules of the
 specification's Abort section:
 
@@ -488,13 +493,21 @@ specification's Abort section:
 * Every peer's ``AbortAck`` says committed exactly when that socket sent the
   epoch's ``Unlock``, and carries debt when its executor took a completion with
   debt or one of its root ports delivered one.
-* An epoch with order debt has a flush before its ``Resume``, aborted or not,
-  unless an ``AbortAck`` was still missing. A flush begun before the abort counts,
-  because the specification does not say whether the master repeats it.
+* An epoch with order debt has a flush before its ``Resume``. Without an abort,
+  every peer has answered ``FlushAck`` by then. After an abort in which every
+  peer's ``AbortAck`` arrived, a ``Flush`` leaves after the last ``AbortAck``,
+  also when a flush had begun before the abort, and ``Resume`` waits for a
+  ``FlushAck`` from every peer or for the flush watchdog. An answer to the
+  interrupted flush counts.
+* At the first ``Resume`` of an epoch with order debt, every posted write that a
+  root port took ahead of its last completion with debt has completed. This is
+  not checked after the flush watchdog, after an abort with an ``AbortAck``
+  missing, or for a socket restarted during the epoch.
 
-A locked MMIO read with no completion at the executor within the access timeout
-(1,024 cycles after reset) must end in ``RspError`` with result 0 and no write,
-and its late completion is a stray. The master's own ``AbortAck`` and ``Unlock``
+An MMIO access of the executor (read, write or confirming read) with no
+completion within the access timeout (1,024 cycles after reset) must end in
+``RspError`` with result 0 and no further access, and its late completion is a
+stray that owes no flush. The master's own ``AbortAck`` and ``Unlock``
 stay in its loopback and are not checked. An epoch that is open when a peer restarts counts as aborted, because
 with two sockets its ``Abort`` reaches no link in time.
 
