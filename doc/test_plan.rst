@@ -364,11 +364,12 @@ status_local_watchdog The master's link to one socket is cut after that socket's
                       With its own limit lowered to 8,192, the socket is
                       released within 64 cycles after the 17,920 cycles carried
                       by ``StopReq`` and logs cause 6 with no agent.
-status_stale_resume   As ``status_local_watchdog``, with the master's link
+status_late_resume   As ``status_local_watchdog``, with the master's link
                       timeout raised to 2,048 cycles and its replay count to 15,
                       so its end of the link stays up. The replayed ``Resume``
                       reaches the released socket once the cut ends, and that
-                      socket's ``STALE_LOCAL`` is 1, with no link down anywhere.
+                      socket's ``UNEXPECTED_LOCAL`` is 1, with no link down
+                      anywhere.
 status_stale          The link-loss stimulus of ``link_loss_stale``.
                       ``STALE_INTAKE`` equals the number of ``Grant`` messages
                       that found no waiting entry, as the reference model saw
@@ -386,8 +387,10 @@ We read the specification as follows where it leaves a field open:
   MMIO access) log one. Every other entry must read address zero.
 * ``SOCKET`` is checked where it names the socket of a logged agent and, for an
   expired access, the holder's copy. Elsewhere it is printed only.
-* A ``Resume`` that reaches a socket after its local watchdog released it is
-  counted in ``STALE_LOCAL``, because the socket has no open epoch then.
+* A socket's current epoch is that of the last ``StopReq`` it took, and a
+  local watchdog release does not end it. A ``Resume`` of that epoch reaching
+  the released socket is therefore counted in ``UNEXPECTED_LOCAL`` (wrong
+  phase), not in ``STALE_LOCAL``.
 * ``STALE_INTAKE`` counts ``Grant`` and ``Deny`` messages that find no entry, as
   the register table says, and not the ``StopReq`` messages that are dropped for
   the same reason.
@@ -522,8 +525,8 @@ Not yet covered
 
 * Far atomics beyond the unsupported-operation answer, because the engine is not
   yet built.
-* No test drives a message that moves ``STALE_SEQ`` or ``UNEXPECTED_LOCAL``
-  on purpose, so the status tests check them only at zero. The ``STALE_INTAKE`` count of ``status_stale`` depends on a race
+* No test drives a message that moves ``STALE_SEQ`` or ``STALE_LOCAL`` on
+  purpose, so the status tests check them only at zero. The ``STALE_INTAKE`` count of ``status_stale`` depends on a race
   and can be zero on a given seed. The address logged for a torn split write is
   not read, because the holder's ``Abort`` entry comes first. The register
   file's bound checker compares every read of the stale, stray, abort, replay

@@ -757,7 +757,7 @@ class tb_test;
       "status_link_down": tb_test_status::run(this);
       "status_stale": tb_test_status::run(this);
       "status_local_watchdog": tb_test_status::run(this);
-      "status_stale_resume": tb_test_status::run(this);
+      "status_late_resume": tb_test_status::run(this);
       "status_late_stop_ack": tb_test_status::run(this);
       "status_far": tb_test_status::run(this);
       default: env.error($sformatf("unknown test %s", cfg.test_name));

@@ -33,7 +33,7 @@ class tb_test_status;
       "status_link_down": test.link_down();
       "status_stale": test.stale();
       "status_local_watchdog": test.local_watchdog(1'b0);
-      "status_stale_resume": test.local_watchdog(1'b1);
+      "status_late_resume": test.local_watchdog(1'b1);
       "status_late_stop_ack": test.late_stop_ack();
       "status_far": test.far_statuses();
       default: base.env.error($sformatf("unknown status test %s", base.cfg.test_name));
@@ -720,7 +720,7 @@ class tb_test_status;
         return;
       end
       env.wait_cycles(100);
-      expected[target]["STALE_LOCAL"] = 1;
+      expected[target]["UNEXPECTED_LOCAL"] = 1;
     end else begin
       env.wait_cycles(4000);
     end
