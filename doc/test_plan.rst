@@ -364,7 +364,7 @@ status_local_watchdog The master's link to one socket is cut after that socket's
                       With its own limit lowered to 8,192, the socket is
                       released within 64 cycles after the 17,920 cycles carried
                       by ``StopReq`` and logs cause 6 with no agent.
-status_late_resume   As ``status_local_watchdog``, with the master's link
+status_late_resume    As ``status_local_watchdog``, with the master's link
                       timeout raised to 2,048 cycles and its replay count to 15,
                       so its end of the link stays up. The replayed ``Resume``
                       reaches the released socket once the cut ends, and that
@@ -397,6 +397,12 @@ We read the specification as follows where it leaves a field open:
 * A copy reset during an epoch may take that epoch's ``Abort`` after its reset.
   How it counts that message is not fixed, so its stale and unexpected local
   counts are printed only.
+
+Every status test passes on its listed seeds at two and four sockets except
+``status_stale`` and ``status_local_watchdog``. In both the master's end of the
+cut link goes down, and the master counts in ``UNEXPECTED_SEQ`` the ``InitAck``
+that answers its own ``Init``. Their four lines are in the known-failure list.
+``status_far`` has not been run on the build without far atomics.
 =======
 The register tests take expected values from the generated register table of
 the register description, and the lock-path expectations from the reference
