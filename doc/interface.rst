@@ -698,9 +698,10 @@ in ``local_limit`` the sum of the stop, hold and abort-ack limits, twice the
 flush limit, six times ``access_timeout`` and four times ``link_timeout``, all
 as latched, saturated at 2\ :sup:`20` - 1. The flush limit counts twice for a
 flush phase run again after an abort. Because ``link_timeout`` exceeds two link
-latencies, this sum meets the rule for ``local_timeout`` below. Each socket arms its local watchdog
-with the larger of the ``local_limit`` of the last ``StopReq`` it took and its
-own ``local_timeout``. Until its first ``StopReq`` after a reset it uses its own.
+latencies, this sum meets the rule for ``local_timeout`` below. Each socket arms
+its local watchdog with the larger of the ``local_limit`` of the last
+``StopReq`` it took and its own ``local_timeout``. Until its first ``StopReq``
+after a reset it uses its own.
 
 ================== ========= =========================================================
 timer              default   rule
@@ -733,10 +734,9 @@ confirming read per line). With the defaults the tail is 6 x 1,024 + 2 x 200 =
 6,544 cycles, more than the 4,096 of ``abort_ack_timeout``, so the master uses
 6 x 1,024 + 512 = 6,656 cycles. The floor uses the master's own
 ``access_timeout``, so no copy may have a larger ``access_timeout`` than the
-master. The abort-ack and init timeouts must also exceed the
-longest fabric access other than MMIO, because only MMIO accesses have their own
-limit, so that ``Resume`` never leaves while an executor still has a write
-outstanding. The local watchdog releases a socket's agents only while its own
+master. The abort-ack and init timeouts must also exceed the longest fabric
+access other than MMIO, because only MMIO accesses have their own limit, so that
+``Resume`` never leaves while an executor still has a write outstanding. The local watchdog releases a socket's agents only while its own
 executor is idle.
 
 Errors
