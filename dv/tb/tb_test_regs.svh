@@ -159,10 +159,6 @@ class tb_test_regs;
       "isolation": begin
         cfg.link_latency_min = 8;
         cfg.link_latency_max = 24;
-        cfg.weight_mmio_read = 0;
-        cfg.weight_mmio_write = 0;
-        cfg.weight_atomic = 0;
-        cfg.remote_traffic = 1'b0;
         cfg.max_cycles = 400000;
       end
       "regs_reset_rw": cfg.max_cycles = 300000;
@@ -545,7 +541,9 @@ class tb_test_regs;
 
   // USE CASE 3, ISOLATION
   // Victim throughput alone, beside an aggressor on a 1% quiesce budget, beside the
-  // same aggressor without a budget, and with its split locks trapped.
+  // same aggressor without a budget, and with its split locks trapped. Every
+  // window starts with both clusters idle and the victim's generator restarted,
+  // so the victim offers the same requests in the same order in each.
   task isolation();
     const int unsigned aggressor_tenant = 30;
     const int unsigned victim_tenant = 31;
@@ -556,6 +554,7 @@ class tb_test_regs;
     real budgeted;
     real unbudgeted;
     real trapped;
+    real alone_short;
     int unsigned tenures;
     window = 40000;
     void'($value$plusargs("window=%d", window));
@@ -564,9 +563,6 @@ class tb_test_regs;
     env.wait_cycles(1200);
     set_buckets(aggressor_tenant, 0, 0, 41, 256, 0, 1);
     set_buckets(victim_tenant, 0, 0, 0, 0, 0, 0);
-    cfg.traffic_permille = 1000;
-    victim.traffic_on = 1'b1;
-    env.wait_cycles(2000);
 
     measure_victim(victim, null, window, alone);
     measure_victim(victim, aggressor, window, budgeted);
@@ -574,36 +570,86 @@ class tb_test_regs;
     measure_victim(victim, aggressor, window, unbudgeted);
     set_policy(aggressor.socket, aggressor_tenant, PolicyAllow, PolicyTrap, PolicyTrap);
     tenures = env.model.tenures;
+    measure_victim(victim, null, window / 4, alone_short);
     measure_victim(victim, aggressor, window / 4, trapped);
     if (env.model.tenures != tenures)
       env.error($sformatf("%0d tenures ran while every lock was a trapped split lock",
                           env.model.tenures - tenures));
 
-    $display("isolation: victim %0.4f requests per cycle alone over %0d cycles", alone, window);
+    $display("isolation: victim %0.4f requests per cycle alone over %0d cycles, %0.4f over %0d",
+             alone, window, alone_short, window / 4);
     $display("FIGURE use case 3 victim throughput beside a 1%% budget: %0.2f%% of alone (limit 97%%)",
              100.0 * budgeted / alone);
     $display("FIGURE use case 3 victim throughput beside no budget: %0.2f%% of alone", 100.0 * unbudgeted / alone);
     $display("FIGURE use case 3 victim throughput beside trapped split locks: %0.2f%% of alone, %0d tenures (limit 97%%, 0 tenures)",
-             100.0 * trapped / alone, env.model.tenures - tenures);
+             100.0 * trapped / alone_short, env.model.tenures - tenures);
     if (budgeted < 0.97 * alone)
       env.error($sformatf("victim kept %0.2f%% of its throughput beside a 1%% budget", 100.0 * budgeted / alone));
-    if (trapped < 0.97 * alone)
-      env.error($sformatf("victim kept %0.2f%% of its throughput beside trapped locks", 100.0 * trapped / alone));
+    if (trapped < 0.97 * alone_short)
+      env.error($sformatf("victim kept %0.2f%% of its throughput beside trapped locks",
+                          100.0 * trapped / alone_short));
 
     // The aggressor must hurt when it is not held back, or the test shows nothing.
     if (unbudgeted >= 0.97 * alone)
       env.error("the aggressor without a budget did not slow the victim, so the test cannot fail");
-    victim.traffic_on = 1'b0;
   endtask
+
+  // VICTIM STIMULUS
+  // Uncached reads and writes of whole lines on the victim's own socket, drawn
+  // from a generator of the test's own. The simulator's shared random stream is
+  // also drawn by the links and the other models, so it cannot repeat the
+  // victim's requests once the aggressor runs.
+  longint unsigned victim_state;
+  fab_req_t victim_req;
+  tb_txn_kind_e victim_kind;
+  bit victim_drawn;
+
+  function longint unsigned victim_draw();
+    victim_state ^= victim_state << 13;
+    victim_state ^= victim_state >> 7;
+    victim_state ^= victim_state << 17;
+    return victim_state;
+  endfunction
+
+  function void victim_restart();
+    int unsigned seed;
+    seed = 1;
+    void'($value$plusargs("seed=%d", seed));
+    victim_state = 64'h9e37_79b9_7f4a_7c15 ^ longint'(seed);
+    victim_drawn = 1'b0;
+  endfunction
+
+  // A drawn request waits for a free slot and its line, and is never redrawn.
+  function void victim_step(tb_cluster victim);
+    if (!victim_drawn) begin
+      longint unsigned pick;
+      pick = victim_draw();
+      victim_kind = pick[0] ? TxnUcWrite : TxnUcRead;
+      victim_req = victim.blank_req();
+      victim_req.op = pick[0] ? OpWriteNoSnoop : OpReadNoSnoop;
+      victim_req.attr = AttrUncached;
+      victim_req.addr = tb_mem_addr(RegionUncached, victim.socket, int'(pick[8:1] % cfg.uncached_pool), 0);
+      victim_req.byte_en = line_be_t'(victim_draw());
+      if (victim_req.byte_en == '0) victim_req.byte_en[0] = 1'b1;
+      if (pick[0]) for (int i = 0; i < LineW / 64; i++) victim_req.data[i*64+:64] = victim_draw();
+      victim_drawn = 1'b1;
+    end
+    if (victim.req_q.size() != 0 || victim.open_count() >= cfg.max_outstanding) return;
+    if (!victim.line_free(tb_line_of(victim_req.addr))) return;
+    if (victim.issue(victim_kind, victim_req)) victim_drawn = 1'b0;
+  endfunction
 
   // Completed requests of the victim per cycle, with the aggressor issuing split
   // locks back to back when it is given
   task measure_victim(tb_cluster victim, tb_cluster aggressor, longint window, output real rate);
     int unsigned first;
     int unsigned line;
+    while (victim.open_count() != 0 && !env.finished) env.wait_cycles(1);
+    victim_restart();
     first = victim.completed;
     line = 0;
     for (longint c = 0; c < window && !env.finished; c++) begin
+      victim_step(victim);
       if (aggressor != null && !aggressor.lock_outstanding && aggressor.directed_q.size() == 0) begin
         aggressor.push_locked(lock_of_class(aggressor.socket, (line % 2) ? ClassSplitLine :
                                             ClassSplitPage, 30, line));
