@@ -103,7 +103,9 @@ Event counters
 
 Counters are 32-bit, count from zero after reset, wrap, and are read only. The
 per-tenant counts of denied, trapped and counted requests are those of the
-copy's own intake. Far-atomic responses are counted as they are taken on
+copy's own intake. A request that the intake traps or counts is included in
+every read of ``TENANT_TRAPPED`` or ``TENANT_COUNTED`` whose setup phase is 4 or
+more cycles after the cycle in which the request was taken on its cluster port. Far-atomic responses are counted as they are taken on
 ``hs_far_rsp``, per slice and per status code, in both builds.
 
 Register table

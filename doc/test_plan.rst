@@ -28,7 +28,7 @@ pls_arb     order, same_cycle, deny, eligible, drop_init, fairness,
             non_master, back_to_back
 pls_xmsg    deliver, loss, dup, replay, credits, broadcast, idle_ack,
             link_down, per_source, init_wait
-pls_reg     refill, debit, charge, eligibility, collide, reprogram
+pls_reg     refill, debit, charge, eligibility, collide, reprogram, share
 pls_far     ops, errors, random, backpressure, rate, chain, close,
             same_cycle, reset
 =========== ===================================================================
@@ -49,6 +49,17 @@ during reset (ignored), writes a mode in the first cycle after reset, and resets
 in mid-run. The collide test aims grants and tenure charges at the cycle in
 which the sweep reaches their tenant. The reprogram test rewrites every setting
 of one tenant under traffic while the others are checked against the model.
+
+The share test drives the regulator the way use case 2 does. Four tenants have
+quiesce rates of 262, 163, 131 and 98 (40, 25, 20 and 15% of a 16% budget) in
+throttle mode with a depth of 128, and 64 requesters of fixed tenants ask again
+20 to 60 cycles after their tenure. One lock is held at a time, granted to the
+oldest waiting request whose tenant is eligible, and each tenure of 80 to 160
+quiesced cycles is charged when it ends. Over 200,000 cycles each tenant's
+share of the quiesced cycles must be within 5% of its programmed share, while
+the levels are checked against the model as in the other tests. The plusargs
+``+share_depth=N`` and ``+share_random_demand`` rerun it with another depth or
+with a tenant drawn for every request.
 
 The far-atomics engine is checked against a transaction-level reference model
 that applies each line's atomics in acceptance order to the line as the home
@@ -181,17 +192,22 @@ fairness           Use case 2: all 64 requesters ask again as soon as they are
                    within 64 tenures of its arrival. Prints the worst wait and
                    checks that on average at least 48 requests wait at a grant.
 weighted_share     Use case 2 and DR10: four tenants hold 40, 25, 20 and 15% of
-                   a quiesce budget of 70% of all cycles, and every requester
-                   saturates the lock. Over 200,000 cycles each tenant's share
+                   a quiesce budget (16% of all cycles in ``make long``) with a
+                   depth of 128. Every requester asks again as soon as it is
+                   answered, always for the same tenant, so each tenant has
+                   requests waiting. Over 200,000 cycles each tenant's share
                    of the quiesced cycles, measured on the links, is within 5% of
                    its programmed share. Prints each share, and compares the
                    quiesce counters with the links.
-isolation          Use case 3: a victim streams ordinary traffic alone, then
-                   beside an aggressor that issues split locks back to back on
-                   a 1% quiesce budget (within 3% of alone), then beside the
-                   same aggressor without a budget (must fall below 97%, so the
-                   test can fail), then with the split locks trapped (no
-                   tenure). Prints the ratios.
+isolation          Use case 3: a victim streams uncached reads and writes alone,
+                   then beside an aggressor that issues split locks back to
+                   back on a 1% quiesce budget (within 3% of alone), then
+                   beside the same aggressor without a budget (must fall below
+                   97%, so the test can fail), then with the split locks
+                   trapped (no tenure). The victim's requests come from a
+                   generator of the test's own, restarted with the same seed at
+                   the start of every window, so every window offers the same
+                   requests. Prints the ratios.
 counters_irq       Two hold timeouts: the first error in the log, the later one
                    counted, the interrupt masked by its enable and cleared by
                    writing one, the abort counter by cause. Grant and quiesce
@@ -199,6 +215,12 @@ counters_irq       Two hold timeouts: the first error in the log, the later one
                    the model, every tenant granted at least once, and far
                    atomics placed at the master's slices counted per slice
                    and as ``RspOk``.
+counter_first_read A trapped request of a tenant with no count since reset,
+                   then the ``TENANT_INDEX`` write that selects the tenant and,
+                   with no idle cycle, a read of ``TENANT_TRAPPED`` whose setup
+                   phase is 4 to 7 cycles after the request was taken. Each
+                   read must return 1. The replaced index alternates between a
+                   tenant never counted and one counted.
 reg_off            The build without the regulator (list socket token
                    ``4:reg_off``): the regulator's registers read zero and
                    ignore writes, and tenants whose buckets would block are
@@ -434,20 +456,11 @@ Not yet covered
   than ``RspOk`` are read by no top-level test yet. The register file's bound
   checker compares every read of the stale, stray, abort, replay and far slice
   counters with its own count of the events.
-* The system test weighted_share has not finished a run on a loaded machine,
-  so its shares are unmeasured. It does not hang. The four-socket testbench
-  simulates about 450 cycles per CPU second and the test needs about 225,000
-  cycles, so it runs outside CI with a time limit of an hour, like fairness
-  (110,000 cycles, 244 s of CPU time) and isolation (153,000 cycles, 332 s),
-  which pass. Each test prints its figures on lines that begin with
-  ``FIGURE``.
-* Use case 3 compares the victim's throughput in consecutive windows of one
-  run with the same seed. The victim's requests are drawn from the shared
-  random stream, so the two windows do not carry identical traffic.
+* The use case 2 and 3 tests run at four sockets outside CI (``make long``),
+  with a time limit of an hour each. Each prints its figures on lines that
+  begin with ``FIGURE``.
 * A charge that meets the sweep on a bucket at its cap. The specification
   takes such a charge from the refilled level, and the model follows it, but no
   test aims at the cap. The unit test ``charge`` covers the same rule at the
   32-bit minimum.
-* Weighted tenant shares and the register file, because those units are not yet
-  built.
 * Coverage collection and the formal run are not yet part of ``make test``.

@@ -749,6 +749,7 @@ class tb_test;
       "isolation": regs.isolation();
       "counters_irq": regs.counters_irq();
       "reg_off": regs.reg_off();
+      "counter_first_read": regs.counter_first_read();
       default: env.error($sformatf("unknown test %s", cfg.test_name));
     endcase
     // Home scrubs are background traffic too. One that starts after the quiet

@@ -2,6 +2,8 @@
 
 // Top-level tests of the regulator, the register file and the use cases on tenant budgets
 class tb_test_regs;
+  localparam int unsigned CounterLatency = 4;  // request taken to the setup of a read that counts it
+
   tb_env env;
   tb_cfg cfg;
   tb_test base;
@@ -784,6 +786,50 @@ class tb_test_regs;
         env.error($sformatf("REPLAY_COUNT[%0d] of socket %0d reads %0d, the link saw %0d replays", d,
                             s, data, env.model.replays_on_link[s][d]));
     end
+  endtask
+
+  // FIRST COUNT AFTER RESET
+  // A trapped request of a tenant with no count since reset, and a read of
+  // TENANT_TRAPPED whose setup phase is sampled a set number of cycles after the
+  // request is taken. The TENANT_INDEX write that selects the tenant runs right
+  // before the read with no idle cycle, and the index it replaces alternates
+  // between a tenant that was never counted and one that was.
+  task counter_first_read();
+    tb_cluster requester;
+    int unsigned socket;
+    int unsigned counted_tenant;
+    int unsigned tenant;
+    logic [31:0] data;
+    socket = base.non_master(0);
+    requester = env.clusters[socket][5];
+    counted_tenant = 0;
+    env.wait_cycles(1200);
+    for (int offset = 4; offset <= CounterLatency + 3; offset++) begin
+      int unsigned done;
+      tenant = 40 + offset;
+      set_policy(socket, tenant, PolicyTrap, PolicyTrap, PolicyTrap);
+      select_tenant(socket, (offset % 2 == 0 || counted_tenant == 0) ? 63 : counted_tenant);
+      env.wait_cycles(4);
+      done = requester.locks_done;
+      requester.push_locked(lock_of_class(socket, ClassUncached, tenant, offset));
+      while (!env.vif[socket].cl_req_fire_q[requester.index] && !env.finished) env.wait_cycles(1);
+
+      // The call at this negedge would be sampled one edge after the request.
+      env.wait_cycles(offset - 4);
+      select_tenant(socket, tenant);
+      read_reg(socket, "TENANT_TRAPPED", data);
+      $display("counter_first_read: tenant %0d read %0d with its setup %0d cycles after the request",
+               tenant, data, offset);
+      if (offset >= CounterLatency && data !== 32'd1)
+        env.error($sformatf("TENANT_TRAPPED of tenant %0d read %0d %0d cycles after its first trap, expected 1",
+                            tenant, data, offset));
+      base.wait_locks(requester, done + 1, 2000);
+      if (env.model.trapped[socket][tenant] != 1)
+        env.error($sformatf("the model saw %0d traps of tenant %0d", env.model.trapped[socket][tenant],
+                            tenant));
+      counted_tenant = tenant;
+    end
+    select_tenant(socket, 0);
   endtask
 
   // BUILD WITHOUT THE REGULATOR
