@@ -762,6 +762,7 @@ class tb_test;
       "status_late_resume": tb_test_status::run(this);
       "status_late_stop_ack": tb_test_status::run(this);
       "status_far": tb_test_status::run(this);
+      "counter_first_read": regs.counter_first_read();
       default: env.error($sformatf("unknown test %s", cfg.test_name));
     endcase
     // Home scrubs are background traffic too. One that starts after the quiet
