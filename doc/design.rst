@@ -562,11 +562,11 @@ budgets:
      - register to register
      - RTL
    * - ``pls_ioshim`` (``pls_ioshim_syn``)
-     - 38,905
-     - 6,135
-     - 6,454 um²
-     - +635 ps
-     - +1,214 ps
+     - 39,019
+     - 6,167
+     - 6,447 um²
+     - +567 ps
+     - +1,176 ps
      - present
    * - ``pls_cshim`` (``pls_cshim_syn``)
      - 5,650
@@ -597,18 +597,18 @@ budgets:
      - +1,903 ps
      - present
    * - ``pls_quiesce`` (``pls_quiesce_syn``)
-     - 2,197
+     - 2,221
      - 371
-     - 307 um²
-     - +1,347 ps
-     - +2,390 ps
+     - 309 um²
+     - +1,362 ps
+     - +2,393 ps
      - present
    * - ``pls_ras`` (none)
-     - 2,833
-     - 388
-     - 399 um²
-     - +1,162 ps
-     - +2,212 ps
+     - 3,847
+     - 408
+     - 503 um²
+     - +929 ps
+     - +2,092 ps
      - present
    * - ``pls_reg`` (``pls_reg_syn``)
      - 91,972
@@ -635,8 +635,8 @@ budgets:
 Each unit was synthesized with ``make synth DESIGN=<shell> PLS_FILES=$PWD/syn/<shell>.f``
 (``make synth DESIGN=pls_ras`` for the recovery unit, which needs no shell) and
 its register-to-register figure was read from the same netlist with
-``find_timing_paths``. The root-port shim keeps 6,135 flops, as in the
-``pls_top`` netlist before its queues were trimmed. Yosys had already removed
+``find_timing_paths``. Trimming the root-port shim's queues removed no
+synthesized flop (6,135 before and after), because Yosys had already removed
 the flops of the constant fields. The worst port paths of the intake, the
 messenger and the stop controller start at the straps. The register file's
 worst path is its APB decode from ``paddr`` to the regulator's
