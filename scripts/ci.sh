@@ -13,19 +13,35 @@ declare -A pid status
 start() {
   local name=$1
   shift
-  rm -f "$build/ci_$name.status"
+  rm -f "$build/ci_$name.status" "$build/ci_$name.time"
   (
+    SECONDS=0
     "$@" > "$build/ci_$name.log" 2>&1
     echo $? > "$build/ci_$name.status"
+    wall=$SECONDS
+    times > "$build/ci_$name.time"
+    echo "$wall" >> "$build/ci_$name.time"
   ) &
   pid[$name]=$!
 }
 
+# Wall time and the CPU time (user and system) of the stage's processes
 finish() {
   local name=$1
   wait "${pid[$name]}"
   cat "$build/ci_$name.log" 2> /dev/null
   status[$name]=$(cat "$build/ci_$name.status" 2> /dev/null || echo none)
+  if [ -f "$build/ci_$name.time" ]; then
+    awk -v name="$name" '
+      NR == 2 {
+        for (i = 1; i <= 2; i++) {
+          split($i, part, "m")
+          cpu += part[1] * 60 + part[2]
+        }
+      }
+      NR == 3 { printf "time %s: %d s wall, %d s CPU\n", name, $1, cpu }
+    ' "$build/ci_$name.time"
+  fi
 }
 
 # A stage that has no count of its own counts as one check
