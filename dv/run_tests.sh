@@ -3,7 +3,7 @@
 # Usage: dv/run_tests.sh [test list]
 # Environment: BUILD_DIR (default build/tb), SOCKETS (default "2 4"), JOBS, TEST_JOBS, TEST_TIMEOUT,
 # COVERAGE (1 instruments the RTL of the plain two-socket build and keeps one data file per test),
-# OPT_FAST (the compiler's optimization of the testbench's hot code, default -Os)
+# OPT_FAST (the compiler's optimization of the testbench's hot code for every build)
 # A list line may name a build variant after its socket count, as in 4:reg_off,
 # and a longer time limit in seconds as the option +time_limit=N.
 set -u
@@ -14,7 +14,6 @@ build="${BUILD_DIR:-$repo/build/tb}"
 jobs="${JOBS:-4}"
 test_jobs="${TEST_JOBS:-1}"
 timeout_s="${TEST_TIMEOUT:-600}"
-opt_fast="${OPT_FAST:--Os}"
 mkdir -p "$build/coverage"
 build="$(cd "$build" && pwd)"
 
@@ -54,6 +53,7 @@ build_one() {
   local variant=""
   local options=()
   local out="$build/s${target/:/_}"
+  local opt_fast="${OPT_FAST:-${opt_default[$target]}}"
   local checkers=()
   local coverage=()
   covered "$target" && coverage=(--coverage-line --coverage-user "$repo/dv/tb/coverage.vlt")
@@ -84,11 +84,22 @@ build_one() {
 }
 
 targets=()
+declare -A test_count
 while read -r name target _; do
   [[ -z "${name:-}" || "$name" == \#* ]] && continue
   [[ " ${SOCKETS:-2 4} " == *" ${target%%:*} "* ]] || continue
   [[ " ${targets[*]} " == *" $target "* ]] || targets+=("$target")
+  test_count[$target]=$((${test_count[$target]:-0} + 1))
 done < "$list"
+
+# A build for at most four tests compiles at -O1, which takes about three
+# quarters of the compile time of -Os. The tests then run up to 1.5 times
+# slower, which only pays off on a few tests.
+declare -A opt_default
+for target in "${targets[@]}"; do
+  opt_default[$target]=-Os
+  [[ ${test_count[$target]} -le 4 ]] && opt_default[$target]=-O1
+done
 
 # Each build leaves its exit status in its folder, so that its tests can start
 # while the other builds go on.

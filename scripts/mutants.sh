@@ -47,10 +47,8 @@ run_one() {
   local cmd
   case $runner in
     system)
-      # -O1 as in the test stage. At -O0 the compile halves but the tests run
-      # about ten times slower.
       take_slot
-      cmd=(env PLS_SLOT_HELD=1 STOP_ON_FAIL=1 SOCKETS=2 JOBS="$build_jobs" OPT_FAST=-O1 BUILD_DIR="$dir/build" bash dv/run_tests.sh "dv/tests/cases/$name")
+      cmd=(env PLS_SLOT_HELD=1 STOP_ON_FAIL=1 SOCKETS=2 JOBS="$build_jobs" BUILD_DIR="$dir/build" bash dv/run_tests.sh "dv/tests/cases/$name")
       ;;
     unit) cmd=(env STOP_ON_FAIL=1 JOBS="$build_jobs" bash dv/unit/run_unit.sh "$name" "$dir/build") ;;
     alu) cmd=(bash dv/unit/alu/run.sh "$dir/build") ;;

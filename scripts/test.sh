@@ -42,11 +42,7 @@ jobs=${JOBS:-$(((cores + 3) / 4 < 2 ? (cores + 3) / 4 : 2))}
   done
 ) &
 units=$!
-
-# The system testbench compiles at -O1 rather than Verilator's -Os, which cuts
-# its C++ compile by a quarter and slows the tests by up to about 1.5 times.
-run system env BUILD_DIR="$build/tb" JOBS="$jobs" TEST_JOBS="${TEST_JOBS:-$cores}" OPT_FAST="${OPT_FAST:--O1}" \
-  bash dv/run_tests.sh
+run system env BUILD_DIR="$build/tb" JOBS="$jobs" TEST_JOBS="${TEST_JOBS:-$cores}" bash dv/run_tests.sh
 wait "$units"
 
 passed=0
