@@ -597,10 +597,10 @@ class tb_test_regs;
   endtask
 
   // VICTIM STIMULUS
-  // Uncached reads and writes of whole lines on the victim's own socket, drawn
-  // from a generator of the test's own. The simulator's shared random stream is
-  // also drawn by the links and the other models, so it cannot repeat the
-  // victim's requests once the aggressor runs.
+  // Uncached reads and writes with random byte enables on the victim's own
+  // socket, drawn from a generator of the test's own. The simulator's shared
+  // random stream is also drawn by the links and the other models, so it cannot
+  // repeat the victim's requests once the aggressor runs.
   longint unsigned victim_state;
   fab_req_t victim_req;
   tb_txn_kind_e victim_kind;
