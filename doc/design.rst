@@ -486,7 +486,7 @@ Results
 
 The ``pls_top`` netlist was synthesized before three later changes: the
 trimmed root-port shim queues, the regulator's combined charge and refill, and
-the root-port debt in ``AbortAck``. The units marked present below were
+the root-port debt in ``AbortAck``. The units in the second table below were
 synthesized alone from the present RTL. Synthesis of the whole block takes
 about 2 hours, most of it in ABC.
 
@@ -552,7 +552,7 @@ budgets:
 
 .. list-table::
    :header-rows: 1
-   :widths: 22 14 10 14 14 14 12
+   :widths: 26 14 10 16 16 18
 
    * - unit (shell)
      - cells
@@ -560,77 +560,66 @@ budgets:
      - area incl. macros
      - worst slack
      - register to register
-     - RTL
    * - ``pls_ioshim`` (``pls_ioshim_syn``)
      - 39,019
      - 6,167
      - 6,447 um²
      - +567 ps
      - +1,176 ps
-     - present
    * - ``pls_cshim`` (``pls_cshim_syn``)
      - 5,650
      - 155
      - 480 um²
      - +1,438 ps
      - +2,330 ps
-     - present
    * - ``pls_intake`` (``pls_intake_syn``)
      - 19,680
      - 3,206
      - 3,494 um²
      - +1,426 ps
      - +1,966 ps
-     - present
    * - ``pls_xmsg`` (``pls_xmsg_syn``)
      - 27,083
      - 3,927
      - 3,579 um²
      - +1,003 ps
      - +1,536 ps
-     - present
    * - ``pls_arb`` (``pls_arb_syn``)
      - 22,783
      - 2,762
      - 2,970 um²
      - +1,722 ps
      - +1,903 ps
-     - present
    * - ``pls_quiesce`` (``pls_quiesce_syn``)
      - 2,221
      - 371
      - 309 um²
      - +1,362 ps
      - +2,393 ps
-     - present
    * - ``pls_ras`` (none)
      - 3,847
      - 408
      - 503 um²
      - +929 ps
      - +2,092 ps
-     - present
    * - ``pls_reg`` (``pls_reg_syn``)
      - 91,972
      - 10,130
      - 11,166 um²
      - +1,663 ps
      - +1,663 ps
-     - present
    * - ``pls_csr`` (``pls_csr_syn``)
      - 106,720
      - 15,027
      - 13,572 um²
      - +1,229 ps
      - +2,040 ps
-     - present
    * - ``pls_far`` (``pls_far_syn``)
      - 59,265
      - 9,146
-     - 9,352 um²
+     - 9,328 um²
      - +1,690 ps
      - +1,984 ps
-     - earlier
 
 Each unit was synthesized with ``make synth DESIGN=<shell> PLS_FILES=$PWD/syn/<shell>.f``
 (``make synth DESIGN=pls_ras`` for the recovery unit, which needs no shell) and
