@@ -486,8 +486,8 @@ Results
 
 The ``pls_top`` netlist was synthesized before three later changes: the
 trimmed root-port shim queues, the regulator's combined charge and refill, and
-the root-port debt in ``AbortAck``. The units in the second table below were
-synthesized alone from the present RTL. Synthesis of the whole block takes
+the root-port debt in ``AbortAck``. Every unit was also synthesized alone from
+the present RTL, as listed further below. Synthesis of the whole block takes
 about 2 hours, most of it in ABC.
 
 .. list-table::
