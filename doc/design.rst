@@ -602,6 +602,12 @@ budgets:
      - 503 um²
      - +929 ps
      - +2,092 ps
+   * - ``pls_rmw`` (``pls_rmw_syn``)
+     - 18,238
+     - 1,646
+     - 2,174 um²
+     - +1,569 ps
+     - +2,107 ps
    * - ``pls_reg`` (``pls_reg_syn``)
      - 91,972
      - 10,130
@@ -629,7 +635,9 @@ synthesized flop (6,135 before and after), because Yosys had already removed
 the flops of the constant fields. The worst port paths of the intake, the
 messenger and the stop controller start at the straps. The register file's
 worst path is its APB decode from ``paddr`` to the regulator's
-``write_valid`` in the same cycle.
+``write_valid`` in the same cycle. A unit alone can map faster than inside the
+whole block. The executor's ALU path (``operand_q`` to ``new_q``) keeps
++1,147 ps in ``pls_top`` and more than +2,107 ps alone.
 
 The far-atomics engine alone keeps more than half the period as slack on its
 internal paths, so the engine has no extra pipeline stage:
