@@ -72,7 +72,7 @@ SYN_LOGS = $(SYN_WORK)/logs/asap7/$(DESIGN)/base
 
 sta:
 	@mkdir -p $(SYN_REPORTS) $(SYN_LOGS)
-	@rm -f $(SYN_REPORTS)/pls_sta.rpt $(SYN_REPORTS)/pls_sta_paths.rpt
+	@rm -f $(SYN_REPORTS)/pls_sta.rpt $(SYN_REPORTS)/pls_sta_paths.rpt $(SYN_REPORTS)/pls_sta_classes.rpt
 	python3 syn/sta_ring.py $(SYN_RESULTS)/1_2_yosys.v $(DESIGN) > $(SYN_RESULTS)/pls_sta_ring.v
 	DESIGN_NAME=$(DESIGN) PLS_LIB_DIR=$(FLOW_HOME)/platforms/asap7/lib/NLDM \
 	  PLS_SYN_RESULTS=$(SYN_RESULTS) PLS_SYN_REPORTS=$(SYN_REPORTS) \

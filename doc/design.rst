@@ -446,8 +446,8 @@ We synthesize the default build of ``pls_top`` at four sockets with the stock
 OpenROAD flow for ASAP7 (Yosys with the slang front end, no ABC in the coarse
 steps) and time the netlist at the slow corner. ``make synth`` runs the flow in
 ``SYN_DIR``, outside the repository, and then ``make sta``, which prints the
-cells, flops, area, macros, worst and total negative slack and the 20 worst
-paths. A missing or unreadable report fails it. ``DESIGN`` and ``PLS_FILES`` on
+cells, flops, area, macros, worst and total negative slack, the worst slack
+from registers and inputs to registers and outputs, and the 20 worst paths. A missing or unreadable report fails it. ``DESIGN`` and ``PLS_FILES`` on
 the make command line synthesize one unit alone from the same config and
 constraint file. Interface ports without a type parameter stay ports of the
 unit. The shells in ``syn/`` flatten only the valid/ready channels, whose flit
@@ -467,7 +467,7 @@ timing script therefore wraps the netlist (``syn/sta_ring.py``) so that every
 data input is driven by a flop on a second clock, which rises 60 ps before the
 20% budget. The launch delay depends on the load, so the inputs of the
 reported paths arrive at 611 to 642 ps, slightly later than the 600 ps budget.
-Outputs keep their 600 ps output delay. The whole block is timed in 1 minute 46 s with 2.9 GB.
+Outputs keep their 600 ps output delay. The whole block is timed in 3 minutes 48 s with 3.3 GB.
 
 Before placement the reset net has no buffers, so ``rst_n`` gets no launch
 flop and ``make sta`` does not time its paths. The reset is still timed in
@@ -628,9 +628,8 @@ budgets:
      - +1,984 ps
 
 Each unit was synthesized with ``make synth DESIGN=<shell> PLS_FILES=$PWD/syn/<shell>.f``
-(``make synth DESIGN=pls_ras`` for the recovery unit, which needs no shell) and
-its register-to-register figure was read from the same netlist with
-``find_timing_paths``. Trimming the root-port shim's queues removed no
+(``make synth DESIGN=pls_ras`` for the recovery unit, which needs no shell),
+which also prints the register-to-register figure. Trimming the root-port shim's queues removed no
 synthesized flop (6,135 before and after), because Yosys had already removed
 the flops of the constant fields. The worst port paths of the intake, the
 messenger and the stop controller start at the straps. The register file's

@@ -7,6 +7,7 @@ from pathlib import Path
 
 MACRO_MIN_BITS = 4096
 WORST_PATHS = 20
+PATH_CLASSES = ["register_to_register", "input_to_register", "register_to_output", "input_to_output"]
 
 
 def fail(message):
@@ -73,6 +74,9 @@ def main():
     counts = cell_counts(stat)
     timing = read(reports / "pls_sta.rpt")
     paths = worst_paths(read(reports / "pls_sta_paths.rpt"))
+    classes = re.findall(r"^class (\w+) (-?\d+|none)\b", read(reports / "pls_sta_classes.rpt"), re.M)
+    if len(classes) != len(PATH_CLASSES) or [c[0] for c in classes] != PATH_CLASSES:
+        fail("path classes missing from the class report")
     arrays = unmapped_arrays(read(results / "mem.json"))
 
     wns = re.search(r"^worst slack max (-?[\d.]+)", timing, re.M)
@@ -100,6 +104,8 @@ def main():
         print("macros               0")
     print(f"worst slack ps       {float(wns.group(1)):.0f}")
     print(f"total neg slack ps   {float(tns.group(1)):.0f}")
+    for name, slack in classes:
+        print(f"worst {name.replace('_', ' '):<22} {slack}")
     print(f"{'slack':>7}  start -> end")
     for slack, start, end in paths[:WORST_PATHS]:
         print(f"{slack:7.0f}  {start} -> {end}")

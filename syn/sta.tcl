@@ -45,3 +45,23 @@ sta::redirect_file_end
 
 report_checks -path_delay max -group_path_count 20 -endpoint_path_count 1 \
   -fields {fanout net} -digits 0 > $reports/pls_sta_paths.rpt
+
+# PATH CLASSES
+proc report_worst_class {label from to} {
+  set path [lindex [find_timing_paths -path_delay max -group_path_count 1 -from $from -to $to] 0]
+  if {$path eq ""} {
+    puts "class $label none"
+  } else {
+    puts [format "class %s %.0f %s %s" $label [get_property $path slack] \
+      [get_full_name [get_property $path startpoint]] [get_full_name [get_property $path endpoint]]]
+  }
+}
+
+set registers [all_registers -clock core_clock]
+set launch [all_registers -clock io_clock]
+sta::redirect_file_begin $reports/pls_sta_classes.rpt
+report_worst_class register_to_register $registers $registers
+report_worst_class input_to_register $launch $registers
+report_worst_class register_to_output $registers [all_outputs]
+report_worst_class input_to_output $launch [all_outputs]
+sta::redirect_file_end
