@@ -467,7 +467,8 @@ timing script therefore wraps the netlist (``syn/sta_ring.py``) so that every
 data input is driven by a flop on a second clock, which rises 60 ps before the
 20% budget. The launch delay depends on the load, so the inputs of the
 reported paths arrive at 611 to 642 ps, slightly later than the 600 ps budget.
-Outputs keep their 600 ps output delay. The whole block is timed in 3 minutes 48 s with 3.3 GB.
+Outputs keep their 600 ps output delay. The whole block is timed in 3 minutes
+48 s with 3.3 GB.
 
 Before placement the reset net has no buffers, so ``rst_n`` gets no launch
 flop and ``make sta`` does not time its paths. The reset is still timed in
