@@ -471,8 +471,8 @@ We synthesize the default build of ``pls_top`` at four sockets with the stock
 OpenROAD flow for ASAP7 (Yosys with the slang front end, no ABC in the coarse
 steps) and time the netlist at the slow corner. ``make synth`` runs the flow in
 ``SYN_DIR``, outside the repository, and then ``make sta``, which prints the
-cells, flops, area, macros, worst and total negative slack and the 20 worst
-paths. A missing or unreadable report fails it. ``DESIGN`` and ``PLS_FILES`` on
+cells, flops, area, macros, worst and total negative slack, the worst slack
+from registers and inputs to registers and outputs, and the 20 worst paths. A missing or unreadable report fails it. ``DESIGN`` and ``PLS_FILES`` on
 the make command line synthesize one unit alone from the same config and
 constraint file. Interface ports without a type parameter stay ports of the
 unit. The shells in ``syn/`` flatten only the valid/ready channels, whose flit
@@ -492,7 +492,8 @@ timing script therefore wraps the netlist (``syn/sta_ring.py``) so that every
 data input is driven by a flop on a second clock, which rises 60 ps before the
 20% budget. The launch delay depends on the load, so the inputs of the
 reported paths arrive at 611 to 642 ps, slightly later than the 600 ps budget.
-Outputs keep their 600 ps output delay. The whole block is timed in 1 minute 46 s with 2.9 GB.
+Outputs keep their 600 ps output delay. The whole block is timed in 3 minutes
+48 s with 3.3 GB.
 
 Before placement the reset net has no buffers, so ``rst_n`` gets no launch
 flop and ``make sta`` does not time its paths. The reset is still timed in
@@ -511,8 +512,8 @@ Results
 
 The ``pls_top`` netlist was synthesized before three later changes: the
 trimmed root-port shim queues, the regulator's combined charge and refill, and
-the root-port debt in ``AbortAck``. The units marked present below were
-synthesized alone from the present RTL. Synthesis of the whole block takes
+the root-port debt in ``AbortAck``. Every unit was also synthesized alone from
+the present RTL, as listed further below. Synthesis of the whole block takes
 about 2 hours, most of it in ABC.
 
 .. list-table::
@@ -577,7 +578,7 @@ budgets:
 
 .. list-table::
    :header-rows: 1
-   :widths: 22 14 10 14 14 14 12
+   :widths: 26 14 10 16 16 18
 
    * - unit (shell)
      - cells
@@ -585,87 +586,83 @@ budgets:
      - area incl. macros
      - worst slack
      - register to register
-     - RTL
    * - ``pls_ioshim`` (``pls_ioshim_syn``)
      - 39,019
      - 6,167
      - 6,447 um²
      - +567 ps
      - +1,176 ps
-     - present
    * - ``pls_cshim`` (``pls_cshim_syn``)
      - 5,650
      - 155
      - 480 um²
      - +1,438 ps
      - +2,330 ps
-     - present
    * - ``pls_intake`` (``pls_intake_syn``)
      - 19,680
      - 3,206
      - 3,494 um²
      - +1,426 ps
      - +1,966 ps
-     - present
    * - ``pls_xmsg`` (``pls_xmsg_syn``)
      - 27,083
      - 3,927
      - 3,579 um²
      - +1,003 ps
      - +1,536 ps
-     - present
    * - ``pls_arb`` (``pls_arb_syn``)
      - 22,783
      - 2,762
      - 2,970 um²
      - +1,722 ps
      - +1,903 ps
-     - present
    * - ``pls_quiesce`` (``pls_quiesce_syn``)
      - 2,221
      - 371
      - 309 um²
      - +1,362 ps
      - +2,393 ps
-     - present
    * - ``pls_ras`` (none)
      - 3,847
      - 408
      - 503 um²
      - +929 ps
      - +2,092 ps
-     - present
+   * - ``pls_rmw`` (``pls_rmw_syn``)
+     - 18,238
+     - 1,646
+     - 2,174 um²
+     - +1,569 ps
+     - +2,107 ps
    * - ``pls_reg`` (``pls_reg_syn``)
      - 91,972
      - 10,130
      - 11,166 um²
      - +1,663 ps
      - +1,663 ps
-     - present
    * - ``pls_csr`` (``pls_csr_syn``)
      - 106,720
      - 15,027
      - 13,572 um²
      - +1,229 ps
      - +2,040 ps
-     - present
    * - ``pls_far`` (``pls_far_syn``)
      - 59,265
      - 9,146
-     - 9,352 um²
+     - 9,328 um²
      - +1,690 ps
      - +1,984 ps
-     - earlier
 
 Each unit was synthesized with ``make synth DESIGN=<shell> PLS_FILES=$PWD/syn/<shell>.f``
-(``make synth DESIGN=pls_ras`` for the recovery unit, which needs no shell) and
-its register-to-register figure was read from the same netlist with
-``find_timing_paths``. Trimming the root-port shim's queues removed no
+(``make synth DESIGN=pls_ras`` for the recovery unit, which needs no shell),
+which also prints the register-to-register figure. Trimming the root-port shim's queues removed no
 synthesized flop (6,135 before and after), because Yosys had already removed
 the flops of the constant fields. The worst port paths of the intake, the
 messenger and the stop controller start at the straps. The register file's
 worst path is its APB decode from ``paddr`` to the regulator's
-``write_valid`` in the same cycle.
+``write_valid`` in the same cycle. A unit alone can map faster than inside the
+whole block. The executor's ALU path (``operand_q`` to ``new_q``) keeps
++1,147 ps in ``pls_top`` and more than +2,107 ps alone.
 
 The far-atomics engine alone keeps more than half the period as slack on its
 internal paths, so the engine has no extra pipeline stage:
