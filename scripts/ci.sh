@@ -7,8 +7,8 @@ passed=0
 failed=0
 declare -A pid status
 
-# Each stage runs in the background and leaves its log and its exit status. A
-# stage that leaves no status crashed. Lint, elaboration and the proofs need no
+# A background stage leaves its log, its exit status and its times. A stage
+# that leaves no status crashed. Lint, elaboration and the proofs need no
 # testbench, so they run beside the test stage's builds.
 start() {
   local name=$1
@@ -25,7 +25,8 @@ start() {
   pid[$name]=$!
 }
 
-# Wall time and the CPU time (user and system) of the stage's processes
+# Print a background stage's log, its wall time and the CPU time (user and
+# system) of its processes
 finish() {
   local name=$1
   wait "${pid[$name]}"
