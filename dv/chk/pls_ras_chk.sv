@@ -14,6 +14,7 @@ module pls_ras_chk
     input logic         abort_req,
     input abort_cause_e abort_cause,
     input logic         stop_latch,
+    input timer_t       local_limit,
 
     input logic stopped,
     input logic release_agents,
@@ -122,6 +123,19 @@ module pls_ras_chk
                    !requested_q |-> abort_req);
 
   // LOCAL WATCHDOG
+  // StopReq carries stop + hold + 2 x flush + abort-ack + 6 x access + 4 x link, saturated
+  int unsigned carried_cycles;
+
+  always_comb begin
+    carried_cycles = int'(timers_q.stop_timeout) + int'(timers_q.hold_timeout) +
+        2 * int'(timers_q.flush_timeout) + int'(timers_q.abort_ack_timeout) +
+        6 * int'(timers_q.access_timeout) + 4 * int'(timers_q.link_timeout);
+    if (carried_cycles > int'(timer_t'('1))) carried_cycles = int'(timer_t'('1));
+  end
+
+  a_local_limit_carried :
+  assert property (stop_latch |-> local_limit == timer_t'(carried_cycles));
+
   a_release_pulse :
   assert property (release_agents |=> !release_agents);
 
@@ -186,6 +200,7 @@ bind pls_ras pls_ras_chk u_chk (
     .abort_req     (watch.abort_req),
     .abort_cause   (watch.abort_cause),
     .stop_latch    (watch.stop_latch),
+    .local_limit   (watch.local_limit),
     .stopped       (localwd.stopped),
     .release_agents(localwd.release_agents),
     .err_valid     (err_valid),
