@@ -399,8 +399,7 @@ We read the specification as follows where it leaves a field open:
   counts are printed only.
 
 Every status test passes on its listed seeds at two and four sockets except
-``status_stale`` and ``status_local_watchdog``, and ``status_late_stop_ack`` and
-the final form of ``status_late_resume`` have been run at two sockets only. In both the master's end of the
+``status_stale`` and ``status_local_watchdog``. In both the master's end of the
 cut link goes down, and the master counts in ``UNEXPECTED_SEQ`` the ``InitAck``
 that answers its own ``Init``. Their four lines are in the known-failure list.
 ``status_far`` has not been run on the build without far atomics.
