@@ -562,21 +562,20 @@ M34 ioshim  a DMA read completion loses the poison of its fabric data    ioshim 
 M35 xmsg    lock messages leave while the link's ``InitAck`` is open     xmsg deliver
 M36 cshim   the offer flag is set by a held lock request alone           smoke_lock (cshim checker)
 M37 intake  an entry leaves ``EntSend`` without its ``LockReq``          contention
-M38 quiesce the sequencer never reports an unexpected message            not yet run
+M38 quiesce the sequencer never reports an unexpected message            status_late_stop_ack
 M39 rmw     the MMIO access timer never runs                             mmio_dead
 M40 ras     the error log entry is loaded outside the report cycle       counters_irq
 M41 reg     the refill is subtracted from the level                      reg unit, every case
 M42 ioshim  stale executor reads are never marked                        ioshim hold_debt
 M43 quiesce the first flush takes the watchdog expiry as a repeated one  flush_stuck
-M44 ras     the local limit carried by ``StopReq`` is one cycle long     survived
+M44 ras     the local limit carried by ``StopReq`` is one cycle long     flush_stuck (ras checker)
 === ======= ============================================================ ==========================
 
 M38 runs the late ``StopAck`` status test alone, the only test that expects a
-nonzero ``UNEXPECTED_SEQ``. M44 survived flush_stuck, flush_abort, abort_tail
-and hold_limit_reset, because the recovery unit's checker bounds the local
-release only from below and the status test allows 64 cycles of slack. A check
-of the ``local_limit`` that every ``StopReq`` carries against the formula of the
-specification's section Recovery and timers would catch it.
+nonzero ``UNEXPECTED_SEQ``. M44 is caught only by the recovery unit's checker,
+which compares the ``local_limit`` of every ``StopReq`` with the sum of the
+latched timers. Without that check it survived all four tests of its list,
+because the local release is otherwise bounded only from below.
 
 ``dv/mutants/planted.tsv`` has the same format and holds faults placed by hand to
 show that a named unit test catches them. It is run with ``MUTANT_TABLE`` set to
