@@ -5,7 +5,9 @@ The plan was reviewed before any design work by reviewers who had only the
 requirements and the plan. They worked concrete cases through it and reported
 faults they could show. A second reading of the plan later added the cases
 marked R, and a review of the later units and of the rules changed after the
-code review added DR12 to DR16. Each row gives the failing case against the plan, its severity, the
+code review added DR12 to DR16. DR17 to DR19 were found later, DR17 by a
+failing random seed and DR18 and DR19 by reading the recovery rules against the
+code. Each row gives the failing case against the plan, its severity, the
 fix now in the design, and the test or run that covers it. A covering test
 marked as a known failure fails today and is listed in the README's known
 issues.
@@ -85,7 +87,8 @@ issues.
        the master never sends ``Resume``.
      - high
      - Flush watchdog with its own abort cause, and a stated order of all timers.
-     - ``fault_flush_abort`` (lost and duplicated ``FlushAck``), ``flush_stuck``
+     - ``fault_flush_abort`` (lost and duplicated ``FlushAck``), ``flush_stuck``,
+       ``flush_abort +flush_timeout``
    * - DR10
      - With weighted budgets a tenant with many requesters and a small share waits
        far longer than 64 tenures, and a 5% relative tolerance is out of reach for
@@ -164,8 +167,8 @@ issues.
      - high
      - Issuing the MMIO read is the commit point. The executor finishes the lock
        under an abort, each MMIO access has its own timeout with an error status
-       and a log entry, and the abort-ack limit exceeds three access timeouts plus
-       two link latencies.
+       and a log entry, and the master's abort-ack limit is at least six access
+       timeouts plus the link timeout (DR19).
      - ``mmio_commit``, ``mmio_dead``
    * - DR14
      - A committed MMIO lock whose completion passed a held posted write meets
@@ -174,7 +177,7 @@ issues.
      - high
      - ``AbortAck`` reports order debt, the sequencer runs the flush before
        ``Resume``, and the executor keeps the result until ``Resume``.
-     - ``mmio_debt_abort``, ``fault_flush_abort`` and ``flush_stuck`` at 4 sockets (``AbortAck`` carries the debt of the executor and of the root ports)
+     - ``mmio_debt_abort``, ``fault_flush_abort`` and ``flush_stuck`` at 4 sockets (``AbortAck`` carries the debt of the executor and of the root ports), ``flush_abort``
    * - DR15
      - A split lock of a cacheable line and an MMIO line is aborted after the
        cacheable line is written, and the split rule poisons a correctly written
@@ -192,3 +195,31 @@ issues.
        local-watchdog limit, and each socket arms its watchdog with the larger of
        that and its own register.
      - ``hold_limit_reset``
+   * - DR17
+     - A locked MMIO read expires at the executor while its completion is held
+       behind posted writes. The completion returns in a later epoch, passes
+       held writes with order debt that no ``Unlock`` reports, and that epoch
+       resumes without a flush.
+     - high
+     - An executor read still held or outstanding at a root port in a cycle
+       with stop low has expired. The port drops its completion without debt.
+     - ``traffic_quiesce 4 41``, the root-port shim unit test ``hold_debt``
+   * - DR18
+     - An abort cuts a flush phase short while flushed writes are still in the
+       fabric. The flush counted as done, so ``Resume`` and the core's result
+       passed posted writes that were not yet visible.
+     - high
+     - A flush cut by an abort counts as not run. The master sends ``Flush``
+       again after the last ``AbortAck``, and that flush is never aborted. It
+       ends on every ``FlushAck`` or on the flush watchdog.
+     - ``flush_abort``, ``flush_abort +flush_timeout``
+   * - DR19
+     - A split lock over two MMIO lines has six timed accesses after its commit
+       point. The abort-ack limit at reset (4,096 cycles) is shorter than that
+       tail (6,544 cycles), so the master resumes while the executor still
+       accesses the device.
+     - high
+     - The master latches the larger of ``TIMER_ABORT_ACK`` and six access
+       timeouts plus the link timeout, and the local limit carried in
+       ``StopReq`` adds that floor.
+     - ``abort_tail``

@@ -230,10 +230,11 @@ counter_first_read A trapped request of a tenant with no count since reset,
                    read must return 1. The replaced index alternates between a
                    tenant never counted and one counted.
 reg_off            The build without the regulator (list socket token
-                   ``4:reg_off``): the regulator's registers read zero and
+                   ``2:reg_off``): the regulator's registers read zero and
                    ignore writes, and tenants whose buckets would block are
                    all granted.
-================== =======================================================
+================== ==============================================================
+
 Recovery tests
 --------------
 
@@ -451,7 +452,7 @@ Every status test passes on its listed seeds at two and four sockets except
 cut link goes down, and the master counts in ``UNEXPECTED_SEQ`` the ``InitAck``
 that answers its own ``Init``. Their four lines are in the known-failure list.
 ``status_far`` has not been run on the build without far atomics.
-=======
+
 The register tests take expected values from the generated register table of
 the register description, and the lock-path expectations from the reference
 model, which mirrors the policies written to each copy and counts the quiesced
@@ -462,7 +463,12 @@ not apply the 64-tenure bound, because the two cannot hold together (DR10).
 A bound checker on each copy's APB port holds the testbench to setup then access
 with every request signal stable, and the slave to at most one wait state,
 ``PSLVERR`` only with ``PREADY`` and no completion while the copy is in reset.
-=======
+
+The far-atomics system tests:
+
+================== ==============================================================
+test               stimulus and check
+================== ==============================================================
 far_rate           2,000 atomics on distinct lines at each of the four slices of
                    one socket at once, the home answering in 16 cycles. Each
                    slice must accept one per cycle and take a read and a
