@@ -708,10 +708,12 @@ which it queues ``StopReq``, and uses the latched values until the next
 ``StopReq``, so a register write takes effect from the next epoch. The
 abort-ack limit in use is the larger of ``abort_ack_timeout`` and six times
 ``access_timeout`` plus ``link_timeout``, all of the master. ``StopReq`` carries
-in ``local_limit`` the sum of the stop, hold and abort-ack limits, twice the
-flush limit, six times ``access_timeout`` and four times ``link_timeout``, all
-as latched, saturated at 2\ :sup:`20` - 1. The flush limit counts twice for a
-flush phase run again after an abort. Because ``link_timeout`` exceeds two link
+in ``local_limit`` the sum of the stop and hold limits, ``abort_ack_timeout``,
+twice the flush limit, six times ``access_timeout`` and four times
+``link_timeout``, all as latched, saturated at 2\ :sup:`20` - 1. The flush
+limit counts twice for a flush phase run again after an abort, and
+``abort_ack_timeout`` plus six access timeouts and one ``link_timeout`` cover
+the abort-ack limit in use. Because ``link_timeout`` exceeds two link
 latencies, this sum meets the rule for ``local_timeout`` below. Each socket arms
 its local watchdog with the larger of the ``local_limit`` of the last
 ``StopReq`` it took and its own ``local_timeout``. Until its first ``StopReq``

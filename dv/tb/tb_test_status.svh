@@ -47,6 +47,12 @@ class tb_test_status;
     return 0;
   endfunction
 
+  function int unsigned reg_reset(string name);
+    for (int i = 0; i < TbNumRegs; i++) if (TbRegName[i] == name) return int'(TbRegReset[i]);
+    env.error($sformatf("register %s is not in the register table", name));
+    return 0;
+  endfunction
+
   task read_reg(int unsigned socket, string name, output logic [31:0] data);
     apb.read_ok(socket, offset(name), data);
   endtask
@@ -666,10 +672,13 @@ class tb_test_status;
       write_reg(cfg.master, "LINK_DOWN_REPLAYS", 15);
     end
 
-    // The socket's own limit is lowered below the one StopReq carries (the
-    // four latched limits and three link timeouts), and the larger one holds.
+    // The socket's own limit is lowered below the one StopReq carries, and the
+    // larger one holds. StopReq carries the stop and hold limits,
+    // abort_ack_timeout, twice the flush limit, six access timeouts and four
+    // link timeouts, here at their reset values except the link timeout.
     write_reg(target, "TIMER_LOCAL", 8192);
-    limit = 4 * 4096 + 3 * link_timeout;
+    limit = reg_reset("TIMER_STOP") + reg_reset("TIMER_HOLD") + reg_reset("TIMER_ABORT_ACK") +
+        2 * reg_reset("TIMER_FLUSH") + 6 * reg_reset("TIMER_ACCESS") + 4 * link_timeout;
     requester.push_locked(base.locked(tb_mem_addr(RegionUncached, cfg.master, 11, 0), AttrUncached,
                                       AmoAdd, Size8, 128'h41, '0));
     while (env.model.holder == null && !env.finished) env.wait_cycles(1);

@@ -78,7 +78,7 @@ The test command is `make ci` (CI runs it through `.ci/run`). It runs:
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the default build and the builds with far atomics and regulator left out, and a check that the files generated from the register description are up to date. Waivers are in `rtl/lint.vlt`, each with its reason. |
 | `make elab` | Yosys reads each build with `read_slang` and fails on a latch, a combinational loop, a multiply driven net or an undriven net. |
-| `make test` | Unit tests and the system tests at two and four sockets on fixed seeds, a build without the far-atomics engine at two sockets and one without the regulator at four. Prints `N passed, N failed`. A test named in `dv/tests/cases/known_failures.txt` that fails is reported as a known failure and does not count as failed. In CI the plain two-socket testbench is built with RTL coverage. |
+| `make test` | Unit tests and the system tests at two and four sockets on fixed seeds, and a build without the far-atomics engine and one without the regulator, both at two sockets. Prints `N passed, N failed`. A test named in `dv/tests/cases/known_failures.txt` that fails is reported as a known failure and does not count as failed. In CI the plain two-socket testbench is built with RTL coverage. |
 | `make coverage` | Merges the coverage of the last test run and reports RTL line and branch coverage against 90%. |
 | `make formal` | The SymbiYosys proofs of the arbiter's grant bound and single holder. |
 | `make mutants` | Applies each one-line RTL fault of the drawn mutant table (`dv/mutants/mutants.tsv`) and of the planted-fault table (`dv/mutants/planted.tsv`), both deliberate test bugs, to a copy of the RTL and runs its test. A mutant is killed only by a failing check or the cycle watchdog, never by a build error or a wall-clock time-out. Waived rows are listed and not run. |
@@ -89,12 +89,22 @@ time each), `make model` runs the rumur models (Debian package `rumur`),
 `make seeds` runs the stop, reset and link-fault tests on 20 fresh seeds each at
 two and four sockets, and `make synth` synthesizes the default build of
 `pls_top` at four sockets in the OpenROAD flow's ASAP7 platform and prints the
-slow-corner timing report (`scripts/syn_report.py`). `make synth
-DESIGN=pls_far_syn PLS_FILES=$PWD/syn/pls_far_syn.f` (likewise `pls_reg_syn` and
-`pls_csr_syn`) synthesizes one unit through its flat-port shell in `syn/`.
-Testbench builds on one machine share four build slots (lock files in
-`$TMPDIR`, `PLS_BUILD_SLOTS`), so parallel runs queue instead of filling the
-memory. The lock protocol model
+slow-corner timing report (`scripts/syn_report.py`). `make sta` times
+the synthesized netlist in OpenSTA with every data input launched from a flop
+(`syn/sta_ring.py`), because per-port input delays on the block's 77,848 input
+bits made the search run for hours. `make synth
+DESIGN=pls_far_syn PLS_FILES=$PWD/syn/pls_far_syn.f` (likewise the other
+`syn/pls_*_syn.f` shells, and `DESIGN=pls_ras` with no shell) synthesizes one
+unit alone.
+
+`make ci` runs lint, elaboration and the proofs beside the test stage's builds,
+starts each build's tests as soon as that build is done (4-socket tests first),
+and starts the mutants once the test builds are done. A system testbench that
+runs at most four tests (the two variant builds and every system mutant) is
+compiled at `-O1`, the others at `-Os`. A mutant takes its build slot before
+its time limit starts and stops at its first failing test. Testbench builds on
+one machine share four build slots (lock files in `$TMPDIR`,
+`PLS_BUILD_SLOTS`), so parallel runs queue instead of filling the memory. The lock protocol model
 covers three sockets with two agents and one requester each, every lock message,
 epochs, aborts, flushes, watchdog expiries, link losses as replays and one
 restart. The messenger models cover one link with drops, duplicates, one and two
