@@ -394,7 +394,9 @@ status_flush_timeout  A posted write forwarded by the flush never completes.
 status_access_timeout The device answers the locked MMIO read after 1,600
                       cycles. The core gets ``RspError`` with result 0, only the
                       holder's copy logs cause 7 with its own socket, the holder
-                      and the line address, and its ``STRAY_COMPLETIONS`` is 1.
+                      and the line address. Its ``STRAY_COMPLETIONS`` is 1 if
+                      the late completion reached the executor before
+                      ``Resume`` and 0 if the root port dropped it after.
 status_link_loss      One ``StopAck`` is dropped. Its replay aborts the epoch,
                       every copy logs cause 4 with the epoch, and
                       ``ABORT_LINK_LOSS`` is 1 on the master.
@@ -414,7 +416,7 @@ status_local_watchdog The master's link to one socket is cut after that socket's
                       released within 64 cycles after the 17,920 cycles carried
                       by ``StopReq`` and logs cause 6 with no agent.
 status_late_resume    As ``status_local_watchdog``, with the master's link
-                      timeout raised to 2,048 cycles and its replay count to 15,
+                      timeout raised to 4,096 cycles and its replay count to 15,
                       so its end of the link stays up. The replayed ``Resume``
                       reaches the released socket once the cut ends, and that
                       socket's ``UNEXPECTED_LOCAL`` is 1, with no link down
@@ -447,10 +449,6 @@ We read the specification as follows where it leaves a field open:
   How it counts that message is not fixed, so its stale and unexpected local
   counts are printed only.
 
-Every status test passes on its listed seeds at two and four sockets except
-``status_stale`` and ``status_local_watchdog``. In both the master's end of the
-cut link goes down, and the master counts in ``UNEXPECTED_SEQ`` the ``InitAck``
-that answers its own ``Init``. Their four lines are in the known-failure list.
 ``status_far`` has not been run on the build without far atomics.
 
 The register tests take expected values from the generated register table of

@@ -213,7 +213,7 @@ class tb_device;
     foreach (targets[i]) begin
       if (targets[i].completion_created && targets[i].cpl_seq == seq) begin
         if (targets[i].late) begin
-          env.model.rmw_completion(targets[i].req.src.socket, targets[i].req.tag);
+          env.model.rmw_late_dropped(targets[i].req.src.socket, targets[i].req.tag);
           targets.delete(i);
         end else begin
           targets[i].completion_accepted = 1'b1;

@@ -160,6 +160,7 @@ class tb_ref;
   int unsigned hold_socket;
   int unsigned rmw_open[MaxSockets];
   bit expired_tag[MaxSockets][int];  // executor accesses given up at the access timeout
+  int unsigned late_dropped = 0;  // late executor completions dropped at a root port
   int unsigned stray_completions = 0;
   bit trace;  // print every lock message as it leaves
 
@@ -359,6 +360,13 @@ class tb_ref;
     if (rmw_open[lock.socket] != 0) rmw_open[lock.socket]--;
     lock.access_lost = 1'b1;
     lock.complete = 1'b1;
+  endfunction
+
+  // A root port drops the completion of an executor read given up before its
+  // epoch's Resume. That is no stray, so only the expired access is closed.
+  function void rmw_late_dropped(int unsigned socket, tag_t tag);
+    expired_tag[socket].delete(int'(tag));
+    late_dropped++;
   endfunction
 
   function void rmw_completion(int unsigned socket, tag_t tag);

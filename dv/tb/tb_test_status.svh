@@ -407,8 +407,9 @@ class tb_test_status;
     check_all(what, irq_status, irq_mask);
   endtask
 
-  // The device answers the locked read new_value the access timeout. The core
-  // gets RspError, the holder logs the line, and the late completion is a stray.
+  // The device answers the locked read after the access timeout. The core gets
+  // RspError and the holder logs the line. The late completion is a stray if it
+  // reaches the executor before Resume, and the port drops it uncounted after.
   task access_timeout();
     string what;
     tb_device device;
@@ -429,7 +430,8 @@ class tb_test_status;
     base.recovery.run_lock(requester, base.locked(addr, AttrMmio, AmoAdd, Size8, 128'h9, '0),
                            30000, status, epoch);
     waited = 0;
-    while (env.model.stray_completions == 0 && waited < 4000 && !env.finished) begin
+    while (env.model.stray_completions + env.model.late_dropped == 0 && waited < 4000 &&
+           !env.finished) begin
       env.wait_cycles(8);
       waited += 8;
     end
@@ -440,9 +442,9 @@ class tb_test_status;
       env.error($sformatf("%s: the lock was answered %s, expected RspError", what, status.name()));
     if (requester.last_lock_rsp.result != '0)
       env.error($sformatf("%s: RspError carried result %h", what, requester.last_lock_rsp.result));
-    if (env.model.stray_completions != 1)
-      env.error($sformatf("%s: %0d late completions reached the executor, expected one", what,
-                          env.model.stray_completions));
+    if (env.model.stray_completions + env.model.late_dropped != 1)
+      env.error($sformatf("%s: %0d late completions reached the executor, %0d dropped at the port",
+                          what, env.model.stray_completions, env.model.late_dropped));
     if (env.model.aborted.num() != 0) env.error($sformatf("%s: an epoch was aborted", what));
     expected[requester.socket]["STRAY_COMPLETIONS"] = env.model.stray_completions;
 
@@ -666,8 +668,10 @@ class tb_test_status;
     prepare();
 
     link_timeout = 512;
+    // Fifteen replays of 4,096 cycles outlast the local limit StopReq carries
+    // with that link timeout (43,008 cycles at the other reset values).
     if (late_resume) begin
-      link_timeout = 2048;
+      link_timeout = 4096;
       write_reg(cfg.master, "TIMER_LINK", link_timeout);
       write_reg(cfg.master, "LINK_DOWN_REPLAYS", 15);
     end

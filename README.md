@@ -124,55 +124,122 @@ Debian to cache the testbench builds.
 | use case 1, uncacheable single-line lock, link 100 cycles, home 16 cycles | 686 cycles | 720 cycles | `make test` (`latency` at 4 sockets) |
 | use case 1, uncacheable split-line lock | 710 cycles | 720 cycles | `make test` (`latency` at 4 sockets) |
 | use case 2, worst wait with all 64 requesters saturating and all tenants eligible | 63 tenures (512 grants, 109,569 cycles) | 64 tenures | `make long` (`fairness`) |
-| use case 2, each tenant's share of quiesced cycles over 200,000 cycles, budgets of 40, 25, 20 and 15% | 37.44, 25.55, 21.42 and 15.60% against 40, 25, 20 and 15% (errors -6.55, +2.50, +6.93 and +4.09%), budgets summing to 16% of the cycles; the test fails | within 5% of the programmed share | `make long` (`weighted_share`) |
-| use case 3, victim throughput beside back-to-back split locks on a 1% quiesce budget | 97.87% of its throughput alone (26.37% with no budget) | within 3% | `make long` (`isolation`) |
-| use case 3, the same split locks under trap policy | 98.78% of its throughput alone, no tenure | no quiesce | `make long` (`isolation`) |
+| use case 2, each tenant's share of quiesced cycles over 200,000 cycles, every requester asking for one fixed tenant | 39.94, 25.11, 20.39 and 14.56% against 40.06, 24.92, 20.03 and 14.98% programmed (worst error -2.83%), budgets summing to 16% of the cycles, 15.8% quiesced | within 5% of the programmed share | `make long` (`weighted_share`) |
+| use case 2, the regulator alone with the same rates and tenure-shaped charges | worst error 0.85% (seed 1) and 2.13% (seed 2), the same at bucket depths 128 and 4,096 | within 5% | `bash dv/unit/run_unit.sh reg build/unit/reg share` |
+| use case 3, victim throughput beside back-to-back split locks on a 1% quiesce budget, the same victim requests in every window | 97.50% of its throughput alone (24.78% with no budget), at 2 sockets | within 3% | `dv/run_tests.sh` on the line `isolation 2 65 +time_limit=3600` |
+| use case 3, the same split locks under trap policy | 101.83% of its throughput alone, no tenure, at 2 sockets | no quiesce | as above |
 | use case 5, far atomics on distinct lines, one slice, home latency 16 | 1.000 per cycle (2,000 in 2,000 cycles) | 1 per cycle | `make test` (far unit test `rate`) |
 | use case 5, back-to-back same-line adds | 2.000 cycles each at the response, 1.992 at acceptance | 2 cycles | `make test` (far unit test `chain`) |
 | use case 5 at the top, distinct lines and same-line adds | 1.000 per cycle on each slice, 1.992 cycles per add (2 and 4 sockets) | 1 per cycle, 2 cycles | `make test` (`far_rate`, `far_chain`) |
-| unit and system tests | 191 passed, 0 failed, 1 listed known failure: 109 system test lines at 2 and 4 sockets, with the builds without far atomics and without the regulator, and 83 unit tests | all pass | `make test` |
-| RTL line and branch coverage | 97.6% of lines (2,358 of 2,417) and 96.6% of branches (868 of 899) of the plain two-socket build. `pls_far_reject` (used only without far atomics) and the files that hold only packages or wiring (`pls_far`, `pls_quiesce`, three packages) have no coverage points | 90% | `make coverage` |
-| mutants, 30 drawn rows | 28 killed (far, root-port shim, messenger, arbiter and regulator rows by their unit tests, lock-path and register-file rows by the system test lists), M13 and M31 waived. M31 survived the measured CI run and was waived after it | every one killed or proved equivalent, at most two waived | `make mutants` |
+| unit and system tests | 219 passed, 4 failed, 5 listed known failures in the run on the commit before the last test fixes: 143 system test lines at 2 and 4 sockets, with the builds without far atomics and without the regulator, and 85 unit tests. The 4 failures (`status_access_timeout` and `status_late_resume` at 2 and 4 sockets) were test expectations left behind by two rule changes of this release; with the tests fixed the 6 status lines pass (`dv/run_tests.sh` on those lines), and the rest of the stage was not rerun | all pass | `make test` |
+| RTL line and branch coverage | 98.1% of lines (2,389 of 2,435) and 97.0% of branches (886 of 913) of the plain two-socket build. `pls_far_reject` (used only without far atomics) and the files that hold only packages or wiring (`pls_far`, `pls_quiesce`, three packages) have no coverage points | 90% | `make coverage` |
+| mutants | 41 drawn rows (M00 to M44, less four whose lines are gone): 40 killed, M13 waived. In the CI run 38 were killed and M42 did not run because its line had moved; moved to its line, it was killed in a run of its own. M31 was killed by `counter_first_read` in a run of its own after the CI run. M13 is waived. Far, root-port shim, messenger, arbiter and regulator rows are killed by their unit tests, the others by short two-socket test lists | every one killed or proved equivalent, at most two waived | `make mutants` |
 | planted faults (root-port shim order, messenger acknowledgement) | 4 of 4 killed (P01 to P03 by the root-port shim unit tests, P04 by the messenger unit test) | every one killed | `make mutants` |
-| whole CI run on 8 cores | 45.6 minutes (2,736 s): lint and elaboration 8, test 16, coverage and formal 1, mutants 21. Another simulation shared the machine during the run | 30 minutes | `.ci/run` |
-| fresh seeds of the stop, reset and link-fault tests | 18 of the 240 lines run, all at two sockets: 12 passed, 6 failed. The three `reset_other` failures were testbench and reference-model faults and the three `link_fault` failures a wrong test expectation. All six are fixed and their lines are in the fixed list | no new failure | `make seeds` (stopped after 18 lines) |
+| whole CI run on 8 cores | 51.3 minutes (3,079 s): lint 50 s, elaboration 91 s and the proofs 117 s beside the test stage, test 2,364 s (8,944 s of processor time), mutants 1,733 s (7,690 s of processor time) after the test builds. The 4-socket testbench build, at two compile jobs, is the longest path. A message trace and a second testbench build shared the machine for part of the run. The run printed 268 passed, 5 failed: the 4 test failures above and M42 | 30 minutes | `.ci/run` |
+| whole CI run on 2 cores | not run. The 8-core run used about 16,800 s of processor time, which on 2 cores would take about 140 minutes; part of that figure is contention on the loaded machine | 120 minutes (the runner's limit) | the `time` lines of `.ci/run` |
+| fresh seeds of the stop, reset and link-fault tests | 179 of the 240 lines run (all 120 at two sockets, 59 at four): 174 passed, 5 failed. The five are in the fixed list and listed as known failures | no new failure | `make seeds` (stopped after 179 lines) |
 | arbiter grant bound and single holder | 3 proofs, unbounded (abc pdr) | proved | `make formal` |
 | messenger models with the shared replay buffer and the InitAck wait | 3 configurations: 9,014, 480,583 and 100,616 states in 1, 29 and 5 s | pass, each under 5 minutes | `make model` |
-| whole `pls_top` synthesized in ASAP7, 4 sockets | 727,401 cells, 100,842 flops, 104,349 um2, 65 fakeregfile_32x46 and 20 fakeregfile_64x64 macros from the RAM wrapper (the report was not searched for other arrays over 4,096 bits built from flops) | none | `make synth` |
-| whole `pls_top` at 3.0 ns, slow corner | not measured: the timing run of the netlist did not report its worst slack in 105 minutes and was stopped | positive slack | `make synth` |
-| far-atomics engine alone at 3.0 ns, slow corner | +1,690 ps, no negative slack (tag compare and forward +1,984 ps, ALU +2,010 ps); 59,265 cells, 9,146 flops, 9,352 um2, 5 fakeregfile_64x64 | positive slack | `make synth DESIGN=pls_far_syn PLS_FILES=$PWD/syn/pls_far_syn.f` |
-| regulator alone at 3.0 ns, slow corner | +1,470 ps, no negative slack; 97,611 cells, 10,014 flops, 11,644 um2 | positive slack | `make synth DESIGN=pls_reg_syn PLS_FILES=$PWD/syn/pls_reg_syn.f` |
-| register file alone at 3.0 ns, slow corner | +1,280 ps, no negative slack; 106,720 cells, 15,027 flops, 13,572 um2 | positive slack | `make synth DESIGN=pls_csr_syn PLS_FILES=$PWD/syn/pls_csr_syn.f` |
-| arbiter alone at 3.0 ns, slow corner | +1,738 ps | positive slack | `make synth DESIGN=pls_arb_syn` with a flat-port wrapper outside the repository |
+| whole `pls_top` synthesized in ASAP7, 4 sockets | 727,401 cells, 100,842 flops, 104,349 um2, 65 fakeregfile_32x46 and 20 fakeregfile_64x64 macros from the RAM wrapper | none | `make synth` |
+| whole `pls_top` at 3.0 ns, slow corner | +149 ps worst slack, TNS 0 (input to output +149 ps, input to register +381 ps, register to output +791 ps, register to register +949 ps). The worst paths run from a root port's completion input to its ready output | positive slack | `make synth`, then `make sta` |
 
-The synthesis figures are of the RTL before three later changes: the trimmed
-root-port shim queues, the regulator's combined charge and refill, and the
-root-port debt in `AbortAck`. Those units were not synthesized again.
+Units synthesized alone at 3.0 ns, slow corner, each with no negative slack
+(`make synth DESIGN=pls_<unit>_syn PLS_FILES=$PWD/syn/pls_<unit>_syn.f`, and
+`make synth DESIGN=pls_ras`):
+
+| unit | worst slack | register to register | cells | flops | area (um2) |
+|---|---|---|---|---|---|
+| root-port shim (`pls_ioshim`) | +567 ps | +1,176 ps | 39,019 | 6,167 | 6,447 with 14 macros |
+| cluster shim (`pls_cshim`) | +1,438 ps | +2,330 ps | 5,650 | 155 | 480 |
+| intake (`pls_intake`) | +1,426 ps | +1,966 ps | 19,680 | 3,206 | 3,494 with 9 macros |
+| messenger (`pls_xmsg`) | +1,003 ps | +1,536 ps | 27,083 | 3,927 | 3,579 |
+| arbiter (`pls_arb`) | +1,722 ps | +1,903 ps | 22,783 | 2,762 | 2,970 |
+| stop controller (`pls_quiesce`) | +1,362 ps | +2,393 ps | 2,221 | 371 | 309 |
+| recovery (`pls_ras`) | +929 ps | +2,092 ps | 3,847 | 408 | 503 |
+| executor (`pls_rmw`) | +1,569 ps | +2,107 ps | 18,238 | 1,646 | 2,174 |
+| regulator (`pls_reg`) | +1,663 ps | +1,663 ps | 91,972 | 10,130 | 11,166 |
+| register file (`pls_csr`) | +1,229 ps | +2,040 ps | 106,720 | 15,027 | 13,572 |
+| far-atomics engine (`pls_far`) | +1,690 ps | +1,984 ps | 59,265 | 9,146 | 9,328 with 5 macros |
+
+The whole-block netlist is of the RTL before the trimmed root-port shim queues,
+the regulator's combined charge and refill, the root-port debt in `AbortAck`
+and this release's recovery changes. The unit figures for the root-port shim,
+stop controller and recovery unit are of the present RTL before the checker-only
+changes that followed; the others are of RTL unchanged since.
 
 ## Known issues
 
 Targets missed or not yet measured:
 
-- The slow-corner timing of the whole `pls_top` netlist has not finished in two attempts. The second synthesized the complete block in 2 hours (figures above), then ran 105 minutes in the flow's timing step without reporting a worst slack. The block has no top-level slack figure. The four units timed alone (arbiter, far-atomics engine, regulator, register file) meet 3,000 ps at the slow corner with at least +1,280 ps, so no path was pipelined. The intake, messenger, stop controller, executor and shims have no timing figure of their own. Layout has not been run.
-- CI took 45.6 minutes on 8 cores against its 30-minute aim, in two attempts. The 4-socket testbench builds (about 13 minutes) and the mutants that rebuild the two-socket testbench (about 21 minutes in all) dominate. The long use case 2 and 3 tests are outside CI (`make long`).
-- Use case 2 weighted shares miss the 5% tolerance, in three attempts. With the budgets summing to 70% and then 40% of the cycles they did not bind (52.5% and 31.0% of cycles quiesced), and the shares evened out to 28, 26, 26 and 20%. With 16% (15.3% quiesced) the shares are 37.44, 25.55, 21.42 and 15.60%, errors up to 6.93%. Whether the rest comes from the bucket depth of 128 cycles, smaller than one tenure's charge, or from the regulator has not been separated.
+- The whole-block timing figure is of a netlist from earlier RTL (see above). A
+  new whole-block synthesis takes about 2 hours and was not rerun. Every unit
+  alone meets 3,000 ps with at least +567 ps. Layout (`make pnr`) has not been
+  run.
+- CI took 51.3 minutes on 8 cores against its 30-minute aim, in a third
+  attempt. The 4-socket testbench build runs at two compile jobs beside the
+  other builds and is the longest path, and the 18 system mutants each rebuild
+  the two-socket testbench. On 2 cores the processor time of the run (about
+  16,800 s) would exceed the runner's 120-minute limit. Giving the 4-socket
+  build more jobs once the other builds finish and building the lock-path
+  mutants without far atomics are the next steps; neither is built.
+- `isolation` with the same victim requests in every window has run only at 2
+  sockets, where its 97.50% is close to the 97% limit. Windows with no tenures
+  differ by up to 1.8%, so part of the spread comes from other random models.
 
 Failing tests, listed in `dv/tests/cases/known_failures.txt`, which do not fail CI:
 
-- `traffic_quiesce` at 4 sockets, seed 41 (strict posted ordering, master on socket 3). A strict-posted device keeps a locked MMIO read's completion behind posted writes that its stopped root port no longer takes, so the read expires with `RspError`. The late completion then passes held writes with order debt in a later epoch, whose `Resume` leaves without a flush. The root-port shim should drop an executor completion that arrives after its epoch's `Resume`, and that is not built. The test's first error is a DMA request of socket 1 entering the fabric during a hold, and that has not been separated from the late completion.
-- `weighted_share` at 4 sockets, seed 64 (in `make long`, outside CI) fails as described above.
-- The mutant M31 (register file tally, written flag sampled outside a read's setup cycle) is waived, not killed. It differs only for a tally read whose setup phase follows the `TENANT_INDEX` write with no idle cycle, and the testbench's APB master always leaves one. A back-to-back APB test would kill it.
+- `reset_other` at 2 sockets, seeds 104673 and 596242. A reset of one copy drops
+  the MMIO requests its root port had taken, and their requesters never get a
+  completion. A cluster port of another socket that had such a request
+  outstanding then never drains, and every later stop ends in a stop timeout.
+  The specification's restart rules need a way out here, for example that a
+  cluster port writes off its requests to a socket whose restart it learns of.
+  That rule is not written or built.
+- `reset_holder` at 4 sockets, seed 464370. After the holder's copy is reset an
+  epoch never ends in `Resume` and 11 locked requests are never answered. A
+  message trace of the run shows the same signature as the two `reset_other`
+  lines: after the master's copy is reset (cycle 1,250), every `AbortAck` of
+  socket 3 names its cluster 2 as stuck and every later epoch ends in a stop
+  timeout. That the lost request is the cause has not been shown.
+- `reset_holder` at 2 sockets, seed 207149, and `reset_other` at 4 sockets, seed
+  301320, are reference-model faults. The model expects a grant for a `LockReq`
+  sent a cycle or two after the restarted master's `Init` reached the link,
+  which the design answers `RspFaultAbort` as specified. It checks a late
+  `StopAck`'s ports when the `StopAck` is delivered, not when it was sent.
 
 Weaknesses found by probes and reasoning:
 
-- The unit synthesis runs time port paths only against their input and output budgets. Paths that cross units at the top (the register file's APB decode runs on into the regulator's flops in the same cycle), the intake's classification, the messenger's round robin and the stop acknowledgement tree have no timing figure.
-- `isolation` compares consecutive windows of one run with the same seed, not two runs with identical victim traffic.
-- The environment keeps the record of a DMA read that was in the fabric when its copy was reset, so that the late data matches it, and never removes that record afterwards. A read issued after the reset that reuses the fabric tag before the late data returns would be matched against the old record. This case has not been examined.
-- No top-level test reads the stale, unexpected, stray and link-down counters, the abort causes other than the hold timeout, or far-atomic statuses other than success. The register file's bound checker compares the counters it covers with their events.
-- The specification requires the abort-ack limit to exceed three MMIO access timeouts plus two link latencies (the executor's read, write and confirming read are each timed), one access timeout more than the architecture states. A flush phase that an abort interrupts is not run again, and the reference model accepts it as the flush the epoch's debt needs.
-- A chain head of the far-atomics engine that has waited 8 cycles behind other chains' forwards holds the slice's new arrivals until it is selected, so two busy lines can briefly stop a slice's intake.
-- The far-atomics engine's checker does not check that every accepted atomic is eventually answered. The unit tests' final drain covers it.
-- The messenger's planted fault P04 was run against the new acknowledgement check only, so that the old check would have missed it rests on reasoning.
-- Two restarts of one copy combined with a duplicated `InitAck` are not model-checked.
-- The mutant M13 stays waived. No reachable difference was found by reasoning, it was not proved, and eqy on `pls_quiesce_local` cannot prove it because its abort inputs are free there.
-- The root-port shim queues now carry only the fields that vary, 426 flops fewer per shim counted from the field widths. The shim has not been synthesized again.
+- A locked MMIO read to a device with strict posted ordering that has more than
+  16 posted writes queued ahead of the completion expires with `RspError`,
+  because the stopped root port takes no more posted writes. This is the
+  specified behaviour, and `traffic_quiesce` at 4 sockets, seed 41, shows it.
+- The init timeout has no floor. If the master restarts while a peer's executor
+  is in the committed tail of a lock across two MMIO lines (up to six access
+  timeouts), the master can send `Resume` after `init_timeout` (4,096 cycles)
+  before that executor has finished. This is not tested.
+- A flush run again after an abort whose flush watchdog expires ends in
+  `Resume` with the stalled writes not yet visible, as after the abort-ack
+  timeout (`flush_stuck`).
+- `STALE_SEQ` and `STALE_LOCAL` are read only at zero. `STALE_INTAKE` is moved
+  only by a race in `status_stale`. A `Resume` that reaches a socket after its
+  local watchdog release counts in `UNEXPECTED_LOCAL`, a reading of the
+  specification's current-epoch rule that was settled after a run showed it.
+- Mutant M44 (the flush term of the local-limit sum) is caught only by the
+  recovery checker's local-limit assertion; the tests bound the local release
+  only from below otherwise.
+- The mutant draws never covered `pls_far_reject`, `pls_alu`, `pls_fifo`,
+  `pls_ram_1r1w`, `pls_top`, the packages and the interfaces, and RTL changed
+  by the last merges of this release has no rows of its own.
+- A chain head of the far-atomics engine that has waited 8 cycles behind other
+  chains' forwards holds the slice's new arrivals until it is selected, so two
+  busy lines can briefly stop a slice's intake.
+- The far-atomics engine's checker does not check that every accepted atomic is
+  eventually answered. The unit tests' final drain covers it.
+- The messenger's planted fault P04 was run against the new acknowledgement
+  check only, so that the old check would have missed it rests on reasoning.
+- Two restarts of one copy combined with a duplicated `InitAck` are not
+  model-checked.
+- The mutant M13 stays waived. No reachable difference was found by reasoning,
+  it was not proved, and eqy on `pls_quiesce_local` cannot prove it because its
+  abort inputs are free there.
+- The straps `socket_id_i` and `master_socket_i` are timed as data inputs.
