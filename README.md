@@ -243,3 +243,5 @@ Weaknesses found by probes and reasoning:
   it was not proved, and eqy on `pls_quiesce_local` cannot prove it because its
   abort inputs are free there.
 - The straps `socket_id_i` and `master_socket_i` are timed as data inputs.
+- The root-port shim's count of stale queued executor reads takes its width
+  and casts from a literal queue depth of two, not from the queue's parameter.
