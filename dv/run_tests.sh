@@ -29,22 +29,7 @@ covered() {
   [[ "${COVERAGE:-0}" == 1 && "$1" == "$coverage_target" ]]
 }
 
-# Build slots shared by every run on the machine (PLS_BUILD_SLOTS, default 4).
-# A slot is a lock file held for the length of one build, so parallel runs in
-# other folders queue instead of filling the memory. A caller that holds a slot
-# already sets PLS_SLOT_HELD=1.
-take_slot() {
-  local slots=${PLS_BUILD_SLOTS:-4} i
-  [[ "${PLS_SLOT_HELD:-0}" == 1 ]] && return 0
-  while true; do
-    for ((i = 0; i < slots; i++)); do
-      exec {slot_fd}> "${TMPDIR:-/tmp}/pls_build_slot.$i"
-      flock -n "$slot_fd" && return 0
-      exec {slot_fd}>&-
-    done
-    sleep 10
-  done
-}
+source "$repo/scripts/build_slot.sh"
 
 # One build per socket count and variant named in the list
 build_one() {

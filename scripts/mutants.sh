@@ -12,25 +12,10 @@ tables=${MUTANT_TABLE:-dv/mutants/mutants.tsv dv/mutants/planted.tsv}
 limit=${MUTANT_TIMEOUT:-1500}
 cores=$(nproc)
 jobs=${MUTANT_JOBS:-$cores}
-# Build jobs as in the test stage, so that a mutant finds that stage's unit
-# builds in ccache
-build_jobs=$(((cores + 3) / 4 < 2 ? (cores + 3) / 4 : 2))
+source "$(dirname "$0")/build_slot.sh"
+build_jobs=$(build_jobs)
 export OBJCACHE=${OBJCACHE:-$(command -v ccache || true)}
 mkdir -p "$out"
-
-# A system row takes its build slot before its time limit starts, so that the
-# wait behind other builds on the machine cannot time it out.
-take_slot() {
-  local slots=${PLS_BUILD_SLOTS:-4} i
-  while true; do
-    for ((i = 0; i < slots; i++)); do
-      exec {slot_fd}> "${TMPDIR:-/tmp}/pls_build_slot.$i"
-      flock -n "$slot_fd" && return 0
-      exec {slot_fd}>&-
-    done
-    sleep 10
-  done
-}
 
 run_one() {
   local id=$1 file=$2 line=$3 old=$4 new=$5 test=$6
@@ -47,6 +32,8 @@ run_one() {
   local cmd
   case $runner in
     system)
+      # The slot is taken before the time limit starts, so that the wait
+      # behind other builds on the machine cannot time the row out.
       take_slot
       cmd=(env PLS_SLOT_HELD=1 STOP_ON_FAIL=1 SOCKETS=2 JOBS="$build_jobs" BUILD_DIR="$dir/build" bash dv/run_tests.sh "dv/tests/cases/$name")
       ;;

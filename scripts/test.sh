@@ -31,10 +31,10 @@ run() {
 }
 
 # The unit tests build and run beside the system testbench builds. The four
-# system builds share the cores, a quarter each, and never take more than two
-# jobs each, because four builds of eight jobs fill 24 GB.
+# system builds share the cores, a quarter each.
+source "$(dirname "$0")/build_slot.sh"
 cores=$(nproc)
-jobs=${JOBS:-$(((cores + 3) / 4 < 2 ? (cores + 3) / 4 : 2))}
+jobs=${JOBS:-$(build_jobs)}
 (
   run alu bash dv/unit/alu/run.sh "$build/unit/alu"
   for unit in ioshim arb xmsg far reg; do
