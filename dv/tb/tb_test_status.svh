@@ -41,24 +41,17 @@ class tb_test_status;
   endtask
 
   // REGISTER ACCESS
-  function int unsigned offset(string name);
-    for (int i = 0; i < TbNumRegs; i++) if (TbRegName[i] == name) return TbRegOffset[i];
-    env.error($sformatf("register %s is not in the register table", name));
-    return 0;
-  endfunction
-
+  // Names are looked up in the register table through the register tests.
   function int unsigned reg_reset(string name);
-    for (int i = 0; i < TbNumRegs; i++) if (TbRegName[i] == name) return int'(TbRegReset[i]);
-    env.error($sformatf("register %s is not in the register table", name));
-    return 0;
+    return int'(TbRegReset[base.regs.reg_index(name)]);
   endfunction
 
   task read_reg(int unsigned socket, string name, output logic [31:0] data);
-    apb.read_ok(socket, offset(name), data);
+    apb.read_ok(socket, base.regs.offset(name), data);
   endtask
 
   task write_reg(int unsigned socket, string name, logic [31:0] data);
-    apb.write_ok(socket, offset(name), data);
+    apb.write_ok(socket, base.regs.offset(name), data);
   endtask
 
   task enable_irq(int unsigned socket, logic [1:0] enable);
