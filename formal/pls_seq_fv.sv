@@ -24,25 +24,25 @@ module pls_seq_fv
   always_ff @(posedge clk) rst_n <= 1'b1;
 
   // UNIT
-  logic              tx_valid;
-  msg_tx_t           tx_flit;
-  logic              take;
-  logic              drop_valid;
-  socket_t           drop_socket;
-  logic              grant_valid;
-  tenant_t           grant_tenant;
-  logic              tenure_valid;
-  tenant_t           tenure_tenant;
-  qcount_t           tenure_cycles;
-  seq_phase_e        phase;
-  epoch_t            epoch;
-  requester_t        holder;
-  logic       [ 2:0] stale;
-  logic       [ 2:0] unexpected;
-  logic              stop_latch;
-  logic              abort_sent;
-  abort_cause_e      abort_sent_cause;
-  logic              rx_illegal;
+  logic               tx_valid;
+  msg_tx_t            tx_flit;
+  logic               take;
+  logic               drop_valid;
+  socket_t            drop_socket;
+  logic               grant_valid;
+  tenant_t            grant_tenant;
+  logic               tenure_valid;
+  tenant_t            tenure_tenant;
+  qcount_t            tenure_cycles;
+  seq_phase_e         phase;
+  epoch_t             epoch;
+  requester_t         holder;
+  logic         [2:0] stale;
+  logic         [2:0] unexpected;
+  logic               stop_latch;
+  logic               abort_sent;
+  abort_cause_e       abort_sent_cause;
+  logic               rx_illegal;
 
   pls_quiesce_seq #(
       .NUM_SOCKETS(NUM_SOCKETS)

@@ -2,13 +2,13 @@
 interface pls_budget_if;
   import pls_pkg::*;
 
-  logic [NumTenants-1:0] eligible;  // may be granted
-  logic [NumTenants-1:0] deny;      // arriving requests are refused
-  logic                  grant_valid;
-  tenant_t               grant_tenant;
-  logic                  tenure_valid;
-  tenant_t               tenure_tenant;
-  qcount_t               tenure_cycles;  // StopReq to Resume
+  logic    [NumTenants-1:0] eligible;  // may be granted
+  logic    [NumTenants-1:0] deny;  // arriving requests are refused
+  logic                     grant_valid;
+  tenant_t                  grant_tenant;
+  logic                     tenure_valid;
+  tenant_t                  tenure_tenant;
+  qcount_t                  tenure_cycles;  // StopReq to Resume
 
   modport regulator(
       output eligible,

@@ -6,8 +6,8 @@ interface pls_grant_if;
   requester_t  pick_requester;
   tenant_t     pick_tenant;
   lock_class_e pick_class;
-  logic        take;         // pick accepted as the next holder
-  logic        drop_valid;   // forget every request of drop_socket
+  logic        take;  // pick accepted as the next holder
+  logic        drop_valid;  // forget every request of drop_socket
   socket_t     drop_socket;
 
   modport arb(

@@ -2,7 +2,7 @@
 interface pls_localwd_if;
   import pls_pkg::*;
 
-  logic                     stopped;    // agents held since StopReq or reset
+  logic                     stopped;  // agents held since StopReq or reset
   logic [NumStopAgents-1:0] agent_ack;
   logic                     release_agents;
 

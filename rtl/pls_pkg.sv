@@ -72,21 +72,21 @@ package pls_pkg;
 
   // FABRIC OPCODES
   typedef enum logic [3:0] {
-    OpReadShared  = 4'd0,   // cacheable read, shared copy
-    OpReadUnique  = 4'd1,   // cacheable read for ownership
-    OpReadNoSnoop = 4'd2,   // uncacheable or MMIO read of the enabled bytes
+    OpReadShared   = 4'd0,  // cacheable read, shared copy
+    OpReadUnique   = 4'd1,  // cacheable read for ownership
+    OpReadNoSnoop  = 4'd2,  // uncacheable or MMIO read of the enabled bytes
     OpWriteNoSnoop = 4'd3,  // uncacheable or MMIO partial write
-    OpWriteUnique = 4'd4,   // coherent partial write
-    OpWriteBack   = 4'd5,   // dirty full-line eviction, writeback channel only
-    OpEvict       = 4'd6,   // clean eviction, writeback channel only
-    OpAtomic      = 4'd7,   // far atomic, executed at the home slice
-    OpLocked      = 4'd8    // locked read-modify-write, diverted to the intake
+    OpWriteUnique  = 4'd4,  // coherent partial write
+    OpWriteBack    = 4'd5,  // dirty full-line eviction, writeback channel only
+    OpEvict        = 4'd6,  // clean eviction, writeback channel only
+    OpAtomic       = 4'd7,  // far atomic, executed at the home slice
+    OpLocked       = 4'd8   // locked read-modify-write, diverted to the intake
   } fab_op_e;
 
   typedef enum logic [1:0] {
-    AttrWriteBack = 2'd0,   // cacheable memory
-    AttrUncached  = 2'd1,   // uncacheable memory
-    AttrMmio      = 2'd2    // device space behind a root port
+    AttrWriteBack = 2'd0,  // cacheable memory
+    AttrUncached  = 2'd1,  // uncacheable memory
+    AttrMmio      = 2'd2   // device space behind a root port
   } mem_attr_e;
 
   typedef enum logic [3:0] {
@@ -122,8 +122,8 @@ package pls_pkg;
   } rsp_status_e;
 
   typedef enum logic {
-    DataRead  = 1'b0,       // read completion to a requester
-    DataSnoop = 1'b1        // snoop response carrying a dirty line
+    DataRead  = 1'b0,  // read completion to a requester
+    DataSnoop = 1'b1   // snoop response carrying a dirty line
   } data_kind_e;
 
   typedef enum logic [1:0] {
@@ -137,7 +137,7 @@ package pls_pkg;
   typedef struct packed {
     fab_op_e   op;
     mem_attr_e attr;
-    mem_attr_e attr_hi;     // attribute of the second page of a page-split lock
+    mem_attr_e attr_hi;  // attribute of the second page of a page-split lock
     paddr_t    addr;
     node_t     src;
     tag_t      tag;
@@ -149,7 +149,7 @@ package pls_pkg;
     operand_t  operand;
     operand_t  compare;
     tenant_t   tenant;
-    page_num_t page_hi;     // physical page of the bytes past the 4 KB boundary
+    page_num_t page_hi;  // physical page of the bytes past the 4 KB boundary
   } fab_req_t;
 
   typedef struct packed {
@@ -168,7 +168,7 @@ package pls_pkg;
     line_t      data;
     line_be_t   byte_en;
     logic       poison;
-    logic       debt;       // lock's MMIO completion passed held posted writes
+    logic       debt;     // lock's MMIO completion passed held posted writes
   } fab_data_t;
 
   typedef struct packed {
@@ -181,13 +181,13 @@ package pls_pkg;
   // ROOT-PORT TRANSFERS
   // One format for the three PCIe classes in both directions
   typedef struct packed {
-    stamp_t   stamp;        // inbound link order, assigned by the root port
+    stamp_t   stamp;    // inbound link order, assigned by the root port
     paddr_t   addr;
     tag_t     tag;
     line_be_t byte_en;
     line_t    data;
     logic     poison;
-    logic     error;        // completion with an unsuccessful status
+    logic     error;    // completion with an unsuccessful status
   } pcie_tlp_t;
 
   // FAR ATOMIC HOME CHANNELS
@@ -237,12 +237,12 @@ package pls_pkg;
   localparam int unsigned NumLockClasses = 3;
 
   typedef enum logic [2:0] {
-    CauseNone        = 3'd0,
-    CauseStopTimeout = 3'd1,
-    CauseHoldTimeout = 3'd2,
-    CauseFlushTimeout = 3'd3,
-    CauseLinkLoss    = 3'd4,
-    CausePeerRestart = 3'd5,
+    CauseNone          = 3'd0,
+    CauseStopTimeout   = 3'd1,
+    CauseHoldTimeout   = 3'd2,
+    CauseFlushTimeout  = 3'd3,
+    CauseLinkLoss      = 3'd4,
+    CausePeerRestart   = 3'd5,
     CauseLocalWatchdog = 3'd6,
     CauseAccessTimeout = 3'd7   // an MMIO access of the executor expired
   } abort_cause_e;
@@ -255,26 +255,26 @@ package pls_pkg;
     tenant_t      tenant;
     lock_class_e  lclass;
     abort_cause_e cause;
-    logic         committed;   // AbortAck: the holder's write completed
-    logic         debt;        // Unlock and AbortAck: a flush is owed before Resume
-    logic         stuck_valid; // AbortAck: an agent never acknowledged
+    logic         committed;    // AbortAck: the holder's write completed
+    logic         debt;         // Unlock and AbortAck: a flush is owed before Resume
+    logic         stuck_valid;  // AbortAck: an agent never acknowledged
     agent_t       stuck_agent;
-    timer_t       local_limit; // StopReq: local watchdog limit from the master's limits
+    timer_t       local_limit;  // StopReq: local watchdog limit from the master's limits
   } lock_msg_t;
 
   // One link flit carries an optional message and the cumulative acknowledgement
   typedef struct packed {
     logic      msg_valid;
-    logic      replayed;     // sent again after the link timeout
+    logic      replayed;   // sent again after the link timeout
     seq_t      seq;
     lock_msg_t msg;
     logic      ack_valid;
-    seq_t      ack;          // next sequence number the receiver expects
+    seq_t      ack;        // next sequence number the receiver expects
   } link_flit_t;
 
   // LOCAL MESSAGE PORTS
   typedef struct packed {
-    socket_mask_t dst;         // one bit per destination socket, own socket included
+    socket_mask_t dst;  // one bit per destination socket, own socket included
     lock_msg_t    msg;
   } msg_tx_t;
 
@@ -291,7 +291,7 @@ package pls_pkg;
     cluster_t    cluster;
     epoch_t      epoch;
     lock_class_e lclass;
-    fab_req_t    req;          // the core's locked request as accepted
+    fab_req_t    req;      // the core's locked request as accepted
   } lock_op_t;
 
   typedef struct packed {

@@ -24,12 +24,12 @@ module pls_quiesce
     pls_event_if.local_ctrl local_events
 );
 
-  logic seq_illegal;
-  logic local_illegal;
+  logic    seq_illegal;
+  logic    local_illegal;
 
   // SEQUENCER
-  msg_tx_t        seq_tx_flit;
-  msg_tx_t        local_tx_flit;
+  msg_tx_t seq_tx_flit;
+  msg_tx_t local_tx_flit;
 
   pls_quiesce_seq #(
       .NUM_SOCKETS(NUM_SOCKETS)

@@ -482,19 +482,19 @@ module pls_top
   assign rmw_din_ready_o = rmw_din.ready;
 
   pls_rmw u_rmw (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .socket_id    (socket_id_i),
-      .master_socket(master_socket_i),
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .socket_id     (socket_id_i),
+      .master_socket (master_socket_i),
       .access_timeout(timers.access_timeout),
-      .exec         (exec),
-      .msg_rx       (msg_rx),
-      .msg_tx       (msg_tx[ProducerRmw]),
-      .holder       (holder),
-      .events       (events),
-      .fb_req       (rmw_req),
-      .fb_rsp       (rmw_rsp),
-      .fb_din       (rmw_din)
+      .exec          (exec),
+      .msg_rx        (msg_rx),
+      .msg_tx        (msg_tx[ProducerRmw]),
+      .holder        (holder),
+      .events        (events),
+      .fb_req        (rmw_req),
+      .fb_rsp        (rmw_rsp),
+      .fb_din        (rmw_din)
   );
 
   // REGISTERS

@@ -38,8 +38,15 @@ module pls_apb_chk
   assert property (access && !$past(access && !pready) |-> $past(setup));
 
   a_stable_through_access :
-  assert property (setup || (access && !pready) |=>
-                   $stable(paddr) && $stable(pwrite) && $stable(pwdata) && $stable(pstrb));
+  assert property (setup || (access && !pready) |=> $stable(
+      paddr
+  ) && $stable(
+      pwrite
+  ) && $stable(
+      pwdata
+  ) && $stable(
+      pstrb
+  ));
 
   a_enable_drops_after_transfer :
   assert property (done |=> !penable);

@@ -19,11 +19,11 @@ module pls_ras_chk
     input logic stopped,
     input logic release_agents,
 
-    input logic       err_valid,
-    input logic       error_valid,
-    input logic [3:0] error_more,
-    input logic       error_fill,
-    input err_entry_t error_entry
+    input logic             err_valid,
+    input logic             error_valid,
+    input logic       [3:0] error_more,
+    input logic             error_fill,
+    input err_entry_t       error_entry
 );
 
   default clocking cb @(posedge clk);

@@ -23,15 +23,15 @@ module pls_rmw_chk
     input logic abort_done,
     input logic torn_valid,
 
-    input logic     req_valid,
-    input logic     req_ready,
-    input fab_req_t req_flit,
-    input logic     rsp_ready,
-    input logic     din_valid,
-    input logic     din_ready,
-    input logic     din_debt,
-    input logic     din_hit,
-    input logic [1:0] stray,
+    input logic           req_valid,
+    input logic           req_ready,
+    input fab_req_t       req_flit,
+    input logic           rsp_ready,
+    input logic           din_valid,
+    input logic           din_ready,
+    input logic           din_debt,
+    input logic           din_hit,
+    input logic     [1:0] stray,
 
     // Internal state
     input logic [NUM_SLOTS-1:0] outstanding

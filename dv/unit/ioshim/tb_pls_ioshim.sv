@@ -526,7 +526,7 @@ module tb_pls_ioshim;
         fab_rsp_pend.push_back('{req.tag, cycle + urange(fab_lat_min, fab_lat_max), '0, 1'b0});
       else
         fab_din_pend.push_back('{req.tag, cycle + urange(fab_lat_min, fab_lat_max), in_rdata[idx],
-                                 in_rpoison[idx]});
+                               in_rpoison[idx]});
     end
   endtask
 
@@ -1361,7 +1361,8 @@ module tb_pls_ioshim;
     // The epoch's own read behind the same writes still passes with debt
     do read_rq = tgt_request(1'b0, 1'b1, chance(50)); while (read_rq < 0);
     wait_rq(read_rq, RqDone, ExecBound + 400);
-    if (debt_deliveries != debt_before + 1) fail("executor completion after a late one lost its debt");
+    if (debt_deliveries != debt_before + 1)
+      fail("executor completion after a late one lost its debt");
     foreach (posts[i])
       if (!(in_state[posts[i]] inside {StDevice, StAccepted}))
         fail("posted write forwarded during the hold before the flush");

@@ -64,8 +64,8 @@ module tb_pls_reg;
     longint      level;
     int unsigned rate;
     int unsigned depth;
-    int unsigned mode;  // effective mode
-    int unsigned next_rate;  // written, loaded at the next sweep
+    int unsigned mode;        // effective mode
+    int unsigned next_rate;   // written, loaded at the next sweep
     int unsigned next_depth;
     int unsigned shown_mode;  // written mode, as the view shows it
   } bucket_t;
@@ -77,10 +77,10 @@ module tb_pls_reg;
   } write_t;
 
   typedef struct {
-    longint     cycle;  // sampled cycle in which the event reaches the level
-    int         kind;  // 0 grant, 1 tenure
-    tenant_t    tenant;
-    qcount_t    cycles;
+    longint  cycle;   // sampled cycle in which the event reaches the level
+    int      kind;    // 0 grant, 1 tenure
+    tenant_t tenant;
+    qcount_t cycles;
   } event_t;
 
   string test_name = "refill";
@@ -221,8 +221,14 @@ module tb_pls_reg;
       end
       refilled[t][b] = bucket[t][b].level + amount;
       if (trace_on)
-        $display("cycle %0d tenant %0d bucket %0d read %0d refill %0d", cycle, t, b,
-                 bucket[t][b].level, amount);
+        $display(
+            "cycle %0d tenant %0d bucket %0d read %0d refill %0d",
+            cycle,
+            t,
+            b,
+            bucket[t][b].level,
+            amount
+        );
     end
     refilling[t] = 1'b1;
   endfunction
@@ -244,8 +250,14 @@ module tb_pls_reg;
     if (refilling[item.tenant])
       refilled[item.tenant][b] = saturate(refilled[item.tenant][b] - amount);
     if (trace_on)
-      $display("cycle %0d tenant %0d bucket %0d charged %0d to %0d", cycle, item.tenant, b, amount,
-               bucket[item.tenant][b].level);
+      $display(
+          "cycle %0d tenant %0d bucket %0d charged %0d to %0d",
+          cycle,
+          item.tenant,
+          b,
+          amount,
+          bucket[item.tenant][b].level
+      );
     if (bucket[item.tenant][b].level < 0) negative_seen++;
     if (bucket[item.tenant][b].level == LevelMin) saturated_seen++;
   endfunction
@@ -260,8 +272,7 @@ module tb_pls_reg;
     read_slot = sweep_slot(cycle + RefillLag);
     for (int t = 0; t < int'(NumTenants); t++) begin
       if (phase[t] == slot) begin
-        foreach (pending[i])
-        if (pending[i].cycle == cycle && pending[i].tenant == t) collisions++;
+        foreach (pending[i]) if (pending[i].cycle == cycle && pending[i].tenant == t) collisions++;
       end
     end
 
@@ -279,7 +290,8 @@ module tb_pls_reg;
     for (int t = 0; t < int'(NumTenants); t++) if (phase[t] == slot) sweep_add(t);
   endfunction
 
-  function automatic void model_outputs(output bit eligible[NumTenants], output bit deny[NumTenants]);
+  function automatic void model_outputs(output bit eligible[NumTenants],
+                                        output bit deny[NumTenants]);
     for (int t = 0; t < int'(NumTenants); t++) begin
       eligible[t] = 1'b1;
       deny[t] = 1'b0;
@@ -296,8 +308,15 @@ module tb_pls_reg;
     tenant_t t;
     t = view_history[ViewLag-1];
     if (trace_on)
-      $display("cycle %0d view %0d %0d %0d shows %0d/%0d", cycle, view_history[0], view_history[1],
-               view_history[2], regcfg.view_level[0], regcfg.view_level[1]);
+      $display(
+          "cycle %0d view %0d %0d %0d shows %0d/%0d",
+          cycle,
+          view_history[0],
+          view_history[1],
+          view_history[2],
+          regcfg.view_level[0],
+          regcfg.view_level[1]
+      );
     for (int b = 0; b < int'(NumBuckets); b++) begin
       if (longint'(regcfg.view_level[b]) != bucket[t][b].level)
         fail($sformatf(
@@ -338,11 +357,19 @@ module tb_pls_reg;
         deny_ok |= model_deny[h][t] == seen_deny[Window][t];
       end
       if (!eligible_ok)
-        fail($sformatf("tenant %0d eligible %0b, the model disagrees for %0d cycles", t,
-                       seen_eligible[Window][t], 2 * Window + 1));
+        fail($sformatf(
+             "tenant %0d eligible %0b, the model disagrees for %0d cycles",
+             t,
+             seen_eligible[Window][t],
+             2 * Window + 1
+             ));
       if (!deny_ok)
-        fail($sformatf("tenant %0d deny %0b, the model disagrees for %0d cycles", t,
-                       seen_deny[Window][t], 2 * Window + 1));
+        fail($sformatf(
+             "tenant %0d deny %0b, the model disagrees for %0d cycles",
+             t,
+             seen_deny[Window][t],
+             2 * Window + 1
+             ));
       if (!seen_eligible[Window][t]) ineligible_seen++;
       if (seen_deny[Window][t]) deny_seen++;
     end
@@ -352,8 +379,8 @@ module tb_pls_reg;
     if (budget_off.eligible !== '1 || budget_off.deny !== '0)
       fail("the build without the regulator blocked or denied a tenant");
     for (int b = 0; b < int'(NumBuckets); b++)
-    if (regcfg_off.view_cfg[b] !== '0 || regcfg_off.view_level[b] !== '0)
-      fail("the build without the regulator shows settings or levels");
+      if (regcfg_off.view_cfg[b] !== '0 || regcfg_off.view_level[b] !== '0)
+        fail("the build without the regulator shows settings or levels");
   endtask
 
   // STIMULUS
@@ -383,10 +410,10 @@ module tb_pls_reg;
 
   // One field write of one tenant, taken into the model with the spec's timing
   function automatic void write_field(tenant_t t, bucket_field_e field, logic [31:0] data);
-    regcfg.write_valid <= 1'b1;
+    regcfg.write_valid  <= 1'b1;
     regcfg.write_tenant <= t;
-    regcfg.write_field <= field;
-    regcfg.write_data <= data;
+    regcfg.write_field  <= field;
+    regcfg.write_data   <= data;
     writes++;
     cfg_settle_until[t] = cycle + CfgSettle;
     if (trace_on) $display("cycle %0d tenant %0d write %s %h", cycle, t, field.name(), data);
@@ -443,10 +470,10 @@ module tb_pls_reg;
   function automatic void draw_events();
     tenant_t t;
     int unsigned extra;
-    regcfg.write_valid <= 1'b0;
-    budget.grant_valid <= 1'b0;
-    budget.tenure_valid <= 1'b0;
-    budget.grant_tenant <= tenant_t'($urandom);
+    regcfg.write_valid   <= 1'b0;
+    budget.grant_valid   <= 1'b0;
+    budget.tenure_valid  <= 1'b0;
+    budget.grant_tenant  <= tenant_t'($urandom);
     budget.tenure_tenant <= tenant_t'($urandom);
     budget.tenure_cycles <= qcount_t'($urandom);
     if (!draw_directed() && writes_on && chance(write_pct)) draw_write();
@@ -455,7 +482,7 @@ module tb_pls_reg;
       t = tenant_t'($urandom % tenant_span);
       if (collide) t = collision_tenant(grant_lag);
       if (cycle >= quiet_until[t]) begin
-        budget.grant_valid <= 1'b1;
+        budget.grant_valid  <= 1'b1;
         budget.grant_tenant <= t;
         pending.push_back('{cycle + 1 + grant_lag, 0, t, '0});
         mode_free_from[t] = cycle + ModeSettle;
@@ -468,7 +495,7 @@ module tb_pls_reg;
       if (collide) t = collision_tenant(tenure_lag);
       length = chance(big_tenure_pct) ? qcount_t'($urandom) : qcount_t'(urange(1, tenure_max));
       if (cycle >= quiet_until[t]) begin
-        budget.tenure_valid <= 1'b1;
+        budget.tenure_valid  <= 1'b1;
         budget.tenure_tenant <= t;
         budget.tenure_cycles <= length;
         pending.push_back('{cycle + 1 + tenure_lag, 1, t, length});
@@ -505,14 +532,16 @@ module tb_pls_reg;
       waiting = 1'b0;
       for (int r = 0; r < int'(ShareRequesters); r++)
       if (share_waiting[r] && share_tenant_of[r] == k) waiting = 1'b1;
-      if (waiting && phase[k] == sweep_slot(cycle) && cycle >= share_from && cycle < share_to &&
-          bucket[k][BucketQuiesce].level >= longint'(share_depth) * longint'(Frac))
+      if (waiting && phase[k] == sweep_slot(
+              cycle
+          ) && cycle >= share_from && cycle < share_to &&
+              bucket[k][BucketQuiesce].level >= longint'(share_depth) * longint'(Frac))
         share_capped[k]++;
     end
 
     if (share_holder >= 0 && cycle == share_resume_at) begin
       t = tenant_t'(share_tenant_of[share_holder]);
-      budget.tenure_valid <= 1'b1;
+      budget.tenure_valid  <= 1'b1;
       budget.tenure_tenant <= t;
       budget.tenure_cycles <= qcount_t'(share_length);
       pending.push_back('{cycle + 1 + tenure_lag, 1, t, qcount_t'(share_length)});
@@ -532,7 +561,7 @@ module tb_pls_reg;
     end
     if (oldest < 0) return;
     t = tenant_t'(share_tenant_of[oldest]);
-    budget.grant_valid <= 1'b1;
+    budget.grant_valid  <= 1'b1;
     budget.grant_tenant <= t;
     pending.push_back('{cycle + 1 + grant_lag, 0, t, '0});
     mode_free_from[t] = cycle + ModeSettle;
@@ -591,17 +620,17 @@ module tb_pls_reg;
 
   // Drive one input change from the negedge, the way step() does from the edge
   task automatic quiet_inputs();
-    regcfg.write_valid = 1'b0;
-    budget.grant_valid = 1'b0;
+    regcfg.write_valid  = 1'b0;
+    budget.grant_valid  = 1'b0;
     budget.tenure_valid = 1'b0;
   endtask
 
   task automatic write_now(tenant_t t, bucket_field_e field, logic [31:0] data);
     @(negedge clk);
-    regcfg.write_valid = 1'b1;
+    regcfg.write_valid  = 1'b1;
     regcfg.write_tenant = t;
-    regcfg.write_field = field;
-    regcfg.write_data = data;
+    regcfg.write_field  = field;
+    regcfg.write_data   = data;
     @(negedge clk);
     regcfg.write_valid = 1'b0;
   endtask
@@ -635,8 +664,12 @@ module tb_pls_reg;
         cycles(1);
         if (regcfg.view_level[BucketLock] != previous) begin
           if (regcfg.view_level[BucketLock] != previous + level_t'(rate))
-            fail($sformatf("tenant %0d refilled by %0d, rate %0d", t,
-                           regcfg.view_level[BucketLock] - previous, rate));
+            fail($sformatf(
+                 "tenant %0d refilled by %0d, rate %0d",
+                 t,
+                 regcfg.view_level[BucketLock] - previous,
+                 rate
+                 ));
           changed = cycle;
         end
       end
@@ -646,8 +679,9 @@ module tb_pls_reg;
       phase[t] = sweep_slot(changed + 1);
     end
     for (int t = 0; t < int'(NumTenants); t++)
-    for (int u = 0; u < t; u++)
-    if (phase[t] == phase[u]) fail($sformatf("tenants %0d and %0d refill in the same cycle", u, t));
+      for (int u = 0; u < t; u++)
+        if (phase[t] == phase[u])
+          fail($sformatf("tenants %0d and %0d refill in the same cycle", u, t));
 
     // Lags of a grant and of a charge, on tenant 0 in throttle mode
     write_now('0, FieldMode, 32'h0000_0101);
@@ -681,13 +715,13 @@ module tb_pls_reg;
     regcfg.view_tenant = '0;
     while (near_sweep(0, cycle) || near_sweep(0, cycle + EventLagMax + ViewLag)) cycles(1);
     cycles(ViewLag + 1);
-    previous = regcfg.view_level[kind == 0 ? BucketLock : BucketQuiesce];
+    previous = regcfg.view_level[kind==0?BucketLock : BucketQuiesce];
     @(negedge clk);
     if (kind == 0) begin
-      budget.grant_valid = 1'b1;
+      budget.grant_valid  = 1'b1;
       budget.grant_tenant = '0;
     end else begin
-      budget.tenure_valid = 1'b1;
+      budget.tenure_valid  = 1'b1;
       budget.tenure_tenant = '0;
       budget.tenure_cycles = qcount_t'(3);
     end
@@ -696,12 +730,15 @@ module tb_pls_reg;
     quiet_inputs();
     lag = -1;
     for (int i = 0; i < int'(EventLagMax + ViewLag + 2) && lag < 0; i++) begin
-      if (regcfg.view_level[kind == 0 ? BucketLock : BucketQuiesce] != previous) begin
+      if (regcfg.view_level[kind==0?BucketLock : BucketQuiesce] != previous) begin
         if (previous - regcfg.view_level[kind == 0 ? BucketLock : BucketQuiesce] !=
             (kind == 0 ? level_t'(Frac) : level_t'(3 * Frac)))
-          fail($sformatf("%s charged %0d, expected %0d", kind == 0 ? "grant" : "tenure",
-                         previous - regcfg.view_level[kind == 0 ? BucketLock : BucketQuiesce],
-                         kind == 0 ? Frac : 3 * Frac));
+          fail($sformatf(
+               "%s charged %0d, expected %0d",
+               kind == 0 ? "grant" : "tenure",
+               previous - regcfg.view_level[kind==0?BucketLock : BucketQuiesce],
+               kind == 0 ? Frac : 3 * Frac
+               ));
         lag = int'(cycle - driven);
       end
       if (lag < 0) cycles(1);
@@ -740,16 +777,17 @@ module tb_pls_reg;
   // Out of reset every level is 0 and every bucket is off. A mode written in the
   // first cycle after reset must hold a tenant off until its first refill.
   task automatic first_cycle_access();
-    regcfg.write_valid = 1'b1;
+    regcfg.write_valid  = 1'b1;
     regcfg.write_tenant = tenant_t'(7);
-    regcfg.write_field = FieldMode;
-    regcfg.write_data = 32'h0000_0001;
+    regcfg.write_field  = FieldMode;
+    regcfg.write_data   = 32'h0000_0001;
     @(negedge clk);
     regcfg.write_valid = 1'b0;
     cycles(4);
-    if (budget.eligible[7]) fail("a throttle mode written in the first cycle after reset did not block");
+    if (budget.eligible[7])
+      fail("a throttle mode written in the first cycle after reset did not block");
     for (int t = 0; t < int'(NumTenants); t++)
-    if (t != 7 && !budget.eligible[t]) fail($sformatf("tenant %0d blocked out of reset", t));
+      if (t != 7 && !budget.eligible[t]) fail($sformatf("tenant %0d blocked out of reset", t));
     write_now(tenant_t'(7), FieldMode, '0);
     cycles(4);
   endtask
@@ -789,8 +827,8 @@ module tb_pls_reg;
     int unsigned rate_sum;
     for (int r = 0; r < int'(ShareRequesters); r++) begin
       share_tenant_of[r] = r % ShareTenants;
-      share_waiting[r] = 1'b0;
-      share_ready_at[r] = cycle + urange(0, 200);
+      share_waiting[r]   = 1'b0;
+      share_ready_at[r]  = cycle + urange(0, 200);
     end
     rate_sum = 0;
     for (int k = 0; k < int'(ShareTenants); k++) begin
@@ -799,12 +837,12 @@ module tb_pls_reg;
       directed.push_back('{tenant_t'(k), FieldMode, 32'h0000_0100});
       rate_sum += share_rates[k];
       share_quiesced[k] = 0;
-      share_capped[k] = 0;
+      share_capped[k]   = 0;
     end
     while (directed.size() != 0) cycles(1);
     share_from = cycle + 5000;
-    share_to = share_from + share_window;
-    share_on = 1'b1;
+    share_to   = share_from + share_window;
+    share_on   = 1'b1;
     cycles(5000 + share_window);
     share_on = 1'b0;
 
@@ -823,8 +861,12 @@ module tb_pls_reg;
                share_capped[k]);
       if (measured < (1.0 - ShareTolerance) * expected ||
           measured > (1.0 + ShareTolerance) * expected)
-        fail($sformatf("tenant %0d took %0.2f%% of the quiesced cycles, programmed %0.2f%%", k,
-                       100.0 * measured, 100.0 * expected));
+        fail($sformatf(
+             "tenant %0d took %0.2f%% of the quiesced cycles, programmed %0.2f%%",
+             k,
+             100.0 * measured,
+             100.0 * expected
+             ));
     end
   endtask
 
@@ -847,14 +889,14 @@ module tb_pls_reg;
 
     case (test_name)
       "refill": begin
-        grant_pct = 0;
+        grant_pct  = 0;
         tenure_pct = 0;
-        write_pct = 20;
+        write_pct  = 20;
       end
       "debit": begin
-        grant_pct = 40;
-        tenure_pct = 0;
-        write_pct = 5;
+        grant_pct   = 40;
+        tenure_pct  = 0;
+        write_pct   = 5;
         tenant_span = 8;
       end
       "charge": begin
@@ -865,10 +907,10 @@ module tb_pls_reg;
         tenant_span = 8;
       end
       "eligibility": begin
-        grant_pct = 30;
-        tenure_pct = 20;
-        tenure_max = 40;
-        write_pct = 8;
+        grant_pct   = 30;
+        tenure_pct  = 20;
+        tenure_max  = 40;
+        write_pct   = 8;
         tenant_span = 4;
       end
       "collide": begin
@@ -878,9 +920,9 @@ module tb_pls_reg;
         collide = 1'b1;
       end
       "reprogram": begin
-        grant_pct = 20;
+        grant_pct  = 20;
         tenure_pct = 10;
-        write_pct = 5;
+        write_pct  = 5;
       end
       "share": begin
         void'($value$plusargs("share_depth=%d", share_depth));
@@ -900,8 +942,13 @@ module tb_pls_reg;
       weighted_share();
       if (views_checked == 0) fail("no level was checked");
       if (!failed)
-        $display("RESULT PASS: %0d cycles, %0d grants, %0d tenures, %0d views", cycle, grants,
-                 tenures, views_checked);
+        $display(
+            "RESULT PASS: %0d cycles, %0d grants, %0d tenures, %0d views",
+            cycle,
+            grants,
+            tenures,
+            views_checked
+        );
       $finish;
     end
 
@@ -934,7 +981,8 @@ module tb_pls_reg;
     case (test_name)
       "refill": if (capped_seen == 0) fail("no bucket reached its depth");
       "debit", "charge": if (negative_seen == 0) fail("no level went negative");
-      "eligibility": if (ineligible_seen == 0 || deny_seen == 0) fail("no tenant was throttled and denied");
+      "eligibility":
+      if (ineligible_seen == 0 || deny_seen == 0) fail("no tenant was throttled and denied");
       "collide": if (collisions == 0) fail("no charge met the sweep on its tenant");
       default: ;
     endcase
