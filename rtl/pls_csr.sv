@@ -372,13 +372,37 @@ module pls_csr
   logic failed;
 
   assign failed = !mapped || (pwrite && read_only);
-  assign write = access && pwrite && !failed;
+  assign write  = access && pwrite && !failed;
 
   // REGULATOR WRITES
-  assign regcfg.write_valid = write && window_write;
-  assign regcfg.write_tenant = index_q;
-  assign regcfg.write_field = window_field;
-  assign regcfg.write_data = depth_t'(merge(window_old));
+  // Registered once, so that no path runs from the APB inputs into the
+  // regulator's tables. The setting changes in the cycle after pready, in
+  // time for the view that the next transfer reads.
+  logic          regcfg_valid_q;
+  tenant_t       regcfg_tenant_q;
+  bucket_field_e regcfg_field_q;
+  depth_t        regcfg_data_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      regcfg_valid_q  <= 1'b0;
+      regcfg_tenant_q <= '0;
+      regcfg_field_q  <= FieldLockRate;
+      regcfg_data_q   <= '0;
+    end else begin
+      regcfg_valid_q <= write && window_write;
+      if (write && window_write) begin
+        regcfg_tenant_q <= index_q;
+        regcfg_field_q  <= window_field;
+        regcfg_data_q   <= depth_t'(merge(window_old));
+      end
+    end
+  end
+
+  assign regcfg.write_valid  = regcfg_valid_q;
+  assign regcfg.write_tenant = regcfg_tenant_q;
+  assign regcfg.write_field  = regcfg_field_q;
+  assign regcfg.write_data   = regcfg_data_q;
 
   // APB RESPONSE
   word_t rdata_q;
