@@ -15,6 +15,7 @@ pls_localwd_if.sv
 pls_event_if.sv
 pls_regcfg_if.sv
 pls_far_if.sv
+pls_rmw_access_if.sv
 pls_fifo.sv
 pls_cshim.sv
 pls_ioshim_tgt.sv
@@ -28,6 +29,7 @@ pls_quiesce_seq.sv
 pls_quiesce_local.sv
 pls_quiesce.sv
 pls_rmw_lanes.sv
+pls_rmw_access.sv
 pls_rmw.sv
 pls_ras.sv
 pls_ram_1r1w.sv

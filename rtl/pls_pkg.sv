@@ -300,6 +300,14 @@ package pls_pkg;
     operand_t    result;
   } lock_done_t;
 
+  // Kinds of executor access, the upper bits of an access tag's slot
+  typedef enum logic [1:0] {
+    AccRead    = 2'd0,
+    AccWrite   = 2'd1,
+    AccConfirm = 2'd2,  // zero-length read behind an MMIO write
+    AccPoison  = 2'd3
+  } access_e;
+
   // SEQUENCER PHASES
   typedef enum logic [2:0] {
     PhaseIdle  = 3'd0,

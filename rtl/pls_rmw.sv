@@ -20,23 +20,7 @@ module pls_rmw
     pls_chan_if.rx fb_din   // fab_data_t
 );
 
-  // ACCESS TAGS
-  // A tag is the operation's generation followed by the access kind and the
-  // line of the pair, so every access of one operation has its own tag.
-  typedef enum logic [1:0] {
-    AccRead    = 2'd0,
-    AccWrite   = 2'd1,
-    AccConfirm = 2'd2,  // zero-length read behind an MMIO write
-    AccPoison  = 2'd3
-  } access_e;
-
-  localparam int unsigned SlotW = 3;
-  localparam int unsigned NumSlots = 1 << SlotW;
-  localparam int unsigned GenW = TagW - SlotW;
-
-  typedef logic [SlotW-1:0] slot_t;
-  typedef logic [GenW-1:0] gen_t;
-
+  // STATES
   typedef enum logic [2:0] {
     StIdle   = 3'd0,
     StRead   = 3'd1,  // reads issued, waiting for data
@@ -47,10 +31,6 @@ module pls_rmw
     StUnlock = 3'd6,
     StResult = 3'd7   // outcome to the intake, held for Resume on a debt
   } state_e;
-
-  function automatic slot_t slot_of(access_e kind, logic line);
-    return {kind, line};
-  endfunction
 
   function automatic logic [OperandBytes-1:0] size_bytes(amo_size_e size);
     unique case (size)
@@ -72,60 +52,15 @@ module pls_rmw
     return mask;
   endfunction
 
-  // Every request carries the address of the operand's first byte in its line
-  function automatic fab_req_t make_req(access_e kind, mem_attr_e attr, paddr_t addr,
-                                        line_be_t operand_be, line_t data, tag_t tag, node_t src,
-                                        tenant_t tenant);
-    fab_req_t req;
-    logic cacheable;
-    cacheable = attr == AttrWriteBack;
-    req = '0;
-    req.attr = attr;
-    req.attr_hi = attr;
-    req.addr = addr;
-    req.src = src;
-    req.tag = tag;
-    req.tenant = tenant;
-    unique case (kind)
-      AccRead: begin
-        req.op = cacheable ? OpReadUnique : OpReadNoSnoop;
-        req.byte_en = cacheable ? '1 : operand_be;
-      end
-      AccWrite: begin
-        req.op = cacheable ? OpWriteUnique : OpWriteNoSnoop;
-        req.byte_en = operand_be;
-        req.data = data;
-      end
-      AccConfirm: begin
-        req.op = OpReadNoSnoop;
-        req.byte_en = '0;
-      end
-      default: begin
-        req.op = OpWriteUnique;
-        req.byte_en = '1;
-        req.poison = 1'b1;
-      end
-    endcase
-    return req;
-  endfunction
-
   // STATE
   state_e state_q;
   state_e state_d;
-  gen_t gen_q;
   logic op_seen_q;  // an operation was started since reset
-  logic [NumSlots-1:0] outstanding_q;
-  logic [NumSlots-1:0] outstanding_d;
-  logic req_valid_q;
-  fab_req_t req_q;
   logic read_todo_q;  // the second read of a pair is still to be issued
   logic todo_line_q;
   logic todo_gated_q;  // an MMIO read, issued only after the other line's read returned clean
   logic committed_q;  // an MMIO read was issued, so an Abort no longer cancels
   logic expired_q;  // an MMIO access expired
-  logic timed_q;  // an MMIO access is being timed
-  slot_t timed_slot_q;
-  timer_t access_count_q;
   logic [1:0] read_wait_q;
   logic [1:0] read_wait_d;
   logic second_q;  // the write in flight is the second of a pair
@@ -135,7 +70,6 @@ module pls_rmw
   logic write_q;
   logic unlock_sent_q;
   rsp_status_e status_q;
-  logic [1:0] stray_q;
 
   // Operation, loaded at start
   cluster_t cluster_q;
@@ -154,7 +88,6 @@ module pls_rmw
   logic first1_q;  // line 1 has the lower address and is written first
 
   // Data path
-  operand_t old_q;
   operand_t new_q;
   operand_t result_q;
 
@@ -174,9 +107,6 @@ module pls_rmw
   logic abort_committed_q;
   logic abort_debt_q;
   logic torn_valid_q;
-
-  node_t own_node;
-  assign own_node = node_of(socket_id, AgentRmw);
 
   // MASTER MESSAGES
   // Only the type and epoch of a master message matter here
@@ -278,77 +208,34 @@ module pls_rmw
     assign mmio[l] = attr_q[l] == AttrMmio;
   end
 
-  // COMPLETIONS
-  // Anything whose tag is not outstanding in the current generation is a
-  // completion of an access from before a reset, and is only reported.
-  slot_t rsp_slot;
-  slot_t din_slot;
-  logic rsp_hit;
-  logic din_hit;
-  logic rsp_stray;
-  logic din_stray;
-  logic [NumSlots-1:0] done_vec;
-  logic [AccPoison-1:0][1:0] done_kind;  // done_vec by access kind and line
-  logic din_read;
+  // ACCESS ENGINE
+  pls_rmw_access_if access ();
 
-  // Completions are matched by tag alone, and routing fields are not checked
-  /* verilator lint_off UNUSEDSIGNAL */
-  fab_rsp_t rsp_flit;
-  fab_data_t din_flit;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  assign rsp_flit = fb_rsp.flit;
-  assign din_flit = fb_din.flit;
-  assign fb_rsp.ready = rst_n;
-  assign fb_din.ready = rst_n;
-
-  assign rsp_slot = rsp_flit.tag[SlotW-1:0];
-  assign din_slot = din_flit.tag[SlotW-1:0];
-  assign rsp_hit = fb_rsp.valid && fb_rsp.ready && rsp_flit.tag[TagW-1:SlotW] == gen_q &&
-      outstanding_q[rsp_slot];
-  assign din_hit = fb_din.valid && fb_din.ready && din_flit.tag[TagW-1:SlotW] == gen_q &&
-      outstanding_q[din_slot];
-  assign rsp_stray = fb_rsp.valid && fb_rsp.ready && !rsp_hit;
-  assign din_stray = fb_din.valid && fb_din.ready && !din_hit;
-  assign din_read = din_hit && din_slot[SlotW-1:1] == AccRead;
-
-  always_comb begin
-    done_vec = '0;
-    if (rsp_hit) begin
-      done_vec[rsp_slot] = 1'b1;
-    end
-    if (din_hit) begin
-      done_vec[din_slot] = 1'b1;
-    end
-  end
-
-  // Poison write completions only clear the outstanding set
-  assign done_kind = done_vec[2*AccPoison-1:0];
-
-  // OLD VALUE
-  operand_t read_part;
-  operand_t read_lanes;
-  line_t write_line0;
-  line_t write_line1;
-
-  pls_rmw_lanes u_lanes (
-      .offset     (addr_q[LineOffsetW-1:0]),
-      .from_line1 (din_slot[0]),
-      .read_line  (din_flit.data),
-      .read_part  (read_part),
-      .read_lanes (read_lanes),
-      .new_value  (new_q),
-      .write_line0(write_line0),
-      .write_line1(write_line1)
+  pls_rmw_access u_access (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .socket_id     (socket_id),
+      .access_timeout(access_timeout),
+      .access        (access),
+      .fb_req        (fb_req),
+      .fb_rsp        (fb_rsp),
+      .fb_din        (fb_din)
   );
 
-  always_ff @(posedge clk) begin
-    if (start_fire) begin
-      old_q <= '0;
-    end else if (din_read) begin
-      old_q <= (old_q & ~read_lanes) | (read_part & read_lanes);
-    end
-  end
+  assign access.start = start_fire;
+  assign access.start_issue = start_fire && !start_aborted;
+  assign access.start_line = start_first;
+  assign access.start_attr = start_first ? start_attr1 : start_req.attr;
+  assign access.start_addr = start_first ? {start_line1, {LineOffsetW{1'b0}}} : start_req.addr;
+  assign access.start_be = start_first ? line_be_t'(start_be[LineBytes+:OperandBytes]) :
+      start_be[LineBytes-1:0];
+  assign access.start_tenant = start_req.tenant;
+
+  assign access.line_addr = line_addr;
+  assign access.attr = attr_q;
+  assign access.byte_en = be_q;
+  assign access.tenant = tenant_q;
+  assign access.new_value = new_q;
 
   // ALU STAGE
   operand_t alu_new;
@@ -357,7 +244,7 @@ module pls_rmw
   pls_alu u_alu (
       .op       (amo_q),
       .size     (size_q),
-      .old_value(old_q),
+      .old_value(access.old_value),
       .operand  (operand_q),
       .compare  (compare_q),
       .new_value(alu_new),
@@ -367,12 +254,11 @@ module pls_rmw
   always_ff @(posedge clk) begin
     if (state_q == StAlu) begin
       new_q <= alu_new;
-      result_q <= old_q & size_mask(size_q);
+      result_q <= access.old_value & size_mask(size_q);
     end
   end
 
   // SEQUENCE
-  logic req_free;
   logic load;
   access_e load_kind;
   logic load_line;
@@ -383,7 +269,6 @@ module pls_rmw
   logic first_clean;
   logic skip_read;
   logic issue_read;
-  logic expire_now;
   logic [1:0] read_cleared;
   logic second_d;
   logic [1:0] poison_todo_d;
@@ -395,26 +280,22 @@ module pls_rmw
   logic torn_now;
   logic settled;
 
-  assign req_free = !req_valid_q || fb_req.ready;
   assign cur_line = two_lines_q && (first1_q ^ second_q);
-  assign line_done = (done_kind[AccWrite][cur_line] && !mmio[cur_line]) ||
-      done_kind[AccConfirm][cur_line];
+  assign line_done = (access.write_done[cur_line] && !mmio[cur_line]) ||
+      access.confirm_done[cur_line];
   assign abort_stop = abort_pending_q && !committed_q;
 
   // A gated read is dropped when the first read came back poisoned or expired
   assign first_clean = !read_wait_q[!todo_line_q];
   assign skip_read = state_q == StRead && read_todo_q && todo_gated_q && !abort_stop &&
       first_clean && (poison_q || expired_q);
-  assign issue_read = state_q == StRead && read_todo_q && req_free && !abort_stop &&
+  assign issue_read = state_q == StRead && read_todo_q && access.req_free && !abort_stop &&
       (!todo_gated_q || first_clean) && !skip_read;
 
   always_comb begin
-    read_cleared = done_kind[AccRead];
+    read_cleared = access.read_done | access.read_expired;
     if (skip_read) begin
       read_cleared[todo_line_q] = 1'b1;
-    end
-    if (expire_now && timed_slot_q[SlotW-1:1] == AccRead) begin
-      read_cleared[timed_slot_q[0]] = 1'b1;
     end
   end
 
@@ -458,7 +339,7 @@ module pls_rmw
           read_todo_d = 1'b0;
         end
         if (abort_stop) begin
-          if (outstanding_q == '0 && !req_valid_q) begin
+          if (access.quiet) begin
             go_result = 1'b1;
             result_status = RspFaultAbort;
           end
@@ -492,11 +373,11 @@ module pls_rmw
       // The second line is written only after the first has completed, so an
       // Abort between them leaves exactly one line written.
       StWrite: begin
-        if (expire_now) begin
+        if (access.expire) begin
           state_d = StUnlock;
           result_status = RspError;
         end
-        if (done_kind[AccWrite][cur_line] && mmio[cur_line]) begin
+        if (access.write_done[cur_line] && mmio[cur_line]) begin
           load = 1'b1;
           load_kind = AccConfirm;
           load_line = cur_line;
@@ -519,13 +400,13 @@ module pls_rmw
       end
 
       StPoison: begin
-        if (poison_todo_q != '0 && req_free) begin
+        if (poison_todo_q != '0 && access.req_free) begin
           load = 1'b1;
           load_kind = AccPoison;
           load_line = !poison_todo_q[0];
           poison_todo_d[load_line] = 1'b0;
         end
-        if (poison_todo_q == '0 && outstanding_q == '0 && !req_valid_q) begin
+        if (poison_todo_q == '0 && access.quiet) begin
           go_result = 1'b1;
           result_status = RspFaultPoison;
           torn_now = 1'b1;
@@ -552,76 +433,15 @@ module pls_rmw
     end
   end
 
-  // REQUEST REGISTER
-  fab_req_t load_req;
-  fab_req_t first_req;
-  tag_t start_tag;
-  tag_t load_tag;
-
-  assign start_tag = {gen_q + gen_t'(1), slot_of(AccRead, start_first)};
-  assign load_tag = {gen_q, slot_of(load_kind, load_line)};
-  assign first_req = make_req(
-      AccRead,
-      start_first ? start_attr1 : start_req.attr,
-      start_first ? {start_line1, {LineOffsetW{1'b0}}} : start_req.addr,
-      start_first ? line_be_t'(start_be[LineBytes+:OperandBytes]) : start_be[LineBytes-1:0],
-      '0,
-      start_tag,
-      own_node,
-      start_req.tenant
-  );
-  assign load_req = make_req(
-      load_kind,
-      attr_q[load_line],
-      line_addr[load_line],
-      be_q[load_line],
-      load_line ? write_line1 : write_line0,
-      load_tag,
-      own_node,
-      tenant_q
-  );
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      req_valid_q <= 1'b0;
-    end else if (start_fire && !start_aborted) begin
-      req_valid_q <= 1'b1;
-    end else if (load) begin
-      req_valid_q <= 1'b1;
-    end else if (fb_req.ready) begin
-      req_valid_q <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (start_fire) begin
-      req_q <= first_req;
-    end else if (load) begin
-      req_q <= load_req;
-    end
-  end
-
-  assign fb_req.valid = req_valid_q;
-  assign fb_req.flit  = req_q;
-
-  // OUTSTANDING ACCESSES
-  always_comb begin
-    outstanding_d = outstanding_q & ~done_vec;
-    if (expire_now) begin
-      outstanding_d[timed_slot_q] = 1'b0;
-    end
-    if (req_valid_q && fb_req.ready) begin
-      outstanding_d[req_q.tag[SlotW-1:0]] = 1'b1;
-    end
-  end
+  assign access.load = load;
+  assign access.load_kind = load_kind;
+  assign access.load_line = load_line;
 
   // CONTROL REGISTERS
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       state_q <= StIdle;
-      gen_q <= '0;
       op_seen_q <= 1'b0;
-      outstanding_q <= '0;
       read_todo_q <= 1'b0;
       todo_line_q <= 1'b0;
       todo_gated_q <= 1'b0;
@@ -635,18 +455,14 @@ module pls_rmw
       write_q <= 1'b0;
       unlock_sent_q <= 1'b0;
       status_q <= RspOk;
-      stray_q <= '0;
     end else begin
       state_q <= state_d;
-      outstanding_q <= outstanding_d;
       read_todo_q <= read_todo_d;
       second_q <= second_d;
       poison_todo_q <= poison_todo_d;
       status_q <= result_status;
-      stray_q <= {din_stray, rsp_stray};
 
       if (start_fire) begin
-        gen_q <= gen_q + gen_t'(1);
         op_seen_q <= 1'b1;
         read_wait_q <= start_aborted ? 2'b00 : {start_two_lines, 1'b1};
         poison_q <= 1'b0;
@@ -659,11 +475,10 @@ module pls_rmw
       end else begin
         read_wait_q <= read_wait_d;
 
-        // A read answered without data is handled as a poisoned read
-        if ((din_read && din_flit.poison) || (rsp_hit && rsp_slot[SlotW-1:1] == AccRead)) begin
+        if (access.read_poison) begin
           poison_q <= 1'b1;
         end
-        if (din_hit && din_flit.debt) begin
+        if (access.debt) begin
           debt_q <= 1'b1;
         end
         if (unlock_fire) begin
@@ -672,7 +487,7 @@ module pls_rmw
         if (load && load_kind == AccRead && mmio[load_line]) begin
           committed_q <= 1'b1;
         end
-        if (expire_now) begin
+        if (access.expire) begin
           expired_q <= 1'b1;
         end
       end
@@ -680,52 +495,6 @@ module pls_rmw
       if (state_q == StAlu) begin
         write_q <= alu_write;
       end
-    end
-  end
-
-  // ACCESS TIMER
-  // At most one MMIO access is outstanding at a time, so one timer covers
-  // them. An expired access is dropped from the outstanding set, and its
-  // late completion is stray.
-  logic   issue_fire;
-  logic   expired_pulse_q;
-  paddr_t expired_addr_q;
-
-  assign issue_fire = req_valid_q && fb_req.ready;
-  assign expire_now = timed_q && outstanding_q[timed_slot_q] && !done_vec[timed_slot_q] &&
-      access_count_q >= access_timeout;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      timed_q <= 1'b0;
-      access_count_q <= '0;
-    end else if (issue_fire && req_q.attr == AttrMmio) begin
-      timed_q <= 1'b1;
-      access_count_q <= timer_t'(1);
-    end else if (timed_q && !outstanding_q[timed_slot_q]) begin
-      timed_q <= 1'b0;
-    end else if (timed_q && access_count_q != '1) begin
-      access_count_q <= access_count_q + timer_t'(1);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (issue_fire && req_q.attr == AttrMmio) begin
-      timed_slot_q <= req_q.tag[SlotW-1:0];
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      expired_pulse_q <= 1'b0;
-    end else begin
-      expired_pulse_q <= expire_now;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (expire_now) begin
-      expired_addr_q <= line_addr[timed_slot_q[0]];
     end
   end
 
@@ -866,17 +635,17 @@ module pls_rmw
     end
   end
 
-  assign events.rmw_stray = stray_q;
+  assign events.rmw_stray = access.stray;
 
   // HOLDER STATE
-  assign holder.access_idle = outstanding_q == '0 && !req_valid_q;
+  assign holder.access_idle = access.quiet;
   assign holder.idle = state_q == StIdle;
   assign holder.abort_done = abort_done_q;
   assign holder.abort_epoch = abort_epoch_q;
   assign holder.abort_committed = abort_committed_q;
   assign holder.abort_debt = abort_debt_q;
-  assign holder.expired_valid = expired_pulse_q;
-  assign holder.expired_addr = expired_addr_q;
+  assign holder.expired_valid = access.expired_valid;
+  assign holder.expired_addr = access.expired_addr;
   assign holder.torn_valid = torn_valid_q;
   assign holder.torn_addr0 = line_addr[0];
   assign holder.torn_addr1 = line_addr[1];

@@ -248,8 +248,8 @@ bind pls_rmw pls_rmw_chk u_chk (
     .rsp_ready  (fb_rsp.ready),
     .din_valid  (fb_din.valid),
     .din_ready  (fb_din.ready),
-    .din_debt   (din_flit.debt),
-    .din_hit    (din_hit),
+    .din_debt   (fb_din.flit.debt),
+    .din_hit    (u_access.din_hit),
     .stray      (events.rmw_stray),
-    .outstanding(outstanding_q)
+    .outstanding(u_access.outstanding_q)
 );
