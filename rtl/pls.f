@@ -2,6 +2,7 @@ pls_pkg.sv
 pls_csr_map_pkg.sv
 pls_reg_pkg.sv
 pls_far_pkg.sv
+pls_intake_pkg.sv
 pls_chan_if.sv
 pls_stop_if.sv
 pls_msg_rx_if.sv
@@ -16,10 +17,12 @@ pls_event_if.sv
 pls_regcfg_if.sv
 pls_far_if.sv
 pls_rmw_access_if.sv
+pls_intake_front_if.sv
 pls_fifo.sv
 pls_cshim.sv
 pls_ioshim_tgt.sv
 pls_ioshim.sv
+pls_intake_front.sv
 pls_intake.sv
 pls_xmsg_tx.sv
 pls_xmsg_rx.sv
