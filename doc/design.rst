@@ -37,6 +37,14 @@ Unit boundaries
    * - ``pls_exec_if``
      - intake and executor
      - the granted operation and its outcome
+   * - ``pls_intake_front_if``
+     - intake front end and lock table
+     - busy entries, accepted requests, the classify stage (cluster, payload,
+       class, status) and the policy events
+   * - ``pls_rmw_access_if``
+     - executor sequencing and its access engine
+     - the first read and later accesses by kind and line, the operation's
+       lines, and completions, expiry, poison, debt and the old value
    * - ``pls_holder_if``
      - executor, local stop controller and recovery
      - executor idle, abort answer with committed, torn split write,
@@ -122,6 +130,13 @@ changes. ``LockReq`` leaves through a 16-place queue of cluster numbers in
 acceptance order, and the 64 policy counters share one saturating incrementer a
 stage after the classification.
 
+The request pick, the classify stage, the policy lookup and the policy events
+are in ``pls_intake_front``. ``pls_intake`` instantiates it and holds the entry
+table, the payload RAM, the ``LockReq`` queue and sender, the decode of master
+messages and the executor launch. The classify stage's registers stay in the
+front end and reach the table through ``pls_intake_front_if``, so the split adds
+no stage.
+
 Entries move through Free, Classify, Send, Wait, Selected, Granted, Exec and
 Respond. A granted entry is read from the RAM and offered to the executor from
 the RAM's output register. An abort or a master restart that reaches a granted
@@ -140,11 +155,17 @@ Executor and ALU
 ----------------
 
 ``pls_rmw`` is one state machine (Idle, Read, Alu, Issue, Write, Poison, Unlock,
-Result) with one request register towards the fabric and an 8-bit set of
-outstanding accesses. Its tag is a 3-bit generation, one per operation, followed
-by the access kind and the line, so a completion of an earlier operation is
-recognised and dropped. ``pls_rmw_lanes`` places the operand's bytes across the
-two lines for both the read and the write.
+Result). It holds the operation's registers, the ALU stage, the abort and
+release handling, ``Unlock`` and the outcome. The fabric side is in
+``pls_rmw_access``, behind ``pls_rmw_access_if``: one request register towards
+the fabric, an 8-bit set of outstanding accesses, completion matching, the
+stray reports and the MMIO access timer. The state machine hands it the first
+read in the cycle the operation is accepted and each later access by kind and
+line, and it reports completions per kind and line. A tag is a 3-bit
+generation, one per operation, followed by the access kind and the line, so a
+completion of an earlier operation is recognised and dropped.
+``pls_rmw_lanes``, inside the access engine, places the operand's bytes across
+the two lines for both the read and the write.
 
 ``pls_alu`` is combinational and takes one full stage with registers on both
 sides in the executor. The add is one 128-bit ``+`` masked to the size after the
@@ -422,6 +443,14 @@ and field positions come from the generated map package, while the decode and
 the reset values are written by hand. Timers, lock policies, the interrupt, the
 error log and the 30 global counters are flops.
 
+A write to a regulator setting (a rate, a depth or the modes of the tenant
+window) is registered once in ``pls_csr`` before it goes to ``pls_reg``, so no
+path runs from the APB inputs through the decode into the regulator's tables.
+The setting changes in the cycle after ``pready``, and a new mode reaches
+eligibility and deny two cycles after ``pready``. The earliest next transfer
+has its first access cycle one cycle after the change, and the view it reads
+was registered from the changed setting, so it reads back the written value.
+
 The per-tenant counters (granted, denied, trapped, counted and the 64-bit
 quiesced cycles) sit in ``pls_ram_1r1w``. Each kind has its own pair of arrays,
 because several kinds can count in one cycle. An event reads its count in the
@@ -455,10 +484,10 @@ tenant reads as zero.
      - flops
      - arrays
    * - ``pls_reg``
-     - 10,014
+     - 10,206
      - none
    * - ``pls_csr``
-     - 2,722, of which 384 are the arrays' read registers
+     - 2,776, of which 384 are the arrays' read registers
      - eight of 64 x 32 bits and two of 64 x 64 bits
 
 The flop counts are the flop bits under each instance in the RTLIL that
