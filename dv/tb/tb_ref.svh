@@ -763,6 +763,7 @@ class tb_ref;
 
   function void on_tx(int unsigned source, int unsigned destination, link_flit_t flit);
     if (!flit.msg_valid) return;
+    count_sent(source, destination, flit);
     if (flit.msg.src != socket_t'(source))
       env.error($sformatf("message from socket %0d names source %0d", source, flit.msg.src));
     // A session starts at Init or InitAck, and an Init is taken whatever its number.
@@ -797,6 +798,7 @@ class tb_ref;
     end
     if (int'(flit.seq) != rx_next[source][destination]) return;
     rx_next[source][destination] = (rx_next[source][destination] + 1) % 256;
+    count_delivered(source, destination, flit);
     message_delivered(source, destination, flit.msg);
   endfunction
 
@@ -1307,6 +1309,7 @@ class tb_ref;
 
   // RESET OF ONE SOCKET
   function void socket_reset(int unsigned socket);
+    clear_counts(socket);
     link_reset(socket);
     socket_stopped[socket] = 1'b1;
     socket_stop_start[socket] = env.cycle;
@@ -1350,6 +1353,57 @@ class tb_ref;
       open_epoch = -1;
       foreach (link_open[i]) link_open[i] = 1'b0;
     end
+  endfunction
+
+  // EVENT COUNTS SEEN ON THE LINKS
+  // A sender reports a replay once per round, and a receiver reports every
+  // replayed message that it delivers in sequence. Init and InitAck restart a
+  // link rather than replay it, so they are left out.
+  int unsigned replay_rounds[MaxSockets][MaxSockets];  // by sender, then receiver
+  int unsigned replays_delivered[MaxSockets][MaxSockets];  // by sender, then receiver
+  bit round_open[MaxSockets][MaxSockets];
+  seq_t round_seq[MaxSockets][MaxSockets];
+  int unsigned seq_stale = 0;  // sequencer messages of an epoch the master has closed
+  int unsigned stale_denies = 0;  // LockReqs of answered requests that the master will deny
+
+  function bit restarts_link(lock_msg_t msg);
+    return msg.mtype inside {MsgInit, MsgInitAck};
+  endfunction
+
+  function void count_sent(int unsigned source, int unsigned destination, link_flit_t flit);
+    if (flit.replayed && !restarts_link(flit.msg) &&
+        !(round_open[source][destination] && flit.seq == round_seq[source][destination] + 1'b1))
+      replay_rounds[source][destination]++;
+    round_open[source][destination] = flit.replayed;
+    round_seq[source][destination] = flit.seq;
+  endfunction
+
+  // The master closes an epoch a few cycles before its Resume shows on the
+  // links, so a sequencer message delivered in those cycles is counted open here.
+  function void count_delivered(int unsigned source, int unsigned destination, link_flit_t flit);
+    if (flit.replayed && !restarts_link(flit.msg)) replays_delivered[source][destination]++;
+    if (destination == master() && flit.msg.mtype == MsgLockReq && stale_allowed[source] &&
+        !active.exists(int'(flit.msg.requester)) && frozen_deny[flit.msg.tenant] &&
+        frozen_tokens[flit.msg.tenant] <= 0)
+      stale_denies++;
+    if (destination != master() ||
+        !(flit.msg.mtype inside {MsgStopAck, MsgUnlock, MsgFlushAck, MsgAbortAck}))
+      return;
+    if (open_epoch != int'(flit.msg.epoch)) seq_stale++;
+  endfunction
+
+  function int unsigned replay_reports(int unsigned socket, int unsigned peer);
+    return replay_rounds[socket][peer] + replays_delivered[peer][socket];
+  endfunction
+
+  // A copy's counters start from zero at its reset.
+  function void clear_counts(int unsigned socket);
+    for (int i = 0; i < MaxSockets; i++) begin
+      replay_rounds[socket][i] = 0;
+      replays_delivered[i][socket] = 0;
+      round_open[socket][i] = 1'b0;
+    end
+    if (socket == master()) seq_stale = 0;
   endfunction
 
   // END OF TEST
