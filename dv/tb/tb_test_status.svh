@@ -8,6 +8,7 @@ class tb_test_status;
   // Counter values each copy must hold. A name that is absent reads zero.
   int unsigned expected[MaxSockets][string];
   bit ignored[MaxSockets][string];  // counts the stimulus does not fix
+  bit from_model[MaxSockets][string];  // counts taken from the links at each check
   logic [1:0] irq_enable[MaxSockets];
 
   localparam int DontCare = -2;
@@ -32,9 +33,11 @@ class tb_test_status;
       "status_peer_restart": test.peer_restart();
       "status_link_down": test.link_down();
       "status_stale": test.stale();
+      "status_stale_intake": test.stale_intake();
       "status_local_watchdog": test.local_watchdog(1'b0);
       "status_late_resume": test.local_watchdog(1'b1);
       "status_late_stop_ack": test.late_stop_ack();
+      "status_stale_stop_ack": test.stale_stop_ack();
       "status_far": test.far_statuses();
       default: base.env.error($sformatf("unknown status test %s", base.cfg.test_name));
     endcase
@@ -85,6 +88,7 @@ class tb_test_status;
         "UNEXPECTED_LOCAL",
         "STRAY_COMPLETIONS"
     };
+    for (int n = 0; n < MaxSockets; n++) names.push_back($sformatf("REPLAY_COUNT[%0d]", n));
     for (int n = 0; n < MaxSockets; n++) names.push_back($sformatf("LINK_DOWN_COUNT[%0d]", n));
     for (int n = 0; n < NumHomeSlices; n++) names.push_back($sformatf("FAR_SLICE_COUNT[%0d]", n));
     for (int n = 0; n <= int'(RspUnsupported); n++)
@@ -95,12 +99,36 @@ class tb_test_status;
     return expected[socket].exists(name) ? expected[socket][name] : 0;
   endfunction
 
+  // Replay reports and stale sequencer messages as the model saw them on the
+  // links, unless the test fixed them itself
+  function void expect_link_counts();
+    for (int s = 0; s < cfg.num_sockets; s++)
+    for (int n = 0; n < cfg.num_sockets; n++)
+    if (n != s) expect_from_model(s, $sformatf("REPLAY_COUNT[%0d]", n), env.model.replay_reports(s, n));
+    expect_from_model(cfg.master, "STALE_SEQ", env.model.seq_stale);
+  endfunction
+
+  function void expect_from_model(int unsigned socket, string name, int unsigned count);
+    if (expected[socket].exists(name) && !from_model[socket].exists(name)) return;
+    expected[socket][name] = count;
+    from_model[socket][name] = 1'b1;
+  endfunction
+
   // Each counter is read twice, so a count that a read clears shows as well.
   task check_counters(string what);
     string names[$];
     logic [31:0] first;
     logic [31:0] second;
     counter_names(names);
+    expect_link_counts();
+    for (int s = 0; s < cfg.num_sockets; s++) begin
+      string moved;
+      moved = "";
+      foreach (names[i])
+      if (expected_count(s, names[i]) != 0)
+        moved = {moved, $sformatf(" %s=%0d", names[i], expected_count(s, names[i]))};
+      $display("%s: socket %0d expects%s", what, s, moved == "" ? " every counter at zero" : moved);
+    end
     for (int s = 0; s < cfg.num_sockets; s++)
     foreach (names[i]) begin
       read_reg(s, names[i], first);
@@ -376,6 +404,108 @@ class tb_test_status;
                                  what);
   endtask
 
+  function bit stop_ack_at_master(int unsigned source, int epoch);
+    virtual tb_socket_if v;
+    v = env.vif[cfg.master];
+    return v.link_rx_valid[source] && v.link_rx_flit[source].msg_valid &&
+        v.link_rx_flit[source].msg.mtype == MsgStopAck &&
+        v.link_rx_flit[source].msg.epoch == epoch_t'(epoch);
+  endfunction
+
+  // The stuck home slice of one socket acknowledges the stop only after that
+  // socket has answered the Abort, so its StopAck follows its AbortAck and
+  // reaches the master after the Resume has left. Every link takes 100 cycles,
+  // so the StopAck arrives about 60 cycles before the Resume reaches the socket.
+  task stale_stop_ack();
+    localparam int unsigned ReleaseDelay = 40;
+    localparam int unsigned EdgeMargin = 16;
+    string what;
+    tb_cluster requester;
+    int unsigned victim;
+    int epoch;
+    int holder;
+    int unsigned stale;
+    int unsigned unexpected;
+    longint delivered[$];
+    longint closed_at;
+    bit watching;
+    logic [1:0] irq_status[MaxSockets];
+    logic [1:0] irq_mask[MaxSockets];
+    what = "StopAck after the Resume";
+    victim = base.non_master(0);
+    requester = env.clusters[base.non_master(1)][3];
+    foreach (cfg.link_latency_fixed[i, j]) cfg.link_latency_fixed[i][j] = 100;
+    prepare();
+
+    env.homes[victim][1].refuse_stop = 1'b1;
+    requester.push_locked(base.locked(tb_mem_addr(RegionUncached, requester.socket, 6, 0),
+                                      AttrUncached, AmoAdd, Size8, 128'h17, '0));
+    epoch = -1;
+    while (epoch < 0 && !env.finished) begin
+      env.wait_cycles(1);
+      epoch = env.model.open_epoch;
+    end
+
+    watching = 1'b1;
+    fork
+      while (watching && !env.finished) begin
+        env.wait_cycles(1);
+        if (stop_ack_at_master(victim, epoch)) delivered.push_back(env.cycle);
+      end
+    join_none
+
+    // Release the home once the socket's AbortAck has left
+    while (!(env.model.abort_ack_msg.exists(epoch) && env.model.abort_ack_msg[epoch].exists(victim))
+           && !env.finished)
+      env.wait_cycles(1);
+    env.wait_cycles(ReleaseDelay);
+    env.homes[victim][1].refuse_stop = 1'b0;
+    base.wait_locks(requester, 1, 20000);
+    base.recovery.wait_resume(epoch);
+    env.wait_cycles(400);
+    watching = 1'b0;
+    if (requester.last_lock_rsp.status != RspFaultAbort)
+      env.error($sformatf("%s: the lock was answered %s, expected RspFaultAbort", what,
+                          requester.last_lock_rsp.status.name()));
+    base.recovery.expect_abort(epoch, CauseStopTimeout, what);
+    if (!env.model.resume_time.exists(epoch) || !env.model.abort_time.exists(epoch)) return;
+
+    // Deliveries near the Resume could fall on either side of the epoch's close.
+    closed_at = env.model.resume_time[epoch];
+    stale = 0;
+    unexpected = 0;
+    foreach (delivered[i]) begin
+      if (delivered[i] > closed_at - EdgeMargin && delivered[i] <= closed_at + EdgeMargin)
+        env.error($sformatf("%s: StopAck %0d delivered at %0d, too close to the Resume at %0d",
+                            what, epoch, delivered[i], closed_at));
+      else if (delivered[i] > closed_at) stale++;
+      else if (delivered[i] > env.model.abort_time[epoch]) unexpected++;
+    end
+    $display("%s: StopAck %0d delivered at %p, Abort left at %0d, Resume at %0d", what, epoch,
+             delivered, env.model.abort_time[epoch], closed_at);
+    if (stale == 0)
+      env.error($sformatf("%s: no StopAck of socket %0d reached the master after the Resume", what,
+                          victim));
+    if (env.model.seq_stale != stale)
+      env.error($sformatf("%s: the model counted %0d stale sequencer messages, the link shows %0d",
+                          what, env.model.seq_stale, stale));
+    expected[cfg.master]["UNEXPECTED_SEQ"] = unexpected;
+    expect_aborts();
+
+    // The socket's AbortAck left before its home acknowledged, so it names that home.
+    holder = holder_of(epoch);
+    for (int s = 0; s < cfg.num_sockets; s++) begin
+      if (s == cfg.master)
+        check_log(s, CauseStopTimeout, epoch, holder, AgentHomeBase + 1, victim, 0, DontCare, what);
+      else check_log(s, CauseStopTimeout, epoch, holder, NoAgent, DontCare, 0, 0, what);
+      irq_status[s] = 2'b01;
+      irq_mask[s] = 2'b11;
+    end
+    check_all(what, irq_status, irq_mask);
+    base.recovery.expect_lock_ok(requester, tb_mem_addr(RegionUncached, requester.socket, 7, 0),
+                                 what);
+  endtask
+
   // A posted write forwarded by the flush never completes
   task flush_timeout();
     string what;
@@ -544,7 +674,7 @@ class tb_test_status;
     expect_aborts();
     irq_enable[target] = 2'b00;
 
-    // The reset copy may have taken the Abort new_value its reset, and how a copy
+    // The reset copy may have taken the Abort after its reset, and how a copy
     // stopped since its reset counts an Abort is not fixed, so its stale and
     // unexpected counts and its log are only printed.
     ignored[target]["STALE_LOCAL"] = 1'b1;
@@ -587,8 +717,8 @@ class tb_test_status;
     requester.push_locked(base.locked(tb_mem_addr(RegionUncached, socket, 9, 0), AttrUncached,
                                       AmoAdd, Size8, 128'h31, '0));
 
-    // The Init sent new_value the drop marks the end going down. The cut ends
-    // old_value that Init is replayed, so the link goes down exactly once.
+    // The Init sent after the drop marks the end going down. The cut ends
+    // before that Init is replayed, so the link goes down exactly once.
     init_seen = 1'b0;
     waited = 0;
     while (!init_seen && waited < 30000 && !env.finished) begin
@@ -606,7 +736,7 @@ class tb_test_status;
                           socket));
       return;
     end
-    $display("%s: socket %0d sent Init %0d cycles new_value the cut", what, socket, waited);
+    $display("%s: socket %0d sent Init %0d cycles after the cut", what, socket, waited);
 
     base.wait_locks(requester, 1, 20000);
     if (requester.last_lock_rsp.status != RspFaultAbort)
@@ -769,6 +899,147 @@ class tb_test_status;
     ignored[cfg.master][$sformatf("LINK_DOWN_COUNT[%0d]", socket)] = 1'b1;
     check_counters(what);
   endtask
+
+  // One cluster's LockReq waits unacknowledged while the socket's link to the
+  // master is cut both ways. The end goes down at the link timeout after its
+  // last replay, and the cadence of the replays tells that cycle. Fifteen more
+  // clusters then ask, one per cycle, so that their LockReqs reach the
+  // messenger from 7 cycles before the drop to 7 after it. One taken in the
+  // cycle of the drop or just after leaves once the link is back, although the
+  // intake has answered its request. The odd clusters use a tenant in deny mode
+  // with an empty bucket, so the master answers such a LockReq with Deny, and
+  // the others with a stop and a Grant. Each of those finds no entry.
+  task stale_intake();
+    localparam int unsigned DenyTenant = 9;
+    localparam int unsigned Spread = 7;
+    string what;
+    int unsigned socket;
+    int unsigned waited;
+    int unsigned answered;
+    int unsigned replays_to_down;
+    longint pushed_at;
+    longint sent_at;
+    longint drop_at;
+    longint init_at;
+    longint replayed_at[$];
+    bit watching;
+    logic [1:0] irq_status[MaxSockets];
+    logic [1:0] irq_mask[MaxSockets];
+    what = "stale Grant and Deny";
+    socket = base.non_master(0);
+    replays_to_down = reg_reset("LINK_DOWN_REPLAYS");
+    cfg.valid_gap_pct = 0;
+    prepare();
+    base.regs.set_buckets(DenyTenant, 0, 0, 0, 0, 2, 0);
+    env.model.frozen_deny[DenyTenant] = 1'b1;
+    env.model.frozen_tokens[DenyTenant] = 0;
+    env.wait_cycles(10);
+
+    // LockReq, replays and Init of the socket's end, as sent
+    sent_at = -1;
+    init_at = -1;
+    watching = 1'b1;
+    fork
+      while (watching && !env.finished) begin
+        link_flit_t flit;
+        env.wait_cycles(1);
+        flit = env.vif[socket].link_tx_flit_q[cfg.master];
+        if (!env.vif[socket].link_tx_valid_q[cfg.master] || !flit.msg_valid) continue;
+        if (flit.msg.mtype == MsgLockReq && !flit.replayed && sent_at < 0) sent_at = env.cycle;
+        if (flit.msg.mtype == MsgLockReq && flit.replayed) replayed_at.push_back(env.cycle);
+        if (flit.msg.mtype == MsgInit && init_at < 0) init_at = env.cycle;
+      end
+    join_none
+
+    env.model.link_lossy[socket] = 1'b1;
+    env.model.stale_allowed[socket] = 1'b1;
+    cfg.link_cut[socket][cfg.master] = 1'b1;
+    cfg.link_cut[cfg.master][socket] = 1'b1;
+    pushed_at = env.cycle;
+    env.clusters[socket][0].push_locked(stale_lock(socket, 0, 1));
+    waited = 0;
+    while (replayed_at.size() < replays_to_down && waited < 20000 && !env.finished) begin
+      env.wait_cycles(1);
+      waited++;
+    end
+    if (replayed_at.size() < replays_to_down || sent_at < 0) begin
+      env.error($sformatf("%s: %0d replays of the LockReq seen, expected %0d", what,
+                          replayed_at.size(), replays_to_down));
+      return;
+    end
+
+    drop_at = replayed_at[$] + (replayed_at[$] - replayed_at[$-1]);
+    for (int k = 1; k < NumClusters; k++) begin
+      while (env.cycle + (sent_at - pushed_at) < drop_at - Spread + k - 1 && !env.finished)
+        env.wait_cycles(1);
+      env.clusters[socket][k].push_locked(stale_lock(socket, k, k % 2 ? DenyTenant : 1));
+    end
+
+    waited = 0;
+    while (init_at < 0 && waited < 2000 && !env.finished) begin
+      env.wait_cycles(1);
+      waited++;
+    end
+    cfg.link_cut[socket][cfg.master] = 1'b0;
+    cfg.link_cut[cfg.master][socket] = 1'b0;
+    env.model.link_lossy[socket] = 1'b0;
+    $display("%s: LockReq sent at %0d, replays at %p, drop expected at %0d, Init at %0d", what,
+             sent_at, replayed_at, drop_at, init_at);
+    if (init_at < 0) begin
+      env.error($sformatf("%s: socket %0d sent no Init after its last replay", what, socket));
+      watching = 1'b0;
+      return;
+    end
+
+    for (int c = 0; c < NumClusters; c++) begin
+      base.wait_locks(env.clusters[socket][c], 1, 20000);
+      if (env.clusters[socket][c].last_lock_rsp.status != RspFaultAbort)
+        env.error($sformatf("%s: cluster %0d was answered %s, expected RspFaultAbort", what, c,
+                            env.clusters[socket][c].last_lock_rsp.status.name()));
+    end
+    env.wait_cycles(6000);
+    watching = 1'b0;
+    env.model.stale_allowed[socket] = 1'b0;
+    answered = env.model.stale_grant.num() + env.model.stale_denies;
+    $display("%s: %0d LockReqs of answered requests reached the master, %0d granted, %0d denied",
+             what, env.model.stale_lockreqs, env.model.stale_grant.num(), env.model.stale_denies);
+    if (answered == 0)
+      env.error($sformatf("%s: no LockReq of an answered request reached the master", what));
+    if (answered != env.model.stale_lockreqs)
+      env.error($sformatf("%s: %0d stale LockReqs, but %0d Grant and Deny messages expected", what,
+                          env.model.stale_lockreqs, answered));
+    expect_aborts();
+    expected[socket]["STALE_INTAKE"] = answered;
+    expected[socket][$sformatf("LINK_DOWN_COUNT[%0d]", cfg.master)] = 1;
+
+    // The master takes the restored link's Init as a restart of the socket.
+    for (int s = 0; s < cfg.num_sockets; s++) begin
+      irq_mask[s] = 2'b11;
+      irq_status[s] = 2'b00;
+      if (s == socket) begin
+        check_log(s, CauseLinkLoss, DontCare, DontCare, NoAgent, DontCare, DontCare,
+                  replays_to_down - 1, what);
+        irq_status[s] = 2'b11;
+      end else if (s == cfg.master) begin
+        irq_mask[s] = 2'b10;
+      end else begin
+        check_log_empty(s, what);
+      end
+    end
+    check_all(what, irq_status, irq_mask);
+    base.regs.set_buckets(DenyTenant, 0, 0, 0, 0, 0, 0);
+    env.model.frozen_deny[DenyTenant] = 1'b0;
+    base.recovery.expect_lock_ok(env.clusters[socket][3], tb_mem_addr(RegionUncached, socket, 31,
+                                 0), what);
+  endtask
+
+  function fab_req_t stale_lock(int unsigned socket, int unsigned cluster, int unsigned tenant);
+    fab_req_t req;
+    req = base.locked(tb_mem_addr(RegionUncached, socket, 16 + cluster, 0), AttrUncached, AmoAdd,
+                      Size8, 128'h1, '0);
+    req.tenant = tenant_t'(tenant);
+    return req;
+  endfunction
 
   // FAR-ATOMIC STATUS
   // Status of an injected atomic by the specification's rules
