@@ -96,6 +96,50 @@ class tb_test_regs;
     read_reg(socket, name, data);
   endtask
 
+  // TENANT COUNTERS
+  // Grants and quiesced cycles count only on the master. The quiesce count is
+  // taken inside the master and the model's from the links, so each tenure may
+  // differ by a few cycles.
+  task check_tenant_counts(int unsigned socket, int unsigned tenant, string what);
+    logic [31:0] data;
+    logic [31:0] low;
+    logic [31:0] high;
+    longint counted;
+    longint quiesced;
+    int unsigned grants;
+    grants = socket == cfg.master ? env.model.granted[tenant] : 0;
+    quiesced = socket == cfg.master ? env.model.quiesced[tenant] : 0;
+    select_tenant(socket, tenant);
+    read_reg(socket, "TENANT_GRANTED", data);
+    if (data != grants)
+      env.error($sformatf("%s: TENANT_GRANTED of tenant %0d on socket %0d read %0d, expected %0d",
+                          what, tenant, socket, data, grants));
+    read_reg(socket, "TENANT_DENIED", data);
+    if (data != env.model.denied[socket][tenant])
+      env.error($sformatf("%s: TENANT_DENIED of tenant %0d on socket %0d read %0d, expected %0d",
+                          what, tenant, socket, data, env.model.denied[socket][tenant]));
+    read_reg(socket, "TENANT_TRAPPED", data);
+    if (data != env.model.trapped[socket][tenant])
+      env.error($sformatf("%s: TENANT_TRAPPED of tenant %0d on socket %0d read %0d, expected %0d",
+                          what, tenant, socket, data, env.model.trapped[socket][tenant]));
+    read_reg(socket, "TENANT_COUNTED", data);
+    if (data != env.model.counted[socket][tenant])
+      env.error($sformatf("%s: TENANT_COUNTED of tenant %0d on socket %0d read %0d, expected %0d",
+                          what, tenant, socket, data, env.model.counted[socket][tenant]));
+    read_reg(socket, "TENANT_QUIESCED_LO", low);
+    read_reg(socket, "TENANT_QUIESCED_HI", high);
+    counted = longint'({high, low});
+    if (counted < quiesced - 8 * grants || counted > quiesced + 8 * grants)
+      env.error($sformatf("%s: TENANT_QUIESCED of tenant %0d on socket %0d reads %0d, the links show %0d over %0d tenures",
+                          what, tenant, socket, counted, quiesced, grants));
+  endtask
+
+  task check_all_tenant_counts(string what);
+    for (int s = 0; s < cfg.num_sockets; s++)
+      for (int t = 0; t < NumTenants; t++) check_tenant_counts(s, t, what);
+    for (int s = 0; s < cfg.num_sockets; s++) select_tenant(s, 0);
+  endtask
+
   // Policy codes per class, with the model told before the first request sees them
   task set_policy(int unsigned socket, int unsigned tenant, int unsigned uncached,
                   int unsigned split_line, int unsigned split_page);
@@ -369,6 +413,148 @@ class tb_test_regs;
     env.set_traffic(1'b0);
   endtask
 
+  // REFUSED WRITES
+  // Counters, levels, the log and the interrupt are moved off zero first, so
+  // that a refused write that clears a register shows as well as one that sets it.
+  task regs_refused();
+    tb_cluster requester;
+    int unsigned socket;
+    int unsigned master;
+    logic [31:0] data;
+    socket = base.non_master(0);
+    master = cfg.master;
+    requester = env.clusters[socket][4];
+    env.wait_cycles(1200);
+
+    // Tenant 5 counted and trapped on one copy, granted on the master
+    set_policy(socket, 5, PolicyCount, PolicyTrap, PolicyAllow);
+    lock_and_wait(requester, lock_of_class(socket, ClassUncached, 5, 0));
+    lock_and_wait(requester, lock_of_class(socket, ClassSplitLine, 5, 1));
+
+    // A hold timeout fills the log, and the interrupt is enabled on the master only
+    write_reg(master, "IRQ_ENABLE", 32'h3);
+    cfg.rmw_write_latency = 4500;
+    lock_and_wait(requester, lock_of_class(socket, ClassUncached, 6, 2));
+    cfg.rmw_write_latency = 0;
+
+    // Tenant 7 buckets filled to their depth, then left with no refill
+    set_buckets(7, 192, 3, 128, 2, 0, 0);
+    env.wait_cycles(200);
+    set_buckets(7, 0, 3, 0, 2, 0, 0);
+    env.wait_cycles(200);
+
+    if (cfg.far_enable) begin
+      for (int i = 0; i < 3; i++)
+        base.far.inject(base.far.atomic(base.far.far_addr(master, 2, i, 0), AmoAdd, Size8, 128'h1,
+                                        '0));
+      base.far.wait_far_quiet(20000);
+    end
+    env.wait_cycles(200);
+
+    window_read(socket, 5, "TENANT_COUNTED", data);
+    if (data != env.model.counted[socket][5] || data == 0)
+      env.error($sformatf("TENANT_COUNTED of tenant 5 read %0d, expected %0d", data,
+                          env.model.counted[socket][5]));
+    window_read(socket, 5, "TENANT_TRAPPED", data);
+    if (data != env.model.trapped[socket][5] || data == 0)
+      env.error($sformatf("TENANT_TRAPPED of tenant 5 read %0d, expected %0d", data,
+                          env.model.trapped[socket][5]));
+    window_read(master, 7, "LOCK_LEVEL", data);
+    if (data != 32'd192) env.error($sformatf("LOCK_LEVEL of tenant 7 read %0d, expected 192", data));
+    read_reg(master, "QUIESCE_LEVEL", data);
+    if (data != 32'd128)
+      env.error($sformatf("QUIESCE_LEVEL of tenant 7 read %0d, expected 128", data));
+    read_reg(master, "ABORT_HOLD_TIMEOUT", data);
+    if (data != 1 || env.model.aborts_by_cause[int'(CauseHoldTimeout)] != 1)
+      env.error($sformatf("ABORT_HOLD_TIMEOUT read %0d, the links show %0d", data,
+                          env.model.aborts_by_cause[int'(CauseHoldTimeout)]));
+
+    for (int s = 0; s < cfg.num_sockets; s++) begin
+      select_tenant(s, 5);
+      refuse_read_only(s, 1'b0);
+      select_tenant(s, 7);
+      refuse_read_only(s, 1'b1);
+      refuse_unmapped(s);
+      select_tenant(s, 0);
+    end
+  endtask
+
+  // Every register as it reads now, with the window on the selected tenant
+  task snapshot(int unsigned socket, output logic [31:0] values[TbNumRegs]);
+    for (int i = 0; i < TbNumRegs; i++) apb.read_ok(socket, TbRegOffset[i], values[i]);
+  endtask
+
+  task compare_snapshot(int unsigned socket, logic [31:0] values[TbNumRegs], string what);
+    logic [31:0] data;
+    for (int i = 0; i < TbNumRegs; i++) begin
+      apb.read_ok(socket, TbRegOffset[i], data);
+      if (data !== values[i])
+        env.error($sformatf("%s: %s of socket %0d read %h, before %h", what, TbRegName[i], socket,
+                            data, values[i]));
+    end
+  endtask
+
+  // Each read-only register written with all 16 strobe patterns, the data
+  // alternating between its inverse and all ones
+  task refuse_read_only(int unsigned socket, bit window_only);
+    logic [31:0] kept[TbNumRegs];
+    logic [31:0] data;
+    bit error;
+    snapshot(socket, kept);
+    for (int i = 0; i < TbNumRegs; i++) begin
+      if (TbRegAccess[i] != 1) continue;
+      if (window_only && !is_window(i)) continue;
+      for (int strb = 0; strb < 16; strb++) begin
+        apb.write(socket, TbRegOffset[i], strb % 2 ? ~kept[i] : '1, error, 4'(strb));
+        if (!error)
+          env.error($sformatf("write to read-only %s on socket %0d with strobes %b took no PSLVERR",
+                              TbRegName[i], socket, 4'(strb)));
+        apb.read_ok(socket, TbRegOffset[i], data);
+        if (data !== kept[i])
+          env.error($sformatf("read-only %s on socket %0d read %h after a write with strobes %b, before %h",
+                              TbRegName[i], socket, data, 4'(strb), kept[i]));
+      end
+    end
+    compare_snapshot(socket, kept, $sformatf("after the read-only writes, tenant %0d",
+                                               selected(socket)));
+  endtask
+
+  // Addresses between and beyond the registers, and unaligned addresses of
+  // registers that take writes, each with all 16 strobe patterns
+  task refuse_unmapped(int unsigned socket);
+    int unsigned unmapped[17] = '{'h02C, 'h030, 'h03C, 'h04C, 'h064, 'h07C, 'h0B8, 'h0FC, 'h214,
+                                'h21C, 'h258, 'h25C, 'h28C, 'h290, 'h400, 'h800, 'hFFC};
+    logic [31:0] kept[TbNumRegs];
+    logic [31:0] data;
+    bit error;
+    snapshot(socket, kept);
+    foreach (unmapped[k])
+    for (int strb = 0; strb < 16; strb++) begin
+      apb.write(socket, unmapped[k], $urandom, error, 4'(strb));
+      if (!error)
+        env.error($sformatf("write to unmapped %03h on socket %0d with strobes %b took no PSLVERR",
+                            unmapped[k], socket, 4'(strb)));
+    end
+    compare_snapshot(socket, kept, "after the unmapped writes");
+
+    for (int i = 0; i < TbNumRegs; i++) begin
+      if (TbRegAccess[i] == 1) continue;
+      for (int strb = 0; strb < 16; strb++) begin
+        int unsigned address;
+        address = TbRegOffset[i] + 1 + strb % 3;
+        apb.write(socket, address, TbRegAccess[i] == 2 ? '1 : ~kept[i], error, 4'(strb));
+        if (!error)
+          env.error($sformatf("unaligned write at %03h on socket %0d with strobes %b took no PSLVERR",
+                              address, socket, 4'(strb)));
+      end
+      apb.read_ok(socket, TbRegOffset[i], data);
+      if (data !== kept[i])
+        env.error($sformatf("%s of socket %0d read %h after unaligned writes, before %h",
+                            TbRegName[i], socket, data, kept[i]));
+    end
+    compare_snapshot(socket, kept, "after the unaligned writes");
+  endtask
+
   // POLICY
   // Each class under allow, count and trap, then the undefined encoding
   task policy();
@@ -412,6 +598,7 @@ class tb_test_regs;
         env.error($sformatf("TENANT_TRAPPED of tenant %0d read %0d, expected %0d", t, data,
                             env.model.trapped[socket][t]));
     end
+    check_all_tenant_counts("policy");
   endtask
 
   // DENY
@@ -433,6 +620,7 @@ class tb_test_regs;
     env.model.frozen_tokens[20] = 2;
     set_buckets(20, 0, 2, 0, 0, 2, 0);
     env.wait_cycles(10);
+    check_levels(20, "deny, before the locks");
     for (int i = 0; i < 5; i++) begin
       lock_and_wait(victim, lock_of_class(socket, ClassUncached, 20, i));
       lock_and_wait(other, lock_of_class(other.socket, ClassSplitLine, 21, i));
@@ -447,6 +635,22 @@ class tb_test_regs;
     window_read(cfg.master, 20, "TENANT_GRANTED", data);
     if (data != env.model.granted[20])
       env.error($sformatf("TENANT_GRANTED read %0d, expected %0d", data, env.model.granted[20]));
+    check_levels(20, "deny, after the locks");
+    check_all_tenant_counts("deny");
+  endtask
+
+  // A deny-mode lock bucket with no refill holds its tokens left, and a
+  // quiesce bucket in mode off is never charged.
+  task check_levels(int unsigned tenant, string what);
+    logic [31:0] data;
+    window_read(cfg.master, tenant, "LOCK_LEVEL", data);
+    if (data != 32'(64 * env.model.frozen_tokens[tenant]))
+      env.error($sformatf("%s: LOCK_LEVEL of tenant %0d read %0d, expected %0d", what, tenant,
+                          $signed(data), 64 * env.model.frozen_tokens[tenant]));
+    read_reg(cfg.master, "QUIESCE_LEVEL", data);
+    if (data != 0)
+      env.error($sformatf("%s: QUIESCE_LEVEL of tenant %0d read %0d in mode off with no refill",
+                          what, tenant, $signed(data)));
   endtask
 
   // USE CASE 2, WEIGHTED SHARES
@@ -705,7 +909,7 @@ class tb_test_regs;
     cfg.rmw_write_latency = 0;
     env.wait_cycles(100);
     read_reg(master, "ERR_COUNT", count);
-    if (count == 0) env.error("the second error was not counted");
+    if (count != 1) env.error($sformatf("ERR_COUNT read %0d after the second abort, expected 1", count));
     read_reg(master, "ERR_INFO", data);
     if (data[2:0] != CauseHoldTimeout) env.error("a later error replaced the first entry");
     read_reg(master, "ABORT_HOLD_TIMEOUT", data);
@@ -747,6 +951,8 @@ class tb_test_regs;
         env.error($sformatf("TENANT_QUIESCED of tenant %0d reads %0d, the links show %0d over %0d tenures",
                             t, counted, env.model.quiesced[t], env.model.granted[t]));
     end
+
+    check_all_tenant_counts("after the random locks");
 
     // Far atomics per slice and status, placed at the master's own slices
     if (cfg.far_enable) begin
