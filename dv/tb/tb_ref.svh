@@ -1371,20 +1371,26 @@ class tb_ref;
   endfunction
 
   function void count_sent(int unsigned source, int unsigned destination, link_flit_t flit);
-    if (flit.replayed && !restarts_link(flit.msg) &&
-        !(round_open[source][destination] && flit.seq == round_seq[source][destination] + 1'b1))
+    bit continued;
+    continued = round_open[source][destination] && flit.seq == round_seq[source][destination] + 1'b1;
+    if (flit.replayed && !continued && !restarts_link(flit.msg))
       replay_rounds[source][destination]++;
     round_open[source][destination] = flit.replayed;
-    round_seq[source][destination] = flit.seq;
+    round_seq[source][destination]  = flit.seq;
   endfunction
 
   // The master closes an epoch a few cycles before its Resume shows on the
   // links, so a sequencer message delivered in those cycles is counted open here.
   function void count_delivered(int unsigned source, int unsigned destination, link_flit_t flit);
+    int requester;
+    tenant_t tenant;
+    requester = int'(flit.msg.requester);
+    tenant = flit.msg.tenant;
     if (flit.replayed && !restarts_link(flit.msg)) replays_delivered[source][destination]++;
     if (destination == master() && flit.msg.mtype == MsgLockReq && stale_allowed[source] &&
-        !active.exists(int'(flit.msg.requester)) && frozen_deny[flit.msg.tenant] &&
-        frozen_tokens[flit.msg.tenant] <= 0)
+        !active.exists(
+            requester
+        ) && frozen_deny[tenant] && frozen_tokens[tenant] <= 0)
       stale_denies++;
     if (destination != master() ||
         !(flit.msg.mtype inside {MsgStopAck, MsgUnlock, MsgFlushAck, MsgAbortAck}))
