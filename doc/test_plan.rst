@@ -189,6 +189,12 @@ regs_reset_rw      Every register's reset value from the register table on every
                    writes to read-only registers with nothing changed, and a
                    reset of one copy in mid-traffic with a write started inside
                    the reset.
+regs_refused       Counters, levels, the error log and the interrupt are moved
+                   off zero first. Every read-only register is then written
+                   with each of the 16 strobe patterns, 17 unmapped addresses
+                   and three unaligned addresses of every writable register
+                   likewise. Each write must take ``PSLVERR``, and every
+                   register must read as before, on every copy.
 policy             Allow, count and trap for each class and the undefined code:
                    the counted lock proceeds and its counter moves, the trapped
                    one gets ``RspFaultTrap`` with no ``LockReq`` and no tenure.
@@ -373,6 +379,16 @@ before.
 * ``STALE_INTAKE``, ``STALE_SEQ``, ``STALE_LOCAL``, ``UNEXPECTED_SEQ``,
   ``UNEXPECTED_LOCAL`` and ``STRAY_COMPLETIONS``
 * ``FAR_SLICE_COUNT`` of every slice and ``FAR_STATUS_COUNT`` of every status
+* ``REPLAY_COUNT`` of every link
+
+Unless a test fixes them itself, ``REPLAY_COUNT`` and the master's
+``STALE_SEQ`` are taken from the reference model at each check. The model
+counts a replay round once at the sending copy (a replayed message that does
+not follow the previous replayed message on its link in sequence starts a
+round) and every replayed message that the receiving copy delivers in
+sequence. ``Init`` and ``InitAck`` are left out of both. A stale sequencer
+message is a ``StopAck``, ``Unlock``, ``FlushAck`` or ``AbortAck`` delivered to
+the master while the links show no open epoch of that number.
 
 ===================== ===========================================================
 test                  what it shows
@@ -425,6 +441,23 @@ status_stale          The link-loss stimulus of ``link_loss_stale``.
                       ``STALE_INTAKE`` equals the number of ``Grant`` messages
                       that found no waiting entry, as the reference model saw
                       them.
+status_stale_intake   Twelve clusters of one socket ask for the lock while its
+                      link to the master is cut both ways, the odd ones with a
+                      tenant in deny mode and an empty bucket. Eight
+                      ``LockReq`` messages fill the window and four wait. When
+                      the socket's end goes down, waiting ``LockReq`` messages
+                      enter the emptied window before the intake answers
+                      them, and they reach the master after the link is back.
+                      ``STALE_INTAKE`` equals the ``Grant`` and ``Deny``
+                      messages that the model expects for them (at least one),
+                      and ``LINK_DOWN_COUNT`` is 1.
+status_stale_stop_ack As ``status_late_stop_ack``, but the stuck home slice
+                      acknowledges 40 cycles after the socket's ``AbortAck``
+                      has left. The ``StopAck`` follows the ``AbortAck`` and
+                      reaches the master after the ``Resume``, so the master's
+                      ``STALE_SEQ`` is the number of such deliveries (1) and
+                      ``UNEXPECTED_SEQ`` is 0. A delivery within 16 cycles of
+                      the ``Resume`` fails the test as undecided.
 status_far            At every slice of every copy, adds that succeed, misaligned
                       atomics, an undefined operation and size, 16-byte adds and
                       atomics to a poisoned line, in numbers that differ per
@@ -450,6 +483,86 @@ We read the specification as follows where it leaves a field open:
   counts are printed only.
 
 ``status_far`` has not been run on the build without far atomics.
+
+Register coverage
+~~~~~~~~~~~~~~~~~
+
+Every register and field of the register specification is read over APB by at
+least one top-level test. The table gives the test that reads it and what the
+value is compared with. "Table" means the reset value and writable bits of the
+generated register table, "model" the reference model, and "links" the lock
+messages that the model sees on the links. The settings are also read back
+after every write of ``regs_reset_rw``, with random strobes, for three tenants
+of each window register.
+
+======================= ========================================== ============================================ ================================================
+register                fields                                     read by                                      compared with
+======================= ========================================== ============================================ ================================================
+timers, 0x000 to 0x028  ``CYCLES``, ``COUNT``                      ``regs_reset_rw``                            table, then the value written
+``IRQ_STATUS``          ``ERROR``, ``LINK_DOWN``                   every status test, ``counters_irq``          the errors and link drops of the stimulus
+``IRQ_ENABLE``          ``ERROR``, ``LINK_DOWN``                   ``regs_reset_rw``                            the value written
+``IRQ_PENDING``         ``ERROR``, ``LINK_DOWN``                   every status test, ``counters_irq``          ``IRQ_STATUS`` and ``IRQ_ENABLE``, and ``irq_o``
+``ERR_STATUS``          ``VALID``                                  every status test, ``counters_irq``          the errors of the stimulus, cleared by a one
+``ERR_INFO``            ``CAUSE``, ``EPOCH``, ``REQUESTER``        every status test, ``counters_irq``          links (cause, epoch and holder)
+``ERR_INFO``            ``AGENT``, ``AGENT_VALID``, ``SOCKET``     ``status_stop_timeout``,                     the stuck home slice, or no agent
+                                                                   ``status_stale_stop_ack``, the other
+                                                                   status tests
+``ERR_ADDR_LO``         ``ADDR``                                   ``status_access_timeout``, every status test the expired line, else 0
+``ERR_ADDR_HI``         ``ADDR``                                   ``status_access_timeout``, every status test the expired line (region and socket bits),
+                                                                                                                else 0
+``ERR_COUNT``           ``COUNT``                                  ``counters_irq``, every status test          1 after the second abort, 0 on copies with
+                                                                                                                one error
+``TENANT_INDEX``        ``TENANT``                                 every window read                            the value written
+bucket 0x084 to 0x094   ``RATE``, ``DEPTH``, ``LOCK``, ``QUIESCE`` ``regs_reset_rw``, ``reg_off``               the value written, 0 without the regulator
+``LOCK_LEVEL``          ``LEVEL``                                  ``deny``, ``regs_refused``                   64 times the tokens the model leaves, or
+                                                                                                                the depth
+``QUIESCE_LEVEL``       ``LEVEL``                                  ``deny``, ``regs_refused``                   0 in mode off with no refill, or the depth
+``TENANT_GRANTED``      ``COUNT``                                  ``counters_irq``, ``policy``, ``deny``       model, every tenant on every copy (0 off
+                                                                                                                the master)
+``TENANT_DENIED``       ``COUNT``                                  ``deny``, ``policy``, ``counters_irq``       model, every tenant on every copy
+``TENANT_TRAPPED``      ``COUNT``                                  ``policy``, ``counter_first_read``,          model, every tenant on every copy
+                                                                   ``regs_refused``
+``TENANT_COUNTED``      ``COUNT``                                  ``policy``, ``regs_refused``                 model, every tenant on every copy
+``TENANT_QUIESCED_LO``  ``CYCLES``                                 ``counters_irq``, ``weighted_share``,        links, within 8 cycles per tenure
+                                                                   ``policy``, ``deny``
+``TENANT_QUIESCED_HI``  ``CYCLES``                                 as ``TENANT_QUIESCED_LO``                    0 (see below)
+``POLICY[n]``           ``UNCACHED``, ``SPLIT_LINE``,              ``regs_reset_rw``, ``policy``                the value written, and the answer of each
+                        ``SPLIT_PAGE``                                                                          class
+``ABORT_*``             ``COUNT``                                  every status test, ``counters_irq``          links (``Abort`` messages by cause)
+``REPLAY_COUNT[n]``     ``COUNT``                                  every status test                            model (replay rounds and replayed
+                                                                                                                deliveries)
+``LINK_DOWN_COUNT[n]``  ``COUNT``                                  every status test                            1 in ``status_link_down`` and
+                                                                                                                ``status_stale_intake``, else 0
+``STALE_INTAKE``        ``COUNT``                                  ``status_stale_intake``, ``status_stale``,   model (``Grant`` and ``Deny`` of answered
+                                                                   ``status_link_down``                         requests)
+``STALE_SEQ``           ``COUNT``                                  ``status_stale_stop_ack``, every status test model (sequencer messages after the close)
+``STALE_LOCAL``         ``COUNT``                                  every status test                            0
+``UNEXPECTED_SEQ``      ``COUNT``                                  ``status_late_stop_ack``, every status test  links (``StopAck`` between ``Abort`` and
+                                                                                                                ``Resume``)
+``UNEXPECTED_LOCAL``    ``COUNT``                                  ``status_late_resume``, every status test    1 for the replayed ``Resume``, else 0
+``STRAY_COMPLETIONS``   ``COUNT``                                  ``status_access_timeout``, every status test model (completions of expired accesses)
+``FAR_SLICE_COUNT[n]``  ``COUNT``                                  ``status_far``, ``counters_irq``             atomics placed at each slice
+``FAR_STATUS_COUNT[n]`` ``COUNT``                                  ``status_far``, ``counters_irq``             the status each atomic must get
+======================= ========================================== ============================================ ================================================
+
+The read-only registers of every copy are written with all 16 strobe patterns
+by ``regs_refused`` while they hold non-zero values where the stimulus can set
+them (counters, levels, the log and ``IRQ_PENDING``). ``regs_reset_rw`` writes
+every unmapped word address of the 4 KB space once with a random strobe.
+
+Some rules cannot be reached in simulation, and we do not check them:
+
+* A counter wraps after 2\ :sup:`32` events, and ``ERR_COUNT`` saturates
+  there. No test gets near that count, so both rules are unchecked.
+* The latch of ``TENANT_QUIESCED_HI`` by a read of ``TENANT_QUIESCED_LO`` is
+  seen only with a high half of zero, because a tenant would need 2\ :sup:`32`
+  quiesced cycles to move it.
+* ``STALE_LOCAL`` is read only at zero. A socket takes lock messages in order
+  and accepts ``StopReq`` and ``Resume`` of any epoch while it is stopped since
+  a restart, so we found no stimulus within the specification that delivers a
+  message of another epoch to its stop controller. The ``Abort`` that a copy may
+  take after its own reset is the one candidate, and the specification does not
+  say how that is counted.
 
 The register tests take expected values from the generated register table of
 the register description, and the lock-path expectations from the reference
@@ -649,13 +762,13 @@ Not yet covered
 
 * Far atomics beyond the unsupported-operation answer, because the engine is not
   yet built.
-* No test drives a message that moves ``STALE_SEQ`` or ``STALE_LOCAL`` on
-  purpose, so the status tests check them only at zero. The ``STALE_INTAKE``
-  count of ``status_stale`` depends on a race and can be zero on a given seed.
-  The address logged for a torn split write is not read, because the holder's
-  ``Abort`` entry comes first. The register file's bound checker compares every
-  read of the stale, stray, abort, replay and far slice counters with its own
-  count of the events.
+* ``STALE_LOCAL`` is checked only at zero (see Register coverage). The
+  ``STALE_INTAKE`` count of ``status_stale`` depends on a race and can be zero
+  on a given seed, and ``status_stale_intake`` moves it on purpose. The address
+  logged for a torn split write is not read, because the holder's ``Abort``
+  entry comes first. The register file's bound checker compares every read of
+  the stale, stray, abort, replay and far slice counters with its own count of
+  the events.
 * The use case 2 and 3 tests run at four sockets outside CI (``make long``),
   with a time limit of an hour each. Each prints its figures on lines that
   begin with ``FIGURE``.
