@@ -983,14 +983,14 @@ class tb_test_regs;
                             data - ok_before, sent));
     end
 
-    // Replays per link, moved only where the links saw one
+    // Replay reports per link, as the model saw them on the links
     for (int s = 0; s < cfg.num_sockets; s++)
     for (int d = 0; d < cfg.num_sockets; d++) begin
       if (s == d) continue;
       read_reg(s, $sformatf("REPLAY_COUNT[%0d]", d), data);
-      if ((data != 0) != (env.model.replays_on_link[s][d] != 0))
-        env.error($sformatf("REPLAY_COUNT[%0d] of socket %0d reads %0d, the link saw %0d replays", d,
-                            s, data, env.model.replays_on_link[s][d]));
+      if (data != env.model.replay_reports(s, d))
+        env.error($sformatf("REPLAY_COUNT[%0d] of socket %0d reads %0d, expected %0d", d, s, data,
+                            env.model.replay_reports(s, d)));
     end
   endtask
 
