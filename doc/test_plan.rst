@@ -529,7 +529,7 @@ bucket 0x084 to 0x094   ``RATE``, ``DEPTH``, ``LOCK``, ``QUIESCE`` ``regs_reset_
 ``POLICY[n]``           ``UNCACHED``, ``SPLIT_LINE``,              ``regs_reset_rw``, ``policy``                the value written, and the answer of each
                         ``SPLIT_PAGE``                                                                          class
 ``ABORT_*``             ``COUNT``                                  every status test, ``counters_irq``          links (``Abort`` messages by cause)
-``REPLAY_COUNT[n]``     ``COUNT``                                  every status test                            model (replay rounds and replayed
+``REPLAY_COUNT[n]``     ``COUNT``                                  every status test, ``counters_irq``          model (replay rounds and replayed
                                                                                                                 deliveries)
 ``LINK_DOWN_COUNT[n]``  ``COUNT``                                  every status test                            1 in ``status_link_down`` and
                                                                                                                 ``status_stale_intake``, else 0
