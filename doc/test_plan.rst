@@ -482,7 +482,9 @@ We read the specification as follows where it leaves a field open:
   How it counts that message is not fixed, so its stale and unexpected local
   counts are printed only.
 
-``status_far`` has not been run on the build without far atomics.
+``status_far`` also runs on the build without far atomics (list socket token
+``2:far_off``), where every atomic must count under ``RspUnsupported`` at its
+slice.
 
 Register coverage
 ~~~~~~~~~~~~~~~~~
