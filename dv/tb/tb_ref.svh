@@ -1365,6 +1365,7 @@ class tb_ref;
   seq_t round_seq[MaxSockets][MaxSockets];
   int unsigned seq_stale = 0;  // sequencer messages of an epoch the master has closed
   int unsigned stale_denies = 0;  // LockReqs of answered requests that the master will deny
+  int unsigned stale_at_intake[msg_type_e];  // StopReq, Grant and Deny naming no waiting request
 
   function bit restarts_link(lock_msg_t msg);
     return msg.mtype inside {MsgInit, MsgInitAck};
@@ -1384,18 +1385,31 @@ class tb_ref;
   function void count_delivered(int unsigned source, int unsigned destination, link_flit_t flit);
     int requester;
     tenant_t tenant;
+    bit answered;
     requester = int'(flit.msg.requester);
     tenant = flit.msg.tenant;
+    answered = !active.exists(requester);
     if (flit.replayed && !restarts_link(flit.msg)) replays_delivered[source][destination]++;
-    if (destination == master() && flit.msg.mtype == MsgLockReq && stale_allowed[source] &&
-        !active.exists(
-            requester
-        ) && frozen_deny[tenant] && frozen_tokens[tenant] <= 0)
+
+    // Stale LockReqs out, their StopReq, Grant and Deny back
+    if (destination == master() && stale_allowed[source] && flit.msg.mtype == MsgLockReq &&
+        answered && frozen_deny[tenant] && frozen_tokens[tenant] <= 0)
       stale_denies++;
+    if (source == master() && stale_allowed[destination] && answered &&
+        requester / NumClusters == destination &&
+        flit.msg.mtype inside {MsgStopReq, MsgGrant, MsgDeny}) begin
+      if (!stale_at_intake.exists(flit.msg.mtype)) stale_at_intake[flit.msg.mtype] = 0;
+      stale_at_intake[flit.msg.mtype]++;
+    end
+
     if (destination != master() ||
         !(flit.msg.mtype inside {MsgStopAck, MsgUnlock, MsgFlushAck, MsgAbortAck}))
       return;
     if (open_epoch != int'(flit.msg.epoch)) seq_stale++;
+  endfunction
+
+  function int unsigned stale_delivered(msg_type_e mtype);
+    return stale_at_intake.exists(mtype) ? stale_at_intake[mtype] : 0;
   endfunction
 
   function int unsigned replay_reports(int unsigned socket, int unsigned peer);

@@ -951,6 +951,24 @@ class tb_test_status;
       end
     join_none
 
+    // STALE_INTAKE read right after each StopReq that names no waiting request,
+    // which shows whether the intake counts that StopReq as well
+    fork
+      int unsigned stop_reqs;
+      stop_reqs = 0;
+      while (watching && !env.finished) begin
+        logic [31:0] data;
+        env.wait_cycles(1);
+        if (env.model.stale_delivered(MsgStopReq) == stop_reqs) continue;
+        stop_reqs = env.model.stale_delivered(MsgStopReq);
+        env.wait_cycles(2);
+        read_reg(socket, "STALE_INTAKE", data);
+        $display("%s: STALE_INTAKE reads %0d after stale StopReq %0d, with %0d Grant and %0d Deny of answered requests delivered",
+                 what, data, stop_reqs, env.model.stale_delivered(MsgGrant),
+                 env.model.stale_delivered(MsgDeny));
+      end
+    join_none
+
     env.model.link_lossy[socket] = 1'b1;
     env.model.stale_allowed[socket] = 1'b1;
     cfg.link_cut[socket][cfg.master] = 1'b1;
@@ -1003,6 +1021,9 @@ class tb_test_status;
     answered = env.model.stale_grant.num() + env.model.stale_denies;
     $display("%s: %0d LockReqs of answered requests reached the master, %0d granted, %0d denied",
              what, env.model.stale_lockreqs, env.model.stale_grant.num(), env.model.stale_denies);
+    $display("%s: delivered to the intake for answered requests: %0d StopReq, %0d Grant, %0d Deny",
+             what, env.model.stale_delivered(MsgStopReq), env.model.stale_delivered(MsgGrant),
+             env.model.stale_delivered(MsgDeny));
     if (answered == 0)
       env.error($sformatf("%s: no LockReq of an answered request reached the master", what));
     if (answered != env.model.stale_lockreqs)
