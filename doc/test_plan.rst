@@ -441,16 +441,21 @@ status_stale          The link-loss stimulus of ``link_loss_stale``.
                       ``STALE_INTAKE`` equals the number of ``Grant`` messages
                       that found no waiting entry, as the reference model saw
                       them.
-status_stale_intake   Twelve clusters of one socket ask for the lock while its
-                      link to the master is cut both ways, the odd ones with a
-                      tenant in deny mode and an empty bucket. Eight
-                      ``LockReq`` messages fill the window and four wait. When
-                      the socket's end goes down, waiting ``LockReq`` messages
-                      enter the emptied window before the intake answers
-                      them, and they reach the master after the link is back.
-                      ``STALE_INTAKE`` equals the ``Grant`` and ``Deny``
-                      messages that the model expects for them (at least one),
-                      and ``LINK_DOWN_COUNT`` is 1.
+status_stale_intake   One cluster's ``LockReq`` waits while its socket's link to
+                      the master is cut both ways. The cadence of its replays
+                      gives the cycle in which the socket's end goes down, and
+                      the other 15 clusters ask one per cycle so that their
+                      ``LockReq`` messages reach the messenger from 7 cycles
+                      before that cycle to 7 after it, the odd ones with a
+                      tenant in deny mode and an empty bucket. A ``LockReq``
+                      taken in the cycle of the drop or just after leaves once
+                      the link is back, although its request was answered.
+                      ``STALE_INTAKE`` must equal the ``Grant`` and ``Deny``
+                      messages that the model expects for them (at least
+                      one), every request must be answered ``RspFaultAbort``,
+                      and ``LINK_DOWN_COUNT`` is 1. It prints what
+                      ``STALE_INTAKE`` reads right after each stale
+                      ``StopReq``.
 status_stale_stop_ack As ``status_late_stop_ack``, but the stuck home slice
                       acknowledges 40 cycles after the socket's ``AbortAck``
                       has left. The ``StopAck`` follows the ``AbortAck`` and
@@ -477,7 +482,15 @@ We read the specification as follows where it leaves a field open:
   phase), not in ``STALE_LOCAL``.
 * ``STALE_INTAKE`` counts ``Grant`` and ``Deny`` messages that find no entry, as
   the register table says, and not the ``StopReq`` messages that are dropped for
-  the same reason.
+  the same reason. ``status_stale_intake`` shows that the design counts such a
+  ``StopReq`` as well, which the interface specification's "dropped and counted"
+  also allows. The test keeps the register table's reading and is a known
+  failure until the two documents agree.
+* A request that waits while its socket's link to the master is down is
+  answered ``RspFaultAbort`` and sends no ``LockReq``, including one that the
+  intake takes after the drop. In ``status_stale_intake`` the design holds the
+  requests taken in the cycles just after the drop and serves them once the
+  link is back, which fails the test.
 * A copy reset during an epoch may take that epoch's ``Abort`` after its reset.
   How it counts that message is not fixed, so its stale and unexpected local
   counts are printed only.
