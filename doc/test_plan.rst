@@ -547,7 +547,9 @@ bucket 0x084 to 0x094   ``RATE``, ``DEPTH``, ``LOCK``, ``QUIESCE`` ``regs_reset_
 ``REPLAY_COUNT[n]``     ``COUNT``                                  every status test, ``counters_irq``          model (replay rounds and replayed
                                                                                                                 deliveries)
 ``LINK_DOWN_COUNT[n]``  ``COUNT``                                  every status test                            1 in ``status_link_down`` and
-                                                                                                                ``status_stale_intake``, else 0
+                                                                                                                ``status_stale_intake``, printed only in
+                                                                                                                ``status_stale`` and
+                                                                                                                ``status_local_watchdog``, else 0
 ``STALE_INTAKE``        ``COUNT``                                  ``status_stale_intake``, ``status_stale``,   model (``Grant`` and ``Deny`` of answered
                                                                    ``status_link_down``                         requests)
 ``STALE_SEQ``           ``COUNT``                                  ``status_stale_stop_ack``, every status test model (sequencer messages after the close)
