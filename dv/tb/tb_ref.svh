@@ -31,6 +31,8 @@ class tb_lock;
   int epoch = -1;
   longint grant_cycle;
   bit lost = 1'b0;  // intake or master reset took it
+  bit answer_owed = 1'b0;  // its core was not reset and must get a response
+  bit init_crossed = 1'b0;  // no LockReq on the link when the master's Init came
   bit access_lost = 1'b0;  // an MMIO access of the executor expired
   bit expect_trap = 1'b0;
   bit expect_deny = 1'b0;
@@ -138,6 +140,7 @@ class tb_ref;
   longint resume_time[int];
 
   longint restart_cycle[MaxSockets];  // reset, or Init delivered at the master
+  bit master_resync[MaxSockets];  // master's Init at the socket, its InitAck not yet sent
 
   // LINK LOSS
   // While a socket's link to the master is lost, its waiting requests may be
@@ -181,6 +184,7 @@ class tb_ref;
       socket_drained[i] = 1'b0;
       socket_flushing[i] = 1'b0;
       restart_cycle[i] = -1;
+      master_resync[i] = 1'b0;
       link_lossy[i] = 1'b0;
       stale_allowed[i] = 1'b0;
     end
@@ -229,6 +233,7 @@ class tb_ref;
     if (active.exists(index) && !active[index].lost)
       env.error($sformatf("requester %0d has two locked requests", index));
     if (link_lossy[socket]) lock.lost = 1'b1;
+    if (master_resync[socket]) lock.init_crossed = 1'b1;
 
     // classification
     if (req.amo > AmoCas || req.size > Size16) begin
@@ -623,6 +628,16 @@ class tb_ref;
       locks_faulted++;
       return;
     end
+    if (lock.init_crossed && !lock.lockreq_sent && !lock.granted) begin
+      if (rsp.status != RspFaultAbort)
+        env.error($sformatf(
+                  "requester %0d sent no LockReq across the master's restart but got %s",
+                  index,
+                  rsp.status.name()
+                  ));
+      locks_faulted++;
+      return;
+    end
     if (lock.lost && !lock.granted) begin
       if (rsp.status != RspFaultAbort)
         env.error($sformatf(
@@ -912,8 +927,8 @@ class tb_ref;
       endcase
       if (msg.mtype == MsgStopReq && open_epoch != epoch) open_epoch = epoch;
     end else if (destination == master()) begin
-      if (msg.mtype == MsgLockReq && active.exists(int'(msg.requester)))
-        active[int'(msg.requester)].lockreq_sent = 1'b1;
+      if (msg.mtype == MsgLockReq && active.exists(int'(msg.requester))) note_lockreq(source, msg);
+      if (msg.mtype == MsgInitAck) master_resync[source] = 1'b0;
       if (msg.mtype == MsgStopAck) socket_drained[source] = 1'b1;
       if (msg.mtype == MsgAbortAck && !(abort_ack_msg.exists(
               epoch
@@ -1143,19 +1158,47 @@ class tb_ref;
                 ));
   endfunction
 
-  // A waiting request whose LockReq left before the master's Init is faulted, and
-  // one whose LockReq leaves later is queued at the restarted master.
+  // MASTER RESTART
+  // Every locked request of the socket is answered, because only the master was
+  // reset. A waiting request whose LockReq left before the master's Init came in
+  // is answered RspFaultAbort. The socket's messenger sends no lock message between
+  // taking the Init and its InitAck, and the master's receiver drops every flit
+  // before that InitAck, so a LockReq seen on the link in between was handed over
+  // before the Init was taken and is faulted as well. A request with no LockReq on
+  // the link yet may have crossed the Init inside the copy: it is either faulted
+  // without a LockReq or queued and sent after the InitAck.
   function void master_init_delivered(int unsigned socket);
     foreach (active[index]) begin
       tb_lock lock;
       lock = active[index];
-      if (lock.socket == socket && !lock.granted && lock.lockreq_sent) lock.lost = 1'b1;
+      if (lock.socket != socket) continue;
+      if (lock.granted) begin
+        lock.answer_owed = 1'b1;
+      end else if (lock.lost) begin
+        continue;
+      end else if (lock.lockreq_sent) begin
+        lock.lost = 1'b1;
+        lock.answer_owed = 1'b1;
+      end else if (!lock.expect_error && !lock.expect_trap) begin
+        lock.init_crossed = 1'b1;
+      end
     end
+    master_resync[socket] = 1'b1;
     socket_stopped[socket] = 1'b1;
     socket_stop_start[socket] = env.cycle + StopSlack;
     socket_fresh[socket] = 1'b1;
     socket_drained[socket] = 1'b0;
     socket_flushing[socket] = 1'b0;
+  endfunction
+
+  function void note_lockreq(int unsigned socket, lock_msg_t msg);
+    tb_lock lock;
+    lock = active[int'(msg.requester)];
+    lock.lockreq_sent = 1'b1;
+    if (master_resync[socket] && !lock.lost) begin
+      lock.lost = 1'b1;
+      lock.answer_owed = 1'b1;
+    end
   endfunction
 
   // ARBITRATION
@@ -1316,7 +1359,12 @@ class tb_ref;
     rmw_open[socket] = 0;
     expired_tag[socket].delete();
     restart_cycle[socket] = env.cycle;
-    foreach (active[index]) if (active[index].socket == socket) active[index].lost = 1'b1;
+    master_resync[socket] = 1'b0;
+    foreach (active[index])
+    if (active[index].socket == socket) begin
+      active[index].lost = 1'b1;
+      active[index].answer_owed = 1'b0;
+    end
     if (socket != master() && open_epoch >= 0) restart_aborted[open_epoch] = 1'b1;
     if (socket == master()) begin
       if (holder != null) holder.lost = 1'b1;
@@ -1355,7 +1403,7 @@ class tb_ref;
   // END OF TEST
   function void final_check();
     foreach (active[index])
-    if (!active[index].lost)
+    if (!active[index].lost || active[index].answer_owed)
       env.error($sformatf("locked request of requester %0d never answered", index));
     for (int d = 0; d < cfg.num_sockets; d++)
     if (d != master() && link_open[d])
