@@ -156,6 +156,7 @@ class tb_ref;
   bit socket_fresh[MaxSockets];  // stopped since reset, accepts any epoch
 
   bit socket_drained[MaxSockets];  // StopAck sent, Resume not yet delivered
+  int unsigned stop_acks_after_resume = 0;
   bit socket_flushing[MaxSockets];
 
   // HOLD WINDOW
@@ -929,7 +930,14 @@ class tb_ref;
     end else if (destination == master()) begin
       if (msg.mtype == MsgLockReq && active.exists(int'(msg.requester))) note_lockreq(source, msg);
       if (msg.mtype == MsgInitAck) master_resync[source] = 1'b0;
-      if (msg.mtype == MsgStopAck) socket_drained[source] = 1'b1;
+      // A StopAck can wait for link credits until after its Resume came in, and
+      // then the ports may already be open, so only the sending is counted.
+      if (msg.mtype == MsgStopAck && socket_stopped[source]) begin
+        env.check_socket_stopped(source);
+        socket_drained[source] = 1'b1;
+      end else if (msg.mtype == MsgStopAck) begin
+        stop_acks_after_resume++;
+      end
       if (msg.mtype == MsgAbortAck && !(abort_ack_msg.exists(
               epoch
           ) && abort_ack_msg[epoch].exists(
@@ -984,7 +992,6 @@ class tb_ref;
           if (!(stop_sent.exists(epoch) && stop_sent[epoch][source]))
             env.error($sformatf("StopAck %0d from socket %0d that got no StopReq", epoch, source));
           stop_acked[epoch][source] = 1'b1;
-          env.check_socket_stopped(source);
         end
         MsgUnlock: unlock_cycle[epoch] = env.cycle;
         MsgFlushAck: flush_acked[epoch][source] = 1'b1;
@@ -1409,5 +1416,11 @@ class tb_ref;
     if (d != master() && link_open[d])
       env.error($sformatf("epoch %0d to socket %0d never ended in Resume", link_epoch[d], d));
     if (hold_open) env.error("hold window still open at the end");
+    if (stop_acks_after_resume != 0)
+      $display(
+          "[%0d] ports not checked at %0d StopAck messages that left after their Resume came in",
+          env.cycle,
+          stop_acks_after_resume
+      );
   endfunction
 endclass
