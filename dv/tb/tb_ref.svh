@@ -141,6 +141,7 @@ class tb_ref;
 
   longint restart_cycle[MaxSockets];  // reset, or Init delivered at the master
   bit master_resync[MaxSockets];  // master's Init at the socket, its InitAck not yet sent
+  bit old_session[MaxSockets];  // master reset, the socket's InitAck not yet sent
 
   // LINK LOSS
   // While a socket's link to the master is lost, its waiting requests may be
@@ -186,6 +187,7 @@ class tb_ref;
       socket_flushing[i] = 1'b0;
       restart_cycle[i] = -1;
       master_resync[i] = 1'b0;
+      old_session[i] = 1'b0;
       link_lossy[i] = 1'b0;
       stale_allowed[i] = 1'b0;
     end
@@ -829,6 +831,10 @@ class tb_ref;
     return 1'b1;
   endfunction
 
+  function bit stop_arrived(int epoch, int unsigned socket);
+    return stop_delivery.exists(epoch) && stop_delivery[epoch][socket] != 0;
+  endfunction
+
   function void message_sent(int unsigned source, int unsigned destination, lock_msg_t msg);
     int epoch;
     epoch = int'(msg.epoch);
@@ -929,7 +935,15 @@ class tb_ref;
       if (msg.mtype == MsgStopReq && open_epoch != epoch) open_epoch = epoch;
     end else if (destination == master()) begin
       if (msg.mtype == MsgLockReq && active.exists(int'(msg.requester))) note_lockreq(source, msg);
-      if (msg.mtype == MsgInitAck) master_resync[source] = 1'b0;
+      if (msg.mtype == MsgInitAck) begin
+        master_resync[source] = 1'b0;
+        old_session[source]   = 1'b0;
+      end
+      if (msg.mtype == MsgStopAck && !old_session[source] && !stop_arrived(epoch, source))
+        env.error(
+            $sformatf(
+            "StopAck %0d of socket %0d left before its StopReq %0d came in", epoch, source, epoch));
+
       // A StopAck can wait for link credits until after its Resume came in, and
       // then the ports may already be open, so only the sending is counted.
       if (msg.mtype == MsgStopAck && socket_stopped[source]) begin
@@ -1374,6 +1388,7 @@ class tb_ref;
     end
     if (socket != master() && open_epoch >= 0) restart_aborted[open_epoch] = 1'b1;
     if (socket == master()) begin
+      foreach (old_session[i]) old_session[i] = 1'b1;
       if (holder != null) holder.lost = 1'b1;
       grants_since_reset = 0;
       aborted.delete();
