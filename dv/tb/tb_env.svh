@@ -19,6 +19,7 @@ class tb_env;
   virtual tb_socket_if vif[MaxSockets];
   tb_memory mem;
   tb_ref model;
+  tb_fcov fcov;
   longint req_offer_cycle[MaxSockets][NumClusters];  // cycle a cluster request was first offered
   tb_cluster clusters[MaxSockets][NumClusters];
   tb_device devices[MaxSockets][NumRootPorts];
@@ -94,6 +95,7 @@ class tb_env;
     cfg   = new(num_sockets, master, test_name);
     mem   = new(this);
     model = new(this);
+    fcov  = new(this);
     for (int s = 0; s < MaxSockets; s++) begin
       in_reset[s] = 1'b1;
       reset_release[s] = 0;
@@ -289,6 +291,7 @@ class tb_env;
       if (v.cl_req_fire_q[c]) begin
         v.cl_req_valid[c] = 1'b0;
         model.check_accept(s, req_offer_cycle[s][c]);
+        if (cl.req_q[0].op == OpLocked) fcov.lock_accepted(s, c, cl.req_q[0]);
         if (cl.req_q[0].op != OpLocked) expect_fc_req[s][c].push(cl.req_q[0]);
         cl.on_req_fire();
       end
@@ -362,6 +365,7 @@ class tb_env;
         v.hs_far_req_valid[h] = 1'b0;
         far_open[s][h].push_back(far_req_q[s][h].front());
         homes[s][h].far_accept(far_req_q[s][h].front(), cycle - 1);
+        fcov.far_accepted(s, h, far_req_q[s][h].front());
         if (model.open_epoch >= 0) far_during_stop++;
         far_req_q[s][h].pop();
       end
@@ -433,6 +437,7 @@ class tb_env;
                   rsp.tag
                   ));
         end
+        fcov.cluster_response(s, c, rsp);
         cl.on_rsp(rsp);
       end
       if (v.cl_din_fire_q[c]) begin
@@ -534,6 +539,7 @@ class tb_env;
                 v.hs_far_rsp_flit_q[h].tag
                 ));
         homes[s][h].far_model.response(v.hs_far_rsp_flit_q[h]);
+        fcov.far_response(s, h, v.hs_far_rsp_flit_q[h]);
         homes[s][h].far_rsp_pending = 1'b0;
         key = tb_far_ref::key_of(v.hs_far_rsp_flit_q[h].dst, v.hs_far_rsp_flit_q[h].tag);
         if (far_direct[s][h].exists(key)) far_direct[s][h].delete(key);
@@ -542,6 +548,7 @@ class tb_env;
       if (v.hs_far_rd_fire_q[h] && v.hs_far_wb_fire_q[h]) homes[s][h].far_both++;
       if (v.hs_far_wb_fire_q[h]) begin
         homes[s][h].far_wb_pending = 1'b0;
+        fcov.far_write_back(s, h, v.hs_far_wb_flit_q[h]);
         if (!cfg.far_enable)
           error($sformatf("home slice %0d.%0d: far-atomic write-back without the engine", s, h));
         else homes[s][h].far_write_back(v.hs_far_wb_flit_q[h]);
@@ -714,6 +721,7 @@ class tb_env;
       if (s == d) continue;
       if (!in_reset[s] && vif[s].link_tx_valid_q[d]) begin
         model.on_tx(s, d, vif[s].link_tx_flit_q[d]);
+        fcov.link_sent(s, d, vif[s].link_tx_flit_q[d]);
         links[s][d].send(vif[s].link_tx_flit_q[d], cycle);
       end
     end
@@ -725,7 +733,10 @@ class tb_env;
       if (links[s][d].deliver(cycle, flit)) begin
         vif[d].link_rx_valid[s] = 1'b1;
         drive_link_rx[d][s] = flit;
-        if (!in_reset[d]) model.on_rx(s, d, flit);
+        if (!in_reset[d]) begin
+          fcov.link_received(s, d, flit);
+          model.on_rx(s, d, flit);
+        end
       end
     end
   endfunction
@@ -757,6 +768,7 @@ class tb_env;
       for (int h = 0; h < NumHomeSlices; h++) homes[s][h].step(vif[s].hs_stop[h] && !in_reset[s]);
     end
     model.step();
+    fcov.sample();
     for (int s = 0; s < cfg.num_sockets; s++) drive(s);
     track_release();
   endfunction
@@ -1027,6 +1039,7 @@ class tb_env;
         "[%0d] summary: %0d cluster requests, %0d tenures, %0d locks ok, %0d locks faulted, %0d replays, %0d far atomics",
         cycle, requests, model.tenures, model.locks_ok, model.locks_faulted, model.replays,
         far_atomics);
+    fcov.report();
     if (errors == 0) $display("TEST PASSED %s", cfg.test_name);
     else $display("TEST FAILED %s: %0d errors, first: %s", cfg.test_name, errors, first_error);
   endfunction

@@ -15,6 +15,7 @@ package tb_pkg;
   `include "tb_device.svh"
   `include "tb_home.svh"
   `include "tb_ref.svh"
+  `include "tb_fcov.svh"
   `include "tb_env.svh"
   `include "tb_test_far.svh"
   `include "tb_test_recovery.svh"

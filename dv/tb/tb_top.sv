@@ -185,6 +185,11 @@ module tb_top;
       sif.link_rx_flit = env.drive_link_rx[s];
     end
 
+    // register writes for the coverage shadows
+    always @(posedge clk)
+      if (env != null && sif.psel && sif.penable && sif.pready && sif.pwrite && !sif.pslverr)
+        env.fcov.apb_write(s, int'(sif.paddr), sif.pwdata, sif.pstrb);
+
     tb_port_checks u_port_checks (.sif(sif));
     tb_abort_order u_abort_order (.sif(sif));
 
