@@ -39,9 +39,10 @@ seeds:
 long:
 	@BUILD_DIR=$(BUILD)/long SOCKETS=4 JOBS=$${JOBS:-4} TEST_JOBS=$${TEST_JOBS:-3} bash dv/run_tests.sh dv/tests/cases/long.list
 
-# Line and branch coverage of the last test run made with COVERAGE=1
+# Line and branch coverage of the last test run made with COVERAGE=1, and the
+# functional bins of its system test logs
 coverage:
-	@python3 scripts/coverage.py $(BUILD)/tb/coverage
+	@python3 scripts/coverage.py $(BUILD)/tb/coverage --logs $(BUILD)/tb --long-logs $(BUILD)/long
 
 model:
 	@bash model/run.sh $(BUILD)/model
