@@ -1,0 +1,113 @@
+// Directed tests of tenant budgets that bind: a throttled tenant passed over at
+// the grant, and a Deny lost or repeated on its link
+class tb_test_budget;
+  localparam int unsigned ThrottledTenant = 30;
+  localparam int unsigned FreeTenant = 31;
+  localparam int unsigned DeniedTenant = 40;
+
+  tb_env  env;
+  tb_cfg  cfg;
+  tb_test base;
+
+  function new(tb_test base);
+    this.base = base;
+    this.env  = base.env;
+    this.cfg  = base.cfg;
+  endfunction
+
+  function void configure();
+    case (cfg.test_name)
+      "throttle", "deny_fault": cfg.max_cycles = 60000;
+      default: ;
+    endcase
+  endfunction
+
+  function fab_req_t uncached_lock(int unsigned socket, int unsigned line, int unsigned tenant);
+    fab_req_t req;
+    req = base.locked(tb_mem_addr(RegionUncached, socket, line, 8), AttrUncached, AmoAdd, Size8,
+                      128'h1, '0);
+    req.tenant = tenant_t'(tenant);
+    return req;
+  endfunction
+
+  task wait_no_epoch();
+    while (env.model.open_epoch >= 0 && !env.finished) env.wait_cycles(1);
+  endtask
+
+  // THROTTLE
+  // The throttled tenant's quiesce bucket holds 4 cycles and refills 16 cycles
+  // per 64, so one tenure leaves it ineligible for several hundred cycles. Its
+  // next request waits while a younger one of a tenant with no budget is granted.
+  task throttle();
+    tb_cluster   limited;
+    tb_cluster   free;
+    int unsigned granted_before;
+    limited = env.clusters[base.non_master(0)][2];
+    free = env.clusters[base.non_master(0)][3];
+    env.model.check_age_all_tenants = 1'b0;
+    env.model.check_grant_bound = 1'b0;
+    env.wait_cycles(1200);
+    base.regs.set_buckets(ThrottledTenant, 0, 0, 1024, 4, 0, 1);
+    env.wait_cycles(200);
+
+    // first tenure drives the level below zero
+    limited.push_locked(uncached_lock(limited.socket, 1, ThrottledTenant));
+    base.wait_locks(limited, 1, 20000);
+    wait_no_epoch();
+    env.wait_cycles(100);
+
+    limited.push_locked(uncached_lock(limited.socket, 2, ThrottledTenant));
+    env.wait_cycles(60);
+    granted_before = env.model.granted[ThrottledTenant];
+    free.push_locked(uncached_lock(free.socket, 3, FreeTenant));
+    base.wait_locks(free, 1, 20000);
+    if (limited.locks_done != 1)
+      env.error("the throttled tenant's request was answered before the younger free one");
+    if (env.model.granted[ThrottledTenant] != granted_before)
+      env.error("the throttled tenant was granted while its quiesce level was below zero");
+    base.wait_locks(limited, 2, 20000);
+    if (limited.last_lock_rsp.status != RspOk)
+      env.error($sformatf(
+                "the throttled tenant's second lock got %s once it was eligible",
+                limited.last_lock_rsp.status.name()
+                ));
+  endtask
+
+  // DENY ON A FAULTY LINK
+  // A tenant in deny mode with an empty lock bucket and no refill is denied every
+  // request. The first Deny to the requester's socket is lost (replayed) or
+  // repeated (dropped as a duplicate), and neither aborts anything.
+  task deny_fault();
+    tb_cluster requester;
+    cfg.fault_enable = 1'b1;
+    cfg.fault_type = MsgDeny;
+    cfg.fault_duplicate = $test$plusargs("fault_dup");
+    cfg.fault_source = cfg.master;
+    cfg.fault_destination = base.non_master(0);
+    requester = env.clusters[base.non_master(0)][6];
+    env.wait_cycles(1200);
+    env.model.frozen_deny[DeniedTenant]   = 1'b1;
+    env.model.frozen_tokens[DeniedTenant] = 0;
+    base.regs.set_buckets(DeniedTenant, 0, 0, 0, 0, 2, 0);
+    env.wait_cycles(10);
+    for (int i = 0; i < 3; i++) begin
+      requester.push_locked(uncached_lock(requester.socket, i, DeniedTenant));
+      base.wait_locks(requester, i + 1, 20000);
+      if (requester.last_lock_rsp.status != RspFaultDeny)
+        env.error(
+            $sformatf(
+            "request %0d of the denied tenant got %s", i, requester.last_lock_rsp.status.name()));
+    end
+    requester.push_locked(uncached_lock(requester.socket, 4, DeniedTenant + 1));
+    base.wait_locks(requester, 4, 20000);
+    if (requester.last_lock_rsp.status != RspOk)
+      env.error(
+          $sformatf(
+          "a lock of another tenant after the fault got %s", requester.last_lock_rsp.status.name()
+          ));
+    if (env.links[cfg.fault_source][cfg.fault_destination].dropped +
+        env.links[cfg.fault_source][cfg.fault_destination].duplicated != 1)
+      env.error("the first Deny was not faulted exactly once");
+    if (env.model.aborted.num() != 0) env.error("a faulted Deny aborted an epoch");
+  endtask
+endclass
