@@ -30,7 +30,7 @@ class tb_fcov;
   int stop_epoch = -1;
   int abort_epoch = -1;
   int resume_epoch = -1;
-  int resume_check = -1;  // epoch whose first Resume left in this cycle
+  int credits_epoch = -1;
   longint last_resume = 0;
 
   // FAR ATOMICS
@@ -283,7 +283,6 @@ class tb_fcov;
         MsgResume:
         if (stop_open && int'(flit.msg.epoch) == stop_epoch && resume_epoch != stop_epoch) begin
           resume_epoch = stop_epoch;
-          resume_check = stop_epoch;
           stop_open = 1'b0;
           last_resume = env.cycle;
         end
@@ -453,8 +452,7 @@ class tb_fcov;
       if (!env.in_reset[s] && env.vif[s].hs_stop[0] && !stop_before[s]) stop_raised(s);
       stop_before[s] = env.in_reset[s] || env.vif[s].hs_stop[0];
     end
-    if (resume_check >= 0) resume_left(resume_check);
-    resume_check = -1;
+    credits_at_resume();
     if (env.model.open_epoch < 0 && regulator_engaged()) idle_throttle();
   endfunction
 
@@ -469,6 +467,7 @@ class tb_fcov;
     if (s == cfg.master) begin
       stop_open = 1'b0;
       resume_epoch = -1;
+      credits_epoch = -1;
     end
     for (int h = 0; h < NumHomeSlices; h++) begin
       far_pending[s][h].delete();
@@ -492,14 +491,22 @@ class tb_fcov;
     end
   endfunction
 
-  // The first Resume after an Unlock left on some links while another link's
-  // window was full
-  function void resume_left(int epoch);
-    if (!env.model.unlock_seen.exists(epoch)) return;
+  // A link to a peer has no credit while the Resume that follows an Unlock is due
+  function void credits_at_resume();
+    int epoch;
+    epoch = env.model.open_epoch;
+    if (epoch < 0 || epoch == credits_epoch || !env.model.unlock_cycle.exists(
+            epoch
+        ) || env.model.aborted.exists(
+            epoch
+        ))
+      return;
+    if (env.model.debt_owed.exists(epoch) && !env.model.peers_flush_acked(epoch)) return;
     for (int d = 0; d < cfg.num_sockets; d++) begin
       if (d == cfg.master) continue;
       if (env.model.resume_sent.exists(epoch) && env.model.resume_sent[epoch][d]) continue;
       if (window(cfg.master, d) >= FcovWindow) begin
+        credits_epoch = epoch;
         hit("corner.credits_out_at_resume");
         return;
       end

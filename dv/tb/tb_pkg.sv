@@ -22,6 +22,6 @@ package tb_pkg;
   `include "tb_apb.svh"
   `include "tb_test_regs.svh"
   `include "tb_test_status.svh"
-  `include "tb_test_budget.svh"
+  `include "tb_test_corner.svh"
   `include "tb_test.svh"
 endpackage

@@ -5,7 +5,7 @@ class tb_test;
   tb_test_far far;
   tb_test_recovery recovery;
   tb_test_regs regs;
-  tb_test_budget budget;
+  tb_test_corner corner;
 
   function new(tb_env env);
     this.env = env;
@@ -13,7 +13,7 @@ class tb_test;
     far = new(env);
     recovery = new(this);
     regs = new(this);
-    budget = new(this);
+    corner = new(this);
   endfunction
 
   function int unsigned non_master(int unsigned pick);
@@ -765,8 +765,9 @@ class tb_test;
       "status_late_stop_ack": tb_test_status::run(this);
       "status_far": tb_test_status::run(this);
       "counter_first_read": regs.counter_first_read();
-      "throttle": budget.throttle();
-      "deny_fault": budget.deny_fault();
+      "throttle": corner.throttle();
+      "deny_fault": corner.deny_fault();
+      "stop_snoop": corner.stop_snoop();
       default: env.error($sformatf("unknown test %s", cfg.test_name));
     endcase
     // Home scrubs are background traffic too. One that starts after the quiet
@@ -833,7 +834,7 @@ class tb_test;
     far.configure();
     recovery.configure();
     regs.configure();
-    budget.configure();
+    corner.configure();
     void'($value$plusargs("max_cycles=%d", cfg.max_cycles));
     void'($value$plusargs("lock_permille=%d", cfg.lock_permille));
     void'($value$plusargs("dma_permille=%d", cfg.dma_permille));

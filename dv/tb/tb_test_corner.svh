@@ -1,6 +1,7 @@
-// Directed tests of tenant budgets that bind: a throttled tenant passed over at
-// the grant, and a Deny lost or repeated on its link
-class tb_test_budget;
+// Directed tests of corners that the other tests reach only by chance: a
+// throttled tenant passed over at the grant, a Deny lost or repeated on its
+// link, and a snoop alone in flight at StopReq
+class tb_test_corner;
   localparam int unsigned ThrottledTenant = 30;
   localparam int unsigned FreeTenant = 31;
   localparam int unsigned DeniedTenant = 40;
@@ -17,7 +18,7 @@ class tb_test_budget;
 
   function void configure();
     case (cfg.test_name)
-      "throttle", "deny_fault": cfg.max_cycles = 60000;
+      "throttle", "deny_fault", "stop_snoop": cfg.max_cycles = 60000;
       default: ;
     endcase
   endfunction
@@ -109,5 +110,72 @@ class tb_test_budget;
         env.links[cfg.fault_source][cfg.fault_destination].duplicated != 1)
       env.error("the first Deny was not faulted exactly once");
     if (env.model.aborted.num() != 0) env.error("a faulted Deny aborted an epoch");
+  endtask
+
+  // SNOOP OPEN AT StopReq
+  // A cluster of the peer owns a dirty line homed on the master's socket, and a
+  // master cluster reads it. Once the home has sent its snoop across the link, a
+  // master cluster asks for a lock, so StopReq leaves while the snoop is out and
+  // no writeback or I/O read is open.
+  task stop_snoop();
+    tb_cluster   owner;
+    tb_cluster   reader;
+    tb_cluster   requester;
+    int unsigned snoops_before;
+    int unsigned writebacks_before;
+    int unsigned io_before;
+    int unsigned alone;
+    owner = env.clusters[base.non_master(0)][8];
+    reader = env.clusters[cfg.master][3];
+    requester = env.clusters[cfg.master][4];
+    alone = 0;
+    env.wait_cycles(1200);
+    for (int round = 0; round < 3; round++) begin
+      line_addr_t line;
+      tb_home home;
+      fab_req_t req;
+      int unsigned waited;
+      line = tb_line_of(tb_mem_addr(RegionCacheable, cfg.master, 40 + 4 * round, 0));
+      home = env.homes[cfg.master][tb_slice_of(tb_line_base(line))];
+
+      req = owner.blank_req();
+      req.op = OpReadUnique;
+      req.attr = AttrWriteBack;
+      req.addr = tb_line_base(line);
+      req.byte_en = '1;
+      void'(owner.issue(TxnStore, req));
+      waited = 0;
+      while (!(owner.cache_owned.exists(
+          line
+      ) && owner.cache_owned[line]) && waited < 2000 && !env.finished) begin
+        env.wait_cycles(1);
+        waited++;
+      end
+      if (waited >= 2000) env.error($sformatf("cluster never took line %h for writing", line));
+      env.wait_quiet(4000);
+
+      req = reader.blank_req();
+      req.op = OpReadShared;
+      req.attr = AttrWriteBack;
+      req.addr = tb_line_base(line);
+      req.byte_en = '1;
+      void'(reader.issue(TxnLoad, req));
+      waited = 0;
+      while (home.snoop_owner.num() == 0 && waited < 500 && !env.finished) begin
+        env.wait_cycles(1);
+        waited++;
+      end
+
+      snoops_before = env.open_snoops_at_stop;
+      writebacks_before = env.open_writebacks_at_stop;
+      io_before = env.open_io_at_stop;
+      requester.push_locked(uncached_lock(cfg.master, 8 + round, FreeTenant));
+      base.wait_locks(requester, round + 1, 20000);
+      if (env.open_snoops_at_stop != snoops_before && env.open_writebacks_at_stop == writebacks_before
+          && env.open_io_at_stop == io_before)
+        alone++;
+      env.wait_quiet(4000);
+    end
+    if (alone == 0) env.error("no StopReq left with a snoop alone in flight");
   endtask
 endclass
