@@ -18,7 +18,11 @@ class tb_test_corner;
 
   function void configure();
     case (cfg.test_name)
-      "throttle", "deny_fault", "stop_snoop": cfg.max_cycles = 60000;
+      "throttle", "deny_fault": cfg.max_cycles = 60000;
+      "stop_snoop": begin
+        cfg.max_cycles = 60000;
+        cfg.scrub_permille = 0;
+      end
       default: ;
     endcase
   endfunction
