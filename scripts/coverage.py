@@ -187,6 +187,30 @@ def load_long_bins(path):
     return long_bins
 
 
+def write_rst(path, rows):
+    """The bin table as a reStructuredText table, with at most six tests named per bin."""
+    width = max(len(name) for name, _, _ in rows)
+    note_width = 60
+    rule = f"{'=' * width} {'=' * 8} {'=' * note_width}"
+    out = [rule, f"{'bin':{width}} {'hits':>8} tests", rule]
+    for name, count, note in rows:
+        tests = note.split(", ")
+        if len(tests) > 6:
+            note = f"{', '.join(tests[:6])} and {len(tests) - 6} more"
+        lines = [""]
+        for word in note.split(" "):
+            if lines[-1] and len(lines[-1]) + 1 + len(word) > note_width:
+                lines.append(word)
+            else:
+                lines[-1] = f"{lines[-1]} {word}".strip()
+        out.append(f"{name:{width}} {count:>8} {lines[0]}".rstrip())
+        for more in lines[1:]:
+            out.append(f"{'':{width}} {'':8} {more}")
+    out.append(rule)
+    with open(path, "w") as handle:
+        handle.write("\n".join(out) + "\n")
+
+
 def functional_coverage(args, known):
     """Returns (passed, failed, bins left to make long)."""
     labels = list_labels(args.list)
@@ -220,22 +244,28 @@ def functional_coverage(args, known):
     print(f"{'bin':36} {'hits':>8}  tests")
     unhit = []
     left_to_long = 0
+    rows = []
     for name in bins:
         if name in long_bins:
             if long_run:
-                print(f"{name:36} {long_hits[name]:8}  make long: {', '.join(sorted(long_tests[name]))}")
+                note = f"make long: {', '.join(sorted(long_tests[name]))}"
+                rows.append((name, str(long_hits[name]), note))
                 if not long_hits[name]:
                     unhit.append(name)
             else:
-                print(f"{name:36} {'-':>8}  reachable only by make long, not measured: {long_bins[name]}")
+                rows.append((name, "-", f"reachable only by make long, not measured: {long_bins[name]}"))
                 left_to_long += 1
             continue
         note = ", ".join(sorted(tests[name]))
         if not hits[name] and failing_hits[name]:
             note = f"hit only by failing tests ({failing_hits[name]})"
-        print(f"{name:36} {hits[name]:8}  {note}")
+        rows.append((name, str(hits[name]), note))
         if not hits[name]:
             unhit.append(name)
+    for name, count, note in rows:
+        print(f"{name:36} {count:>8}  {note}")
+    if args.rst:
+        write_rst(args.rst, rows)
 
     passed = 0
     for name in unhit:
@@ -264,6 +294,7 @@ def main():
     parser.add_argument("--long-list", default="dv/tests/cases/long.list")
     parser.add_argument("--long-bins", default="dv/tests/cases/fcov_long.txt")
     parser.add_argument("--no-rtl", action="store_true", help="functional bins only")
+    parser.add_argument("--rst", help="also write the bin table to this file as reStructuredText")
     args = parser.parse_args()
 
     known = load_known(args.known)
