@@ -420,8 +420,8 @@ class tb_fcov;
     hit($sformatf("far.%s.%0d", amo_name(req.amo), bytes));
     if (req.amo == AmoCas && bytes >= 8) begin
       mask = tb_far_ref::size_mask(bytes);
-      hit($sformatf(
-          "far.cas%0d.%s", bytes, (rsp.result & mask) == (req.compare & mask) ? "hit" : "miss"));
+      if ((rsp.result & mask) == (req.compare & mask)) hit($sformatf("far.cas%0d.hit", bytes));
+      else hit($sformatf("far.cas%0d.miss", bytes));
     end
   endfunction
 
@@ -457,7 +457,8 @@ class tb_fcov;
   endfunction
 
   function void socket_reset(int unsigned s);
-    hit(s == cfg.master ? "restart.master" : "restart.non_master");
+    if (s == cfg.master) hit("restart.master");
+    else hit("restart.non_master");
     clear_registers(s);
     for (int d = 0; d < MaxSockets; d++) begin
       tx_known[s][d]  = 1'b0;
