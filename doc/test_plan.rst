@@ -662,6 +662,200 @@ stop_snoop    A peer cluster owns a dirty line homed on the master's socket
               that, and the lock and the read must complete.
 ============= =================================================================
 
+Every bin was hit in the run below, and ``make coverage`` printed this table
+(``--rst``). The 4-socket lines ran through ``dv/run_tests.sh``. The 2-socket
+lines ran on the same coverage build with the command line of
+``dv/run_tests.sh``, because the build queued for a slot until late in the
+session. ``far_off`` (its build never got a slot) was not run, and the two
+``reset_other`` known failures at 2 sockets (seeds 104673 and 596242) had not
+finished, so ``make coverage`` failed on those three logs. ``far_ops`` at 4 sockets
+failed in this run on a padded bin name, which has since been fixed, and its
+hits are not counted. The compare-and-swap hits come from ``far_ops`` at 2
+sockets. Hits are summed over seeds and socket counts, and at most six tests
+are named per bin.
+
+================================= ======== ============================================================
+bin                                   hits tests
+================================= ======== ============================================================
+corner.lock_mid_quiesce               1071 contention.s2, contention.s4, counters_irq.s4,
+                                           dir_overflow_stop.s2, dir_overflow_stop.s4, far_quiesce.s2
+                                           and 12 more
+corner.split_cache_mmio                 78 far_quiesce.s2, far_quiesce.s4, full_wb_stop.s4,
+                                           link_fault.s2, link_fault.s4, reset_holder.s4 and 7 more
+corner.posted_behind_np_at_stop        271 reset_holder.s4, reset_master.s4, reset_other.s2,
+                                           reset_other.s4, traffic_quiesce.s2, traffic_quiesce.s4
+corner.credits_out_at_resume             2 resume_credits.s2, resume_credits.s4
+corner.hold_timeout_split_written        4 hold_stuck_split.s2, hold_stuck_split.s4,
+                                           split_mmio_abort.s2, split_mmio_abort.s4
+lock.poisoned_read                       2 split_mmio_poison.s2, split_mmio_poison.s4
+stop.snoop_only                          3 stop_snoop.s2
+stop.writeback_only                   1349 dir_overflow_stop.s2, dir_overflow_stop.s4, evict_storm.s2,
+                                           evict_storm.s4, far_quiesce.s2, far_quiesce.s4 and 10 more
+stop.io_read_only                       17 dma_fill_posted.s4, far_quiesce.s2, link_fault.s2,
+                                           link_fault.s4, lock_mid_quiesce.s4, posted_behind_np.s4 and
+                                           7 more
+stop.all_three                          69 far_quiesce.s2, far_quiesce.s4, full_wb_stop.s4,
+                                           hold_limit_reset.s4, link_fault.s4, reset_holder.s4 and 6
+                                           more
+policy.uncached.allow                 1678 abort_tail.s2, abort_tail.s4, abort_unlock.s4,
+                                           confirm_rc.s4, contention.s2, contention.s4 and 85 more
+policy.uncached.count                    1 policy.s4
+policy.uncached.trap                     6 counter_first_read.s2, policy.s4
+policy.split_line.allow                447 abort_tail.s2, abort_tail.s4, contention.s2, contention.s4,
+                                           counters_irq.s4, deny.s4 and 20 more
+policy.split_line.count                  1 policy.s4
+policy.split_line.trap                   2 policy.s4
+policy.split_page.allow                361 contention.s2, contention.s4, counters_irq.s4,
+                                           dir_overflow_stop.s2, dir_overflow_stop.s4, far_quiesce.s2
+                                           and 17 more
+policy.split_page.count                  1 policy.s4
+policy.split_page.trap                   2 policy.s4
+bucket.off                               8 deny.s4, deny_fault.s2, throttle.s2
+bucket.throttle                          1 throttle.s2
+bucket.deny                              9 deny.s4, deny_fault.s2
+abort.stop_timeout                      10 status_late_stop_ack.s2, status_late_stop_ack.s4,
+                                           status_stop_timeout.s2, status_stop_timeout.s4,
+                                           stop_stuck_cluster.s2, stop_stuck_cluster.s4 and 4 more
+abort.hold_timeout                      27 abort_tail.s2, abort_tail.s4, abort_unlock.s4,
+                                           counters_irq.s4, fault_flush_abort.s4, hold_stuck_single.s2
+                                           and 9 more
+abort.flush_timeout                      6 flush_abort.s2, flush_abort.s4, flush_stuck.s2,
+                                           flush_stuck.s4, status_flush_timeout.s2,
+                                           status_flush_timeout.s4
+abort.link_loss                         11 fault_flush_abort.s4, flush_abort.s2, flush_abort.s4,
+                                           link_fault.s2, link_fault.s4, status_link_loss.s2 and 1 more
+abort.peer_restart                       9 flush_restart.s2, flush_restart.s4, reset_other.s2,
+                                           reset_other.s4, status_peer_restart.s2,
+                                           status_peer_restart.s4
+stuck.cluster                           15 flush_restart.s2, flush_restart.s4, link_fault.s2,
+                                           link_fault.s4, reset_other.s2, reset_other.s4 and 4 more
+stuck.root_port                          2 stop_stuck_root_port.s2, stop_stuck_root_port.s4
+stuck.home_slice                         4 status_stop_timeout.s2, status_stop_timeout.s4,
+                                           stop_stuck_home.s2, stop_stuck_home.s4
+link.lost.LockReq                        2 link_fault.s2, link_fault.s4
+link.duplicated.LockReq                  1 link_fault.s4
+link.lost.Deny                           1 deny_fault.s2
+link.duplicated.Deny                     1 deny_fault.s2
+link.lost.StopReq                        2 link_fault.s2, link_fault.s4
+link.duplicated.StopReq                  1 link_fault.s4
+link.lost.StopAck                        3 link_fault.s4, status_link_loss.s2, status_link_loss.s4
+link.duplicated.StopAck                  1 link_fault.s4
+link.lost.Grant                          1 link_fault.s4
+link.duplicated.Grant                    1 link_fault.s4
+link.lost.Unlock                         4 link_fault.s2, link_fault.s4
+link.duplicated.Unlock                   1 link_fault.s4
+link.lost.Flush                          1 fault_flush_abort.s4
+link.duplicated.Flush                    1 fault_flush_abort.s4
+link.lost.FlushAck                       1 fault_flush_abort.s4
+link.duplicated.FlushAck                 1 fault_flush_abort.s4
+link.lost.Abort                          1 fault_flush_abort.s4
+link.duplicated.Abort                    1 fault_flush_abort.s4
+link.lost.AbortAck                       1 fault_flush_abort.s4
+link.duplicated.AbortAck                 1 fault_flush_abort.s4
+link.lost.Resume                         1 link_fault.s4
+link.duplicated.Resume                   2 link_fault.s2, link_fault.s4
+restart.master                           2 reset_holder.s4, reset_master.s4
+restart.non_master                      14 far_reset.s2, far_reset.s4, flush_restart.s2,
+                                           flush_restart.s4, hold_limit_reset.s2, hold_limit_reset.s4
+                                           and 5 more
+far.add.1                              851 dir_overflow_stop.s4, far_close.s2, far_close.s4,
+                                           far_ops.s2, far_quiesce.s2, far_quiesce.s4 and 18 more
+far.add.2                             1635 dir_overflow_stop.s2, dir_overflow_stop.s4, far_close.s2,
+                                           far_close.s4, far_ops.s2, far_quiesce.s2 and 16 more
+far.add.4                              890 dir_overflow_stop.s2, dir_overflow_stop.s4, far_close.s2,
+                                           far_close.s4, far_ops.s2, far_quiesce.s2 and 16 more
+far.add.8                             9048 counters_irq.s4, dir_overflow_stop.s2, dir_overflow_stop.s4,
+                                           far_chain.s2, far_chain.s4, far_close.s2 and 22 more
+far.and.1                              879 dir_overflow_stop.s2, dir_overflow_stop.s4, far_close.s2,
+                                           far_close.s4, far_ops.s2, far_quiesce.s2 and 18 more
+far.and.2                              809 dir_overflow_stop.s2, dir_overflow_stop.s4, far_close.s2,
+                                           far_close.s4, far_ops.s2, far_quiesce.s2 and 16 more
+far.and.4                              871 dir_overflow_stop.s2, dir_overflow_stop.s4, far_close.s2,
+                                           far_close.s4, far_ops.s2, far_quiesce.s2 and 18 more
+far.and.8                              824 dir_overflow_stop.s2, dir_overflow_stop.s4, far_close.s2,
+                                           far_close.s4, far_ops.s2, far_quiesce.s2 and 14 more
+far.or.1                               815 dir_overflow_stop.s2, dir_overflow_stop.s4, far_close.s2,
+                                           far_close.s4, far_ops.s2, far_quiesce.s2 and 18 more
+far.or.2                               752 dir_overflow_stop.s2, dir_overflow_stop.s4, far_close.s2,
+                                           far_close.s4, far_ops.s2, far_quiesce.s2 and 17 more
+far.or.4                               855 dir_overflow_stop.s2, dir_overflow_stop.s4, far_close.s2,
+                                           far_close.s4, far_ops.s2, far_quiesce.s2 and 18 more
+far.or.8                               836 dir_overflow_stop.s2, dir_overflow_stop.s4, far_close.s2,
+                                           far_close.s4, far_ops.s2, far_quiesce.s2 and 17 more
+far.xor.1                              860 dir_overflow_stop.s2, dir_overflow_stop.s4, far_close.s2,
+                                           far_close.s4, far_ops.s2, far_quiesce.s2 and 19 more
+far.xor.2                              815 dir_overflow_stop.s2, dir_overflow_stop.s4, far_close.s2,
+                                           far_close.s4, far_ops.s2, far_quiesce.s2 and 17 more
+far.xor.4                              846 dir_overflow_stop.s4, far_close.s2, far_close.s4,
+                                           far_ops.s2, far_quiesce.s2, far_quiesce.s4 and 18 more
+far.xor.8                              833 dir_overflow_stop.s4, far_close.s2, far_close.s4,
+                                           far_ops.s2, far_quiesce.s2, far_quiesce.s4 and 16 more
+far.smin.1                             822 dir_overflow_stop.s4, far_close.s2, far_close.s4,
+                                           far_ops.s2, far_quiesce.s2, far_quiesce.s4 and 16 more
+far.smin.2                             860 dir_overflow_stop.s2, dir_overflow_stop.s4, far_close.s2,
+                                           far_close.s4, far_ops.s2, far_quiesce.s2 and 19 more
+far.smin.4                             811 dir_overflow_stop.s2, dir_overflow_stop.s4, far_close.s2,
+                                           far_close.s4, far_ops.s2, far_quiesce.s2 and 19 more
+far.smin.8                             754 dir_overflow_stop.s2, dir_overflow_stop.s4, far_close.s2,
+                                           far_close.s4, far_ops.s2, far_quiesce.s2 and 16 more
+far.smax.1                             840 dir_overflow_stop.s2, dir_overflow_stop.s4, far_close.s2,
+                                           far_close.s4, far_ops.s2, far_quiesce.s2 and 18 more
+far.smax.2                             835 dir_overflow_stop.s2, dir_overflow_stop.s4, far_close.s2,
+                                           far_close.s4, far_ops.s2, far_quiesce.s2 and 18 more
+far.smax.4                             864 dir_overflow_stop.s2, dir_overflow_stop.s4, far_close.s2,
+                                           far_close.s4, far_ops.s2, far_quiesce.s2 and 17 more
+far.smax.8                             825 dir_overflow_stop.s2, dir_overflow_stop.s4, far_close.s2,
+                                           far_close.s4, far_ops.s2, far_quiesce.s2 and 19 more
+far.umin.1                             837 dir_overflow_stop.s2, dir_overflow_stop.s4, far_close.s2,
+                                           far_close.s4, far_ops.s2, far_quiesce.s2 and 19 more
+far.umin.2                             865 dir_overflow_stop.s4, far_close.s2, far_close.s4,
+                                           far_ops.s2, far_quiesce.s2, far_quiesce.s4 and 17 more
+far.umin.4                             821 dir_overflow_stop.s2, dir_overflow_stop.s4, far_close.s2,
+                                           far_close.s4, far_ops.s2, far_quiesce.s2 and 19 more
+far.umin.8                             840 dir_overflow_stop.s2, dir_overflow_stop.s4, far_close.s2,
+                                           far_close.s4, far_ops.s2, far_quiesce.s2 and 18 more
+far.umax.1                             820 dir_overflow_stop.s4, far_close.s2, far_close.s4,
+                                           far_ops.s2, far_quiesce.s2, far_quiesce.s4 and 18 more
+far.umax.2                             814 dir_overflow_stop.s2, dir_overflow_stop.s4, far_close.s2,
+                                           far_close.s4, far_ops.s2, far_quiesce.s2 and 17 more
+far.umax.4                             874 dir_overflow_stop.s4, far_close.s2, far_close.s4,
+                                           far_ops.s2, far_quiesce.s2, far_quiesce.s4 and 15 more
+far.umax.8                             832 dir_overflow_stop.s2, dir_overflow_stop.s4, far_close.s2,
+                                           far_close.s4, far_ops.s2, far_quiesce.s2 and 14 more
+far.swap.1                            1138 dir_overflow_stop.s2, dir_overflow_stop.s4, far_close.s2,
+                                           far_close.s4, far_ops.s2, far_quiesce.s2 and 18 more
+far.swap.2                            1169 dir_overflow_stop.s2, dir_overflow_stop.s4, far_close.s2,
+                                           far_close.s4, far_ops.s2, far_quiesce.s2 and 17 more
+far.swap.4                            1201 dir_overflow_stop.s2, dir_overflow_stop.s4, far_close.s2,
+                                           far_close.s4, far_ops.s2, far_quiesce.s2 and 18 more
+far.swap.8                            1199 dir_overflow_stop.s2, dir_overflow_stop.s4, far_close.s2,
+                                           far_close.s4, far_ops.s2, far_quiesce.s2 and 15 more
+far.cas.1                              866 dir_overflow_stop.s2, dir_overflow_stop.s4, far_close.s2,
+                                           far_close.s4, far_ops.s2, far_quiesce.s2 and 16 more
+far.cas.2                              924 dir_overflow_stop.s2, dir_overflow_stop.s4, far_close.s2,
+                                           far_close.s4, far_ops.s2, far_quiesce.s2 and 15 more
+far.cas.4                              836 dir_overflow_stop.s2, dir_overflow_stop.s4, far_close.s2,
+                                           far_close.s4, far_ops.s2, far_quiesce.s2 and 18 more
+far.cas.8                              878 dir_overflow_stop.s2, dir_overflow_stop.s4, far_close.s2,
+                                           far_close.s4, far_ops.s2, far_quiesce.s2 and 18 more
+far.cas.16                            8161 dir_overflow_stop.s2, dir_overflow_stop.s4, far_close.s2,
+                                           far_close.s4, far_ops.s2, far_quiesce.s2 and 20 more
+far.cas8.hit                            36 far_ops.s2
+far.cas8.miss                          842 dir_overflow_stop.s2, dir_overflow_stop.s4, far_close.s2,
+                                           far_close.s4, far_ops.s2, far_quiesce.s2 and 18 more
+far.cas16.hit                            2 far_ops.s2
+far.cas16.miss                        8159 dir_overflow_stop.s2, dir_overflow_stop.s4, far_close.s2,
+                                           far_close.s4, far_ops.s2, far_quiesce.s2 and 20 more
+far.poisoned_read                     8869 far_random.s2, far_random.s4, far_reset.s2, far_reset.s4,
+                                           reset_holder.s4, status_far.s2 and 1 more
+far.chain.1                          26693 counters_irq.s4, dir_overflow_stop.s2, dir_overflow_stop.s4,
+                                           far_close.s2, far_close.s4, far_ops.s2 and 22 more
+far.chain.2_7                         4299 dir_overflow_stop.s2, dir_overflow_stop.s4, far_close.s2,
+                                           far_close.s4, far_ops.s2, far_quiesce.s2 and 19 more
+far.chain.8_plus                       237 far_chain.s2, far_chain.s4, far_close.s2, far_close.s4,
+                                           far_ops.s2, far_random.s2 and 4 more
+================================= ======== ============================================================
+
 Mutants
 -------
 
