@@ -664,9 +664,8 @@ stop_snoop    A peer cluster owns a dirty line homed on the master's socket
 
 Every bin was hit in the run below, and ``make coverage`` printed this table
 (``--rst``). The 4-socket lines ran through ``dv/run_tests.sh``. The 2-socket
-lines ran on the same coverage build with the command line of
-``dv/run_tests.sh``, because the build queued for a slot until late in the
-session. ``far_off`` (its build never got a slot) was not run, and the two
+lines ran on the coverage build of that run, started one by one with the
+command line of ``dv/run_tests.sh``. ``far_off`` was not run, and the two
 ``reset_other`` known failures at 2 sockets (seeds 104673 and 596242) had not
 finished, so ``make coverage`` failed on those three logs. ``far_ops`` at 4 sockets
 failed in this run on a padded bin name, which has since been fixed, and its
