@@ -693,6 +693,298 @@ Each counterexample of the lock protocol model notes becomes a directed test.
 6   An ``InitAck`` answers the wrong ``Init``          planned (pls_xmsg)
 === ================================================== ==========================
 
+Functional coverage
+-------------------
+
+Line and branch coverage shows which RTL ran, not which cases of the
+specification were reached, so the system testbench also counts functional bins
+(``dv/tb/tb_fcov.svh``). They are sampled from what the testbench sees: the top
+ports, the lock messages on the links, and the state of the agent models and
+the reference model. Every test prints its table at the end, one line per bin
+(``FCOV <bin> <hits>``) after a line that gives the number of bins, so the
+2-socket, 4-socket and variant builds all contribute. The bins are counters
+rather than covergroups because Verilator 5.052 returns zero from
+``get_coverage()`` and ignores ``binsof``.
+
+``make coverage`` sums the bins over the logs of every line of ``system.list``
+in the last test run, lists each bin with its hits and the tests that hit it,
+and fails on a bin that no passing test hit. Hits in a failing test are shown
+but not counted. A log that is missing or unreadable, or that holds no table or
+a table that differs from the others, also fails. A bin that only ``make long``
+can reach is to be named in ``dv/tests/cases/fcov_long.txt`` with its reason and
+is then reported from the logs of ``make long``, marked as such, and listed as
+not measured when those logs are absent. No bin needs this at present.
+
+The bins are sampled as follows where the name does not say it all:
+
+================================== ============================================================
+bin                                counted when
+================================== ============================================================
+corner.lock_mid_quiesce            A ``LockReq`` is delivered at the master (not a duplicate)
+                                   while the epoch of a holder on another socket is open.
+corner.split_cache_mmio            A page-split lock from a cacheable page into an MMIO page
+                                   is answered ``RspOk``.
+corner.posted_behind_np_at_stop    A socket's stop rises while one of its devices has a posted
+                                   write not yet completed behind a DMA read whose completion
+                                   has not been delivered.
+corner.credits_out_at_resume       The ``Unlock`` of an epoch that was not aborted has reached
+                                   the master and its flush, if any, is acknowledged, and a peer
+                                   link whose ``Resume`` has not left has 8 messages
+                                   unacknowledged (sequence numbers sent against the
+                                   acknowledgements that came back).
+corner.hold_timeout_split_written  An ``Abort`` with cause hold timeout leaves while the holder
+                                   has two lines and has issued its first write.
+lock.poisoned_read                 A lock is answered ``RspFaultPoison`` after the reference
+                                   model saw poisoned read data.
+stop.*                             At the first ``StopReq`` of an epoch, over all sockets: a
+                                   snoop sent by a home and not answered, a writeback waiting at
+                                   or forwarded by a cluster port and not completed, a DMA read
+                                   or an MMIO read at a root port not completed. ``only`` means
+                                   that neither other kind is open.
+policy.<class>.<policy>            A lock of that class and tenant policy on the requester's
+                                   copy (from the APB writes) is answered as the policy
+                                   requires: ``RspFaultTrap`` for trap, neither
+                                   ``RspFaultTrap`` nor ``RspError`` otherwise.
+bucket.throttle                    A waiting request of a tenant with a bucket in throttle mode
+                                   on the master is passed over by a grant to a younger request
+                                   of another tenant, or waits 128 cycles with no lock held.
+bucket.deny                        A locked request is answered ``RspFaultDeny``.
+bucket.off                         A tenant with both buckets off is granted while another
+                                   tenant has a bucket in throttle or deny mode.
+abort.<cause>                      The first ``Abort`` of an epoch leaves with that cause.
+stuck.<kind>                       A peer's ``AbortAck`` names a stuck agent of that kind.
+link.lost.*, link.duplicated.*     The single-message fault of ``link_fault``,
+                                   ``fault_flush_abort`` or ``deny_fault`` hit that message
+                                   type. Cut links and dropped acknowledgements are not counted.
+restart.master, restart.non_master A copy is reset alone after the start.
+far.<op>.<bytes>                   An engine answers a far atomic ``RspOk``.
+far.cas8.*, far.cas16.*            A compare-and-swap answered ``RspOk`` whose old value equals
+                                   (hit) or differs from (miss) the compare value.
+far.poisoned_read                  An engine answers ``RspFaultPoison``.
+far.chain.*                        At a write-back without poison, the shortest run of the
+                                   line's atomics since the previous write-back whose result
+                                   equals the written line.
+================================== ============================================================
+
+A chain length can be counted short but never long, because atomics at the end
+of a chain that leave the line unchanged do not show in its write-back.
+``Init`` and ``InitAck`` faults have no system bin. The messenger unit tests
+drop and repeat them.
+
+Three directed tests were added for bins that no other test reached:
+
+============= =================================================================
+test          what it shows
+============= =================================================================
+throttle      A tenant's quiesce bucket (throttle, rate 1,024, depth 4) is
+              driven below zero by one tenure. Its next request waits while a
+              younger request of a tenant with no budget is granted, and is
+              granted once the bucket refills.
+deny_fault    A tenant in deny mode with an empty lock bucket and no refill
+              is denied three times while the first ``Deny`` to the
+              requester's socket is lost (``+fault_dup``: repeated). Every
+              request gets ``RspFaultDeny``, nothing aborts, and a lock of
+              another tenant then succeeds.
+stop_snoop    A peer cluster owns a dirty line homed on the master's socket
+              and a master cluster reads it. Once the snoop has left, another
+              master cluster asks for a lock, so ``StopReq`` leaves with the
+              snoop alone in flight. At least one of three rounds must reach
+              that, and the lock and the read must complete.
+============= =================================================================
+
+Every bin was hit in the run below, and ``make coverage`` printed this table
+(``--rst``). The 4-socket lines ran through ``dv/run_tests.sh``. The 2-socket
+lines ran on the coverage build of that run, started one by one with the
+command line of ``dv/run_tests.sh``. ``far_off`` was not run, and the two
+``reset_other`` known failures at 2 sockets (seeds 104673 and 596242) had not
+finished, so ``make coverage`` failed on those three logs. ``far_ops`` at 4 sockets
+failed in this run on a padded bin name, which has since been fixed, and its
+hits are not counted. The compare-and-swap hits come from ``far_ops`` at 2
+sockets. Hits are summed over seeds and socket counts, and at most six tests
+are named per bin.
+
+================================= ======== ============================================================
+bin                                   hits tests
+================================= ======== ============================================================
+corner.lock_mid_quiesce               1071 contention.s2, contention.s4, counters_irq.s4,
+                                           dir_overflow_stop.s2, dir_overflow_stop.s4, far_quiesce.s2
+                                           and 12 more
+corner.split_cache_mmio                 78 far_quiesce.s2, far_quiesce.s4, full_wb_stop.s4,
+                                           link_fault.s2, link_fault.s4, reset_holder.s4 and 7 more
+corner.posted_behind_np_at_stop        271 reset_holder.s4, reset_master.s4, reset_other.s2,
+                                           reset_other.s4, traffic_quiesce.s2, traffic_quiesce.s4
+corner.credits_out_at_resume             2 resume_credits.s2, resume_credits.s4
+corner.hold_timeout_split_written        4 hold_stuck_split.s2, hold_stuck_split.s4,
+                                           split_mmio_abort.s2, split_mmio_abort.s4
+lock.poisoned_read                       2 split_mmio_poison.s2, split_mmio_poison.s4
+stop.snoop_only                          3 stop_snoop.s2
+stop.writeback_only                   1349 dir_overflow_stop.s2, dir_overflow_stop.s4, evict_storm.s2,
+                                           evict_storm.s4, far_quiesce.s2, far_quiesce.s4 and 10 more
+stop.io_read_only                       17 dma_fill_posted.s4, far_quiesce.s2, link_fault.s2,
+                                           link_fault.s4, lock_mid_quiesce.s4, posted_behind_np.s4 and
+                                           7 more
+stop.all_three                          69 far_quiesce.s2, far_quiesce.s4, full_wb_stop.s4,
+                                           hold_limit_reset.s4, link_fault.s4, reset_holder.s4 and 6
+                                           more
+policy.uncached.allow                 1678 abort_tail.s2, abort_tail.s4, abort_unlock.s4,
+                                           confirm_rc.s4, contention.s2, contention.s4 and 85 more
+policy.uncached.count                    1 policy.s4
+policy.uncached.trap                     6 counter_first_read.s2, policy.s4
+policy.split_line.allow                447 abort_tail.s2, abort_tail.s4, contention.s2, contention.s4,
+                                           counters_irq.s4, deny.s4 and 20 more
+policy.split_line.count                  1 policy.s4
+policy.split_line.trap                   2 policy.s4
+policy.split_page.allow                361 contention.s2, contention.s4, counters_irq.s4,
+                                           dir_overflow_stop.s2, dir_overflow_stop.s4, far_quiesce.s2
+                                           and 17 more
+policy.split_page.count                  1 policy.s4
+policy.split_page.trap                   2 policy.s4
+bucket.off                               8 deny.s4, deny_fault.s2, throttle.s2
+bucket.throttle                          1 throttle.s2
+bucket.deny                              9 deny.s4, deny_fault.s2
+abort.stop_timeout                      10 status_late_stop_ack.s2, status_late_stop_ack.s4,
+                                           status_stop_timeout.s2, status_stop_timeout.s4,
+                                           stop_stuck_cluster.s2, stop_stuck_cluster.s4 and 4 more
+abort.hold_timeout                      27 abort_tail.s2, abort_tail.s4, abort_unlock.s4,
+                                           counters_irq.s4, fault_flush_abort.s4, hold_stuck_single.s2
+                                           and 9 more
+abort.flush_timeout                      6 flush_abort.s2, flush_abort.s4, flush_stuck.s2,
+                                           flush_stuck.s4, status_flush_timeout.s2,
+                                           status_flush_timeout.s4
+abort.link_loss                         11 fault_flush_abort.s4, flush_abort.s2, flush_abort.s4,
+                                           link_fault.s2, link_fault.s4, status_link_loss.s2 and 1 more
+abort.peer_restart                       9 flush_restart.s2, flush_restart.s4, reset_other.s2,
+                                           reset_other.s4, status_peer_restart.s2,
+                                           status_peer_restart.s4
+stuck.cluster                           15 flush_restart.s2, flush_restart.s4, link_fault.s2,
+                                           link_fault.s4, reset_other.s2, reset_other.s4 and 4 more
+stuck.root_port                          2 stop_stuck_root_port.s2, stop_stuck_root_port.s4
+stuck.home_slice                         4 status_stop_timeout.s2, status_stop_timeout.s4,
+                                           stop_stuck_home.s2, stop_stuck_home.s4
+link.lost.LockReq                        2 link_fault.s2, link_fault.s4
+link.duplicated.LockReq                  1 link_fault.s4
+link.lost.Deny                           1 deny_fault.s2
+link.duplicated.Deny                     1 deny_fault.s2
+link.lost.StopReq                        2 link_fault.s2, link_fault.s4
+link.duplicated.StopReq                  1 link_fault.s4
+link.lost.StopAck                        3 link_fault.s4, status_link_loss.s2, status_link_loss.s4
+link.duplicated.StopAck                  1 link_fault.s4
+link.lost.Grant                          1 link_fault.s4
+link.duplicated.Grant                    1 link_fault.s4
+link.lost.Unlock                         4 link_fault.s2, link_fault.s4
+link.duplicated.Unlock                   1 link_fault.s4
+link.lost.Flush                          1 fault_flush_abort.s4
+link.duplicated.Flush                    1 fault_flush_abort.s4
+link.lost.FlushAck                       1 fault_flush_abort.s4
+link.duplicated.FlushAck                 1 fault_flush_abort.s4
+link.lost.Abort                          1 fault_flush_abort.s4
+link.duplicated.Abort                    1 fault_flush_abort.s4
+link.lost.AbortAck                       1 fault_flush_abort.s4
+link.duplicated.AbortAck                 1 fault_flush_abort.s4
+link.lost.Resume                         1 link_fault.s4
+link.duplicated.Resume                   2 link_fault.s2, link_fault.s4
+restart.master                           2 reset_holder.s4, reset_master.s4
+restart.non_master                      14 far_reset.s2, far_reset.s4, flush_restart.s2,
+                                           flush_restart.s4, hold_limit_reset.s2, hold_limit_reset.s4
+                                           and 5 more
+far.add.1                              851 dir_overflow_stop.s4, far_close.s2, far_close.s4,
+                                           far_ops.s2, far_quiesce.s2, far_quiesce.s4 and 18 more
+far.add.2                             1635 dir_overflow_stop.s2, dir_overflow_stop.s4, far_close.s2,
+                                           far_close.s4, far_ops.s2, far_quiesce.s2 and 16 more
+far.add.4                              890 dir_overflow_stop.s2, dir_overflow_stop.s4, far_close.s2,
+                                           far_close.s4, far_ops.s2, far_quiesce.s2 and 16 more
+far.add.8                             9048 counters_irq.s4, dir_overflow_stop.s2, dir_overflow_stop.s4,
+                                           far_chain.s2, far_chain.s4, far_close.s2 and 22 more
+far.and.1                              879 dir_overflow_stop.s2, dir_overflow_stop.s4, far_close.s2,
+                                           far_close.s4, far_ops.s2, far_quiesce.s2 and 18 more
+far.and.2                              809 dir_overflow_stop.s2, dir_overflow_stop.s4, far_close.s2,
+                                           far_close.s4, far_ops.s2, far_quiesce.s2 and 16 more
+far.and.4                              871 dir_overflow_stop.s2, dir_overflow_stop.s4, far_close.s2,
+                                           far_close.s4, far_ops.s2, far_quiesce.s2 and 18 more
+far.and.8                              824 dir_overflow_stop.s2, dir_overflow_stop.s4, far_close.s2,
+                                           far_close.s4, far_ops.s2, far_quiesce.s2 and 14 more
+far.or.1                               815 dir_overflow_stop.s2, dir_overflow_stop.s4, far_close.s2,
+                                           far_close.s4, far_ops.s2, far_quiesce.s2 and 18 more
+far.or.2                               752 dir_overflow_stop.s2, dir_overflow_stop.s4, far_close.s2,
+                                           far_close.s4, far_ops.s2, far_quiesce.s2 and 17 more
+far.or.4                               855 dir_overflow_stop.s2, dir_overflow_stop.s4, far_close.s2,
+                                           far_close.s4, far_ops.s2, far_quiesce.s2 and 18 more
+far.or.8                               836 dir_overflow_stop.s2, dir_overflow_stop.s4, far_close.s2,
+                                           far_close.s4, far_ops.s2, far_quiesce.s2 and 17 more
+far.xor.1                              860 dir_overflow_stop.s2, dir_overflow_stop.s4, far_close.s2,
+                                           far_close.s4, far_ops.s2, far_quiesce.s2 and 19 more
+far.xor.2                              815 dir_overflow_stop.s2, dir_overflow_stop.s4, far_close.s2,
+                                           far_close.s4, far_ops.s2, far_quiesce.s2 and 17 more
+far.xor.4                              846 dir_overflow_stop.s4, far_close.s2, far_close.s4,
+                                           far_ops.s2, far_quiesce.s2, far_quiesce.s4 and 18 more
+far.xor.8                              833 dir_overflow_stop.s4, far_close.s2, far_close.s4,
+                                           far_ops.s2, far_quiesce.s2, far_quiesce.s4 and 16 more
+far.smin.1                             822 dir_overflow_stop.s4, far_close.s2, far_close.s4,
+                                           far_ops.s2, far_quiesce.s2, far_quiesce.s4 and 16 more
+far.smin.2                             860 dir_overflow_stop.s2, dir_overflow_stop.s4, far_close.s2,
+                                           far_close.s4, far_ops.s2, far_quiesce.s2 and 19 more
+far.smin.4                             811 dir_overflow_stop.s2, dir_overflow_stop.s4, far_close.s2,
+                                           far_close.s4, far_ops.s2, far_quiesce.s2 and 19 more
+far.smin.8                             754 dir_overflow_stop.s2, dir_overflow_stop.s4, far_close.s2,
+                                           far_close.s4, far_ops.s2, far_quiesce.s2 and 16 more
+far.smax.1                             840 dir_overflow_stop.s2, dir_overflow_stop.s4, far_close.s2,
+                                           far_close.s4, far_ops.s2, far_quiesce.s2 and 18 more
+far.smax.2                             835 dir_overflow_stop.s2, dir_overflow_stop.s4, far_close.s2,
+                                           far_close.s4, far_ops.s2, far_quiesce.s2 and 18 more
+far.smax.4                             864 dir_overflow_stop.s2, dir_overflow_stop.s4, far_close.s2,
+                                           far_close.s4, far_ops.s2, far_quiesce.s2 and 17 more
+far.smax.8                             825 dir_overflow_stop.s2, dir_overflow_stop.s4, far_close.s2,
+                                           far_close.s4, far_ops.s2, far_quiesce.s2 and 19 more
+far.umin.1                             837 dir_overflow_stop.s2, dir_overflow_stop.s4, far_close.s2,
+                                           far_close.s4, far_ops.s2, far_quiesce.s2 and 19 more
+far.umin.2                             865 dir_overflow_stop.s4, far_close.s2, far_close.s4,
+                                           far_ops.s2, far_quiesce.s2, far_quiesce.s4 and 17 more
+far.umin.4                             821 dir_overflow_stop.s2, dir_overflow_stop.s4, far_close.s2,
+                                           far_close.s4, far_ops.s2, far_quiesce.s2 and 19 more
+far.umin.8                             840 dir_overflow_stop.s2, dir_overflow_stop.s4, far_close.s2,
+                                           far_close.s4, far_ops.s2, far_quiesce.s2 and 18 more
+far.umax.1                             820 dir_overflow_stop.s4, far_close.s2, far_close.s4,
+                                           far_ops.s2, far_quiesce.s2, far_quiesce.s4 and 18 more
+far.umax.2                             814 dir_overflow_stop.s2, dir_overflow_stop.s4, far_close.s2,
+                                           far_close.s4, far_ops.s2, far_quiesce.s2 and 17 more
+far.umax.4                             874 dir_overflow_stop.s4, far_close.s2, far_close.s4,
+                                           far_ops.s2, far_quiesce.s2, far_quiesce.s4 and 15 more
+far.umax.8                             832 dir_overflow_stop.s2, dir_overflow_stop.s4, far_close.s2,
+                                           far_close.s4, far_ops.s2, far_quiesce.s2 and 14 more
+far.swap.1                            1138 dir_overflow_stop.s2, dir_overflow_stop.s4, far_close.s2,
+                                           far_close.s4, far_ops.s2, far_quiesce.s2 and 18 more
+far.swap.2                            1169 dir_overflow_stop.s2, dir_overflow_stop.s4, far_close.s2,
+                                           far_close.s4, far_ops.s2, far_quiesce.s2 and 17 more
+far.swap.4                            1201 dir_overflow_stop.s2, dir_overflow_stop.s4, far_close.s2,
+                                           far_close.s4, far_ops.s2, far_quiesce.s2 and 18 more
+far.swap.8                            1199 dir_overflow_stop.s2, dir_overflow_stop.s4, far_close.s2,
+                                           far_close.s4, far_ops.s2, far_quiesce.s2 and 15 more
+far.cas.1                              866 dir_overflow_stop.s2, dir_overflow_stop.s4, far_close.s2,
+                                           far_close.s4, far_ops.s2, far_quiesce.s2 and 16 more
+far.cas.2                              924 dir_overflow_stop.s2, dir_overflow_stop.s4, far_close.s2,
+                                           far_close.s4, far_ops.s2, far_quiesce.s2 and 15 more
+far.cas.4                              836 dir_overflow_stop.s2, dir_overflow_stop.s4, far_close.s2,
+                                           far_close.s4, far_ops.s2, far_quiesce.s2 and 18 more
+far.cas.8                              878 dir_overflow_stop.s2, dir_overflow_stop.s4, far_close.s2,
+                                           far_close.s4, far_ops.s2, far_quiesce.s2 and 18 more
+far.cas.16                            8161 dir_overflow_stop.s2, dir_overflow_stop.s4, far_close.s2,
+                                           far_close.s4, far_ops.s2, far_quiesce.s2 and 20 more
+far.cas8.hit                            36 far_ops.s2
+far.cas8.miss                          842 dir_overflow_stop.s2, dir_overflow_stop.s4, far_close.s2,
+                                           far_close.s4, far_ops.s2, far_quiesce.s2 and 18 more
+far.cas16.hit                            2 far_ops.s2
+far.cas16.miss                        8159 dir_overflow_stop.s2, dir_overflow_stop.s4, far_close.s2,
+                                           far_close.s4, far_ops.s2, far_quiesce.s2 and 20 more
+far.poisoned_read                     8869 far_random.s2, far_random.s4, far_reset.s2, far_reset.s4,
+                                           reset_holder.s4, status_far.s2 and 1 more
+far.chain.1                          26693 counters_irq.s4, dir_overflow_stop.s2, dir_overflow_stop.s4,
+                                           far_close.s2, far_close.s4, far_ops.s2 and 22 more
+far.chain.2_7                         4299 dir_overflow_stop.s2, dir_overflow_stop.s4, far_close.s2,
+                                           far_close.s4, far_ops.s2, far_quiesce.s2 and 19 more
+far.chain.8_plus                       237 far_chain.s2, far_chain.s4, far_close.s2, far_close.s4,
+                                           far_ops.s2, far_random.s2 and 4 more
+================================= ======== ============================================================
+
 Mutants
 -------
 

@@ -15,11 +15,13 @@ package tb_pkg;
   `include "tb_device.svh"
   `include "tb_home.svh"
   `include "tb_ref.svh"
+  `include "tb_fcov.svh"
   `include "tb_env.svh"
   `include "tb_test_far.svh"
   `include "tb_test_recovery.svh"
   `include "tb_apb.svh"
   `include "tb_test_regs.svh"
   `include "tb_test_status.svh"
+  `include "tb_test_corner.svh"
   `include "tb_test.svh"
 endpackage
