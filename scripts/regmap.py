@@ -175,9 +175,7 @@ def tb_table(spec, regs):
     for column, (kind, cell) in columns.items():
         out.append(f"localparam {kind} {column}[TbNumRegs] = '{{")
         cells = [cell(n, o, r) for n, o, r in entries]
-        for k in range(0, len(cells), 8):
-            tail = "," if k + 8 < len(cells) else ""
-            out.append("    " + ", ".join(cells[k : k + 8]) + tail)
+        out.append(",\n".join("    " + c for c in cells))
         out.append("};")
     return "\n".join(out) + "\n"
 
