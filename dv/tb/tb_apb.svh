@@ -10,8 +10,8 @@ class tb_apb;
 
   // One transfer, setup then access. A call made in the cycle a transfer ends
   // follows it back to back.
-  task access(int unsigned socket, bit write, int unsigned addr, logic [31:0] wdata,
-              logic [3:0] strb, output logic [31:0] rdata, output bit error);
+  task access (int unsigned socket, bit write, int unsigned addr, logic [31:0] wdata,
+               logic [3:0] strb, output logic [31:0] rdata, output bit error);
     virtual tb_socket_if v;
     int unsigned waited;
     v = env.vif[socket];
@@ -55,11 +55,11 @@ class tb_apb;
   task write(int unsigned socket, int unsigned addr, logic [31:0] data, output bit error,
              input logic [3:0] strb = 4'hf);
     logic [31:0] unused;
-    access(socket, 1'b1, addr, data, strb, unused, error);
+    access (socket, 1'b1, addr, data, strb, unused, error);
   endtask
 
   task read(int unsigned socket, int unsigned addr, output logic [31:0] data, output bit error);
-    access(socket, 1'b0, addr, '0, 4'h0, data, error);
+    access (socket, 1'b0, addr, '0, 4'h0, data, error);
   endtask
 
   // Accesses that must succeed

@@ -279,7 +279,7 @@ class tb_device;
                       index,
                       nonposted[i].tlp.stamp
                       ));
-          nonposted[i].forwarded = 1'b1;
+          nonposted[i].forwarded  = 1'b1;
           nonposted[i].fabric_tag = int'(req.tag);
           return;
         end
@@ -518,8 +518,9 @@ class tb_device;
   function void step();
     if (!stop_seen)
       foreach (targets[i])
-      if (targets[i].req.op == OpReadNoSnoop && is_rmw_node(targets[i].req.src) &&
-          !targets[i].completion_accepted)
+      if (targets[i].req.op == OpReadNoSnoop && is_rmw_node(
+              targets[i].req.src
+          ) && !targets[i].completion_accepted)
         targets[i].late = 1'b1;
     stop_seen = env.vif[socket].hs_stop[0];
     while (cpl_wait.ready(

@@ -798,19 +798,46 @@ class tb_home;
   function void far_describe();
     foreach (far_held[line])
     if (far_held[line])
-      $display("[%0d] home %0d.%0d: far line %h held, data %s", env.cycle, socket, slice, line,
-               far_data_sent[line] ? "sent" : "not sent");
+      $display(
+          "[%0d] home %0d.%0d: far line %h held, data %s",
+          env.cycle,
+          socket,
+          slice,
+          line,
+          far_data_sent[line] ? "sent" : "not sent"
+      );
     foreach (far_waits[i])
-    $display("[%0d] home %0d.%0d: far read id %0d of line %h waits since %0d", env.cycle, socket,
-             slice, far_waits[i].id, far_waits[i].line, far_waits[i].since);
+    $display(
+        "[%0d] home %0d.%0d: far read id %0d of line %h waits since %0d",
+        env.cycle,
+        socket,
+        slice,
+        far_waits[i].id,
+        far_waits[i].line,
+        far_waits[i].since
+    );
     foreach (far_returns[i])
-    $display("[%0d] home %0d.%0d: far data id %0d of line %h due %0d", env.cycle, socket, slice,
-             far_returns[i].rdata.id, far_returns[i].line, far_returns[i].due);
+    $display(
+        "[%0d] home %0d.%0d: far data id %0d of line %h due %0d",
+        env.cycle,
+        socket,
+        slice,
+        far_returns[i].rdata.id,
+        far_returns[i].line,
+        far_returns[i].due
+    );
     foreach (far_model.open[key])
-    $display("[%0d] home %0d.%0d: far atomic %0d.%0d tag %0d at %h open since %0d", env.cycle,
-             socket, slice, far_model.open[key].req.src.socket, far_model.open[key].req.src.agent,
-             far_model.open[key].req.tag, far_model.open[key].req.addr,
-             far_model.open[key].accepted);
+    $display(
+        "[%0d] home %0d.%0d: far atomic %0d.%0d tag %0d at %h open since %0d",
+        env.cycle,
+        socket,
+        slice,
+        far_model.open[key].req.src.socket,
+        far_model.open[key].req.src.agent,
+        far_model.open[key].req.tag,
+        far_model.open[key].req.addr,
+        far_model.open[key].accepted
+    );
   endfunction
 
   // A line that no chain holds and no atomic waits for may be changed by the home.

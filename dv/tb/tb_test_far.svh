@@ -120,12 +120,17 @@ class tb_test_far;
     end while (!quiet && waited < limit && !env.finished);
     if (!quiet) begin
       for (int s = 0; s < cfg.num_sockets; s++)
-        for (int h = 0; h < NumHomeSlices; h++) begin
-          if (env.far_req_q[s][h].size() != 0)
-            $display("[%0d] home %0d.%0d: %0d far atomics not delivered", env.cycle, s, h,
-                     env.far_req_q[s][h].size());
-          env.homes[s][h].far_describe();
-        end
+      for (int h = 0; h < NumHomeSlices; h++) begin
+        if (env.far_req_q[s][h].size() != 0)
+          $display(
+              "[%0d] home %0d.%0d: %0d far atomics not delivered",
+              env.cycle,
+              s,
+              h,
+              env.far_req_q[s][h].size()
+          );
+        env.homes[s][h].far_describe();
+      end
       env.error($sformatf("far atomics still open %0d cycles on", limit));
     end
   endtask
@@ -511,11 +516,9 @@ class tb_test_far;
     waited = 0;
     do begin
       done = 1'b1;
-      for (int h = 0; h < NumHomeSlices; h++)
-        if (env.far_direct[socket][h].num() != 0) done = 1'b0;
+      for (int h = 0; h < NumHomeSlices; h++) if (env.far_direct[socket][h].num() != 0) done = 1'b0;
       foreach (lines[i])
-        if (env.homes[socket][tb_slice_of(tb_line_base(lines[i]))].far_is_held(lines[i]))
-          done = 1'b0;
+      if (env.homes[socket][tb_slice_of(tb_line_base(lines[i]))].far_is_held(lines[i])) done = 1'b0;
       if (!done) begin
         env.wait_cycles(8);
         waited += 8;
@@ -523,8 +526,8 @@ class tb_test_far;
     end while (!done && waited < limit && !env.finished);
     if (!done) begin
       for (int h = 0; h < NumHomeSlices; h++) env.homes[socket][h].far_describe();
-      env.error($sformatf("injected far atomics of socket %0d still open %0d cycles on", socket,
-                          limit));
+      env.error($sformatf(
+                "injected far atomics of socket %0d still open %0d cycles on", socket, limit));
     end
   endtask
 
@@ -569,8 +572,10 @@ class tb_test_far;
       waited++;
       for (int h = 0; h < NumHomeSlices; h++)
       foreach (env.homes[target][h].far_held[line])
-      if (!found && own_line.exists(line) && env.homes[target][h].far_held[line] &&
-          !env.homes[target][h].far_data_sent[line]) begin
+      if (!found && own_line.exists(
+              line
+          ) && env.homes[target][h].far_held[line] &&
+              !env.homes[target][h].far_data_sent[line]) begin
         found  = 1'b1;
         victim = line;
       end
@@ -593,9 +598,9 @@ class tb_test_far;
           env.homes[target][h].far_reset_accept <= reset_end + 1)
         first_cycle = 1'b1;
     if (!first_cycle)
-      env.error($sformatf(
-                "no far atomic was accepted in the first cycle after the reset of socket %0d", target
-                ));
+      env.error(
+          $sformatf(
+          "no far atomic was accepted in the first cycle after the reset of socket %0d", target));
 
     wait_injected_done(target, lines, 20000);
     if (!env.mem.poisoned.exists(victim))

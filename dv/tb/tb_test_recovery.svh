@@ -478,8 +478,9 @@ class tb_test_recovery;
     if (open_at_replay) expect_abort(epoch, CauseLinkLoss, {"lost ", cfg.fault_type.name()});
     foreach (env.model.aborted[aborted_epoch]) begin
       if (open_at_replay && aborted_epoch == epoch) continue;
-      if (env.model.abort_cause_of[aborted_epoch] != CauseLinkLoss ||
-          !link.replayed_epoch.exists(aborted_epoch))
+      if (env.model.abort_cause_of[aborted_epoch] != CauseLinkLoss || !link.replayed_epoch.exists(
+              aborted_epoch
+          ))
         env.error($sformatf(
                   "%s %s ended in an abort of epoch %0d",
                   cfg.fault_duplicate ? "a repeated" : "a lost",
@@ -675,7 +676,9 @@ class tb_test_recovery;
     last_seq = device.next_seq;
 
     // The stalled write completes some time after the abort
-    while (!env.model.aborted.exists(epoch) && requester.locks_done == done && !env.finished)
+    while (!env.model.aborted.exists(
+        epoch
+    ) && requester.locks_done == done && !env.finished)
       env.wait_cycles(1);
     if (!env.model.aborted.exists(epoch)) begin
       env.error($sformatf("%s: epoch %0d was not aborted", what, epoch));
@@ -720,12 +723,10 @@ class tb_test_recovery;
       env.error($sformatf(
                 "%s: answered %s, expected RspOk", what, requester.last_lock_rsp.status.name()));
     expect_abort(epoch, timeout ? CauseFlushTimeout : CauseLinkLoss, what);
-    if (!(env.model.flush_acked.exists(
-            epoch
-        ) && env.model.flush_acked[epoch][device.socket]))
-      env.error($sformatf(
-                "%s: socket %0d never finished its flush before Resume %0d", what, device.socket,
-                epoch));
+    if (!(env.model.flush_acked.exists(epoch) && env.model.flush_acked[epoch][device.socket]))
+      env.error(
+          $sformatf(
+          "%s: socket %0d never finished its flush before Resume %0d", what, device.socket, epoch));
     expect_resumed(epoch, what);
     expect_logged(cfg.master, timeout ? CauseFlushTimeout : CauseLinkLoss, epoch, -1, what);
     cfg.fault_enable = 1'b0;
@@ -780,7 +781,9 @@ class tb_test_recovery;
 
     // the core's answer must come before any Resume of the epoch
     answered_at_resume = 1'b0;
-    while (!env.model.resume_sent.exists(epoch) && !env.finished) begin
+    while (!env.model.resume_sent.exists(
+        epoch
+    ) && !env.finished) begin
       env.wait_cycles(1);
       if (env.cycle > requester.last_accept_cycle + 40000) break;
     end
@@ -804,16 +807,22 @@ class tb_test_recovery;
                 device.mmio_reads - reads,
                 device.mmio_writes - writes
                 ));
-    if (env.model.abort_time.exists(epoch) && env.model.resume_time.exists(epoch) &&
-        env.model.resume_time[epoch] - env.model.abort_time[epoch] <= AbortAckLimit)
+    if (env.model.abort_time.exists(
+            epoch
+        ) && env.model.resume_time.exists(
+            epoch
+        ) && env.model.resume_time[epoch] - env.model.abort_time[epoch] <= AbortAckLimit)
       env.error($sformatf(
                 "%s: the abort took %0d cycles, not past the programmed abort-ack limit",
                 what,
                 env.model.resume_time[epoch] - env.model.abort_time[epoch]
                 ));
     if (env.model.abort_time.exists(epoch) && env.model.resume_time.exists(epoch))
-      $display("abort_tail: epoch %0d, abort to last Resume %0d cycles", epoch,
-               env.model.resume_time[epoch] - env.model.abort_time[epoch]);
+      $display(
+          "abort_tail: epoch %0d, abort to last Resume %0d cycles",
+          epoch,
+          env.model.resume_time[epoch] - env.model.abort_time[epoch]
+      );
     expect_resumed(epoch, what);
     expect_logged(cfg.master, CauseHoldTimeout, epoch, -1, what);
     expect_lock_ok(requester, tb_mem_addr(RegionUncached, requester.socket, 16, 0), what);

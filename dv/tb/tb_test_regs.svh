@@ -101,7 +101,7 @@ class tb_test_regs;
                   int unsigned split_line, int unsigned split_page);
     write_reg(socket, $sformatf("POLICY[%0d]", tenant),
               32'(uncached) | 32'(split_line) << 2 | 32'(split_page) << 4);
-    env.model.policy[socket][tenant][ClassUncached] = uncached;
+    env.model.policy[socket][tenant][ClassUncached]  = uncached;
     env.model.policy[socket][tenant][ClassSplitLine] = split_line;
     env.model.policy[socket][tenant][ClassSplitPage] = split_page;
   endtask
@@ -121,7 +121,7 @@ class tb_test_regs;
   function fab_req_t lock_of_class(int unsigned socket, lock_class_e lclass, int unsigned tenant,
                                    int unsigned line);
     fab_req_t req;
-    paddr_t high;
+    paddr_t   high;
     case (lclass)
       ClassUncached:
       req = base.locked(tb_mem_addr(RegionUncached, socket, line % 6, 8), AttrUncached, AmoAdd,
@@ -130,8 +130,8 @@ class tb_test_regs;
       req = base.locked(tb_mem_addr(RegionUncached, socket, line % 6, 60), AttrUncached, AmoAdd,
                         Size8, 128'h1, '0);
       default: begin
-        req = base.locked(tb_mem_addr(RegionUncached, socket, 63, 60), AttrUncached, AmoAdd,
-                          Size8, 128'h1, '0);
+        req = base.locked(tb_mem_addr(RegionUncached, socket, 63, 60), AttrUncached, AmoAdd, Size8,
+                          128'h1, '0);
         req.attr_hi = AttrUncached;
         high = tb_mem_addr(RegionUncached, socket, 128, 0);
         req.page_hi = high[PaW-1:PageOffsetW];
@@ -194,24 +194,29 @@ class tb_test_regs;
     foreach (env.model.quiesced[t]) quiesced += env.model.quiesced[t];
     mean_waiting = env.model.grants_measured == 0 ? 0.0 :
         real'(env.model.waiting_at_grant_sum) / real'(env.model.grants_measured);
-    $display("fairness: requesters %0d, grants %0d, worst wait %0d tenures, bound %0d, mean waiting at grant %0.1f, quiesced %0.1f%% of %0d cycles",
-             cfg.num_sockets * NumClusters, env.model.grants_measured,
-             env.model.worst_wait_tenures, FairnessTenures, mean_waiting,
-             100.0 * real'(quiesced) / real'(env.cycle - started), env.cycle - started);
+    $display(
+        "fairness: requesters %0d, grants %0d, worst wait %0d tenures, bound %0d, mean waiting at grant %0.1f, quiesced %0.1f%% of %0d cycles",
+        cfg.num_sockets * NumClusters, env.model.grants_measured, env.model.worst_wait_tenures,
+        FairnessTenures, mean_waiting, 100.0 * real'(quiesced) / real'(env.cycle - started),
+        env.cycle - started);
     $display("FIGURE use case 2 worst wait: %0d tenures (limit %0d), %0d grants to %0d requesters",
              env.model.worst_wait_tenures, FairnessTenures, env.model.grants_measured,
              cfg.num_sockets * NumClusters);
     if (env.model.grants_measured < cfg.num_sockets * NumClusters * locks_per_cluster)
-      env.error($sformatf("only %0d of %0d locks were granted", env.model.grants_measured,
-                          cfg.num_sockets * NumClusters * locks_per_cluster));
+      env.error($sformatf(
+                "only %0d of %0d locks were granted",
+                env.model.grants_measured,
+                cfg.num_sockets * NumClusters * locks_per_cluster
+                ));
     if (env.model.worst_wait_tenures > FairnessTenures)
-      env.error($sformatf("worst wait of %0d tenures is above %0d",
-                          env.model.worst_wait_tenures, FairnessTenures));
+      env.error(
+          $sformatf(
+          "worst wait of %0d tenures is above %0d", env.model.worst_wait_tenures, FairnessTenures));
 
     // The bound means little unless nearly every requester is waiting.
     if (mean_waiting < 0.75 * real'(cfg.num_sockets * NumClusters))
-      env.error($sformatf("only %0.1f requests waited at a grant on average, not saturated",
-                          mean_waiting));
+      env.error($sformatf(
+                "only %0.1f requests waited at a grant on average, not saturated", mean_waiting));
   endtask
 
   // REGISTER ACCESS
@@ -228,8 +233,17 @@ class tb_test_regs;
         if (is_volatile(i) && !include_volatile) continue;
         apb.read_ok(socket, TbRegOffset[i], data);
         if (data !== expected_value(socket, i))
-          env.error($sformatf("%s of socket %0d (tenant %0d) read %h %s, expected %h", TbRegName[i],
-                              socket, tenants[k], data, when, expected_value(socket, i)));
+          env.error($sformatf(
+                    "%s of socket %0d (tenant %0d) read %h %s, expected %h",
+                    TbRegName[i],
+                    socket,
+                    tenants[k],
+                    data,
+                    when,
+                    expected_value(
+                        socket, i
+                    )
+                    ));
       end
     end
     select_tenant(socket, 0);
@@ -245,17 +259,28 @@ class tb_test_regs;
       for (int round = 0; round < 3; round++) begin
         bit error;
         value = $urandom;
-        strb = round == 0 ? 4'hf : 4'($urandom_range(15));
+        strb  = round == 0 ? 4'hf : 4'($urandom_range(15));
         apb.write(socket, TbRegOffset[i], value, error, strb);
-        if (error) env.error($sformatf("write of %s on socket %0d got PSLVERR", TbRegName[i], socket));
+        if (error)
+          env.error($sformatf("write of %s on socket %0d got PSLVERR", TbRegName[i], socket));
         if (TbRegAccess[i] == 0)
-          set_image(socket, i, (image(socket, i) & ~strobe_mask(strb)) |
-                    (value & strobe_mask(strb) & TbRegWritable[i]));
-        else set_image(socket, i, image(socket, i) & ~(value & strobe_mask(strb) & TbRegWritable[i]));
+          set_image(socket, i, (image(socket, i) & ~strobe_mask(strb)) | (value & strobe_mask(strb
+                    ) & TbRegWritable[i]));
+        else
+          set_image(socket, i, image(socket, i) & ~(value & strobe_mask(strb) & TbRegWritable[i]));
         apb.read_ok(socket, TbRegOffset[i], data);
         if (data !== expected_value(socket, i))
-          env.error($sformatf("%s of socket %0d read %h after writing %h with strobes %b, expected %h",
-                              TbRegName[i], socket, data, value, strb, expected_value(socket, i)));
+          env.error($sformatf(
+                    "%s of socket %0d read %h after writing %h with strobes %b, expected %h",
+                    TbRegName[i],
+                    socket,
+                    data,
+                    value,
+                    strb,
+                    expected_value(
+                        socket, i
+                    )
+                    ));
       end
     end
   endtask
@@ -291,25 +316,36 @@ class tb_test_regs;
       if (mapped.exists(address)) begin
         apb.read(socket, address + 1 + $urandom_range(2), data, error);
         if (!error || data !== '0)
-          env.error($sformatf("unaligned read at %03h+ on socket %0d: PSLVERR %0b, data %h",
-                              address, socket, error, data));
+          env.error($sformatf(
+                    "unaligned read at %03h+ on socket %0d: PSLVERR %0b, data %h",
+                    address,
+                    socket,
+                    error,
+                    data
+                    ));
         continue;
       end
       apb.read(socket, address, data, error);
       if (!error || data !== '0)
-        env.error($sformatf("unmapped read at %03h on socket %0d: PSLVERR %0b, data %h", address,
-                            socket, error, data));
+        env.error($sformatf(
+                  "unmapped read at %03h on socket %0d: PSLVERR %0b, data %h",
+                  address,
+                  socket,
+                  error,
+                  data
+                  ));
       apb.write(socket, address, $urandom, error, 4'($urandom_range(1, 15)));
-      if (!error) env.error($sformatf("unmapped write at %03h on socket %0d took no PSLVERR", address,
-                                      socket));
+      if (!error)
+        env.error($sformatf("unmapped write at %03h on socket %0d took no PSLVERR", address, socket
+                  ));
       errors_seen++;
     end
     for (int i = 0; i < TbNumRegs; i++) begin
       if (TbRegAccess[i] != 1) continue;
       apb.write(socket, TbRegOffset[i], $urandom, error);
       if (!error)
-        env.error($sformatf("write to read-only %s on socket %0d took no PSLVERR", TbRegName[i],
-                            socket));
+        env.error($sformatf(
+                  "write to read-only %s on socket %0d took no PSLVERR", TbRegName[i], socket));
     end
     if (errors_seen == 0) env.error("no unmapped address was tried");
   endtask
@@ -348,11 +384,11 @@ class tb_test_regs;
     env.in_reset[target] = 1'b1;
     env.model.socket_reset(target);
     env.reset_losses(target);
-    v.psel = 1'b1;
+    v.psel   = 1'b1;
     v.pwrite = 1'b1;
-    v.paddr = ApbAddrW'(offset("POLICY[5]"));
+    v.paddr  = ApbAddrW'(offset("POLICY[5]"));
     v.pwdata = 32'h2a;
-    v.pstrb = 4'hf;
+    v.pstrb  = 4'hf;
     env.wait_cycles(1);
     v.penable = 1'b1;
     env.wait_cycles(4);
@@ -363,7 +399,8 @@ class tb_test_regs;
     env.in_reset[target] = 1'b0;
     reset_image(target);
     apb.read_ok(target, offset("IRQ_ENABLE"), data);
-    if (data !== '0) env.error($sformatf("IRQ_ENABLE read %h in the first cycle after a reset", data));
+    if (data !== '0)
+      env.error($sformatf("IRQ_ENABLE read %h in the first cycle after a reset", data));
     check_all(target, 1'b0, "after a reset in mid-traffic");
     base.wait_lock_budgets(60000);
     env.set_traffic(1'b0);
@@ -394,23 +431,32 @@ class tb_test_regs;
         if (code >= PolicyTrap && env.model.tenures != tenures)
           env.error($sformatf("trapped %s lock of tenant %0d ran a tenure", lclass.name(), tenant));
         if (code < PolicyTrap && env.model.tenures == tenures)
-          env.error($sformatf("%s lock of tenant %0d under policy %0d ran no tenure", lclass.name(),
-                              tenant, code));
+          env.error(
+              $sformatf(
+              "%s lock of tenant %0d under policy %0d ran no tenure", lclass.name(), tenant, code));
 
         // The other classes stay allowed.
-        lock_and_wait(requester, lock_of_class(socket, lock_class_e'((k + 1) % NumLockClasses),
-                                               tenant, code));
+        lock_and_wait(requester, lock_of_class(
+                      socket, lock_class_e'((k + 1) % NumLockClasses), tenant, code));
       end
     end
     for (int t = 8; t < 8 + 4 * NumLockClasses; t++) begin
       window_read(socket, t, "TENANT_COUNTED", data);
       if (data != env.model.counted[socket][t])
-        env.error($sformatf("TENANT_COUNTED of tenant %0d read %0d, expected %0d", t, data,
-                            env.model.counted[socket][t]));
+        env.error($sformatf(
+                  "TENANT_COUNTED of tenant %0d read %0d, expected %0d",
+                  t,
+                  data,
+                  env.model.counted[socket][t]
+                  ));
       window_read(socket, t, "TENANT_TRAPPED", data);
       if (data != env.model.trapped[socket][t])
-        env.error($sformatf("TENANT_TRAPPED of tenant %0d read %0d, expected %0d", t, data,
-                            env.model.trapped[socket][t]));
+        env.error($sformatf(
+                  "TENANT_TRAPPED of tenant %0d read %0d, expected %0d",
+                  t,
+                  data,
+                  env.model.trapped[socket][t]
+                  ));
     end
   endtask
 
@@ -423,13 +469,13 @@ class tb_test_regs;
     logic [31:0] data;
     socket = base.non_master(0);
     victim = env.clusters[socket][2];
-    other = env.clusters[base.non_master(1)][3];
+    other  = env.clusters[base.non_master(1)][3];
     env.wait_cycles(1200);
     set_buckets(20, 128, 2, 0, 0, 0, 0);
     env.wait_cycles(200);
     set_buckets(20, 0, 2, 0, 0, 0, 0);
     env.wait_cycles(200);
-    env.model.frozen_deny[20] = 1'b1;
+    env.model.frozen_deny[20]   = 1'b1;
     env.model.frozen_tokens[20] = 2;
     set_buckets(20, 0, 2, 0, 0, 2, 0);
     env.wait_cycles(10);
@@ -443,7 +489,8 @@ class tb_test_regs;
       env.error($sformatf("tenant 20 was denied %0d of 5 locks", env.model.denied[socket][20]));
     window_read(socket, 20, "TENANT_DENIED", data);
     if (data != env.model.denied[socket][20])
-      env.error($sformatf("TENANT_DENIED read %0d, expected %0d", data, env.model.denied[socket][20]));
+      env.error($sformatf("TENANT_DENIED read %0d, expected %0d", data, env.model.denied[socket][20]
+                ));
     window_read(cfg.master, 20, "TENANT_GRANTED", data);
     if (data != env.model.granted[20])
       env.error($sformatf("TENANT_GRANTED read %0d, expected %0d", data, env.model.granted[20]));
@@ -498,12 +545,16 @@ class tb_test_regs;
       real measured;
       expected = real'(rates[i]) / real'(rate_sum);
       measured = total == 0 ? 0.0 : real'(got[i]) / real'(total);
-      $display("FIGURE use case 2 share of tenant %0d over %0d cycles: %0.2f%% programmed %0.2f%%, error %0.2f%% (limit 5%%)",
-               i, window, 100.0 * measured, 100.0 * expected,
-               100.0 * (measured - expected) / expected);
+      $display(
+          "FIGURE use case 2 share of tenant %0d over %0d cycles: %0.2f%% programmed %0.2f%%, error %0.2f%% (limit 5%%)",
+          i, window, 100.0 * measured, 100.0 * expected, 100.0 * (measured - expected) / expected);
       if (measured < 0.95 * expected || measured > 1.05 * expected)
-        env.error($sformatf("tenant %0d took %0.2f%% of the quiesced cycles, programmed %0.2f%%", i,
-                            100.0 * measured, 100.0 * expected));
+        env.error($sformatf(
+                  "tenant %0d took %0.2f%% of the quiesced cycles, programmed %0.2f%%",
+                  i,
+                  100.0 * measured,
+                  100.0 * expected
+                  ));
     end
 
     // Drain with the budgets off, then the quiesce counters against the model
@@ -518,8 +569,13 @@ class tb_test_regs;
       counted = longint'({high, low});
       if (counted < env.model.quiesced[i] - 8 * env.model.granted[i] ||
           counted > env.model.quiesced[i] + 8 * env.model.granted[i])
-        env.error($sformatf("TENANT_QUIESCED of tenant %0d reads %0d, the links show %0d over %0d tenures",
-                            i, counted, env.model.quiesced[i], env.model.granted[i]));
+        env.error($sformatf(
+                  "TENANT_QUIESCED of tenant %0d reads %0d, the links show %0d over %0d tenures",
+                  i,
+                  counted,
+                  env.model.quiesced[i],
+                  env.model.granted[i]
+                  ));
     end
   endtask
 
@@ -530,7 +586,7 @@ class tb_test_regs;
       for (int s = 0; s < cfg.num_sockets; s++)
       for (int k = 0; k < int'(cfg.active_clusters); k++) begin
         tb_cluster requester;
-        fab_req_t req;
+        fab_req_t  req;
         requester = env.clusters[s][k];
         if (requester.lock_outstanding || requester.directed_q.size() != 0) continue;
         req = requester.random_locked();
@@ -575,21 +631,30 @@ class tb_test_regs;
     measure_victim(victim, null, window / 4, alone_short);
     measure_victim(victim, aggressor, window / 4, trapped);
     if (env.model.tenures != tenures)
-      env.error($sformatf("%0d tenures ran while every lock was a trapped split lock",
-                          env.model.tenures - tenures));
+      env.error(
+          $sformatf(
+          "%0d tenures ran while every lock was a trapped split lock", env.model.tenures - tenures
+          ));
 
     $display("isolation: victim %0.4f requests per cycle alone over %0d cycles, %0.4f over %0d",
              alone, window, alone_short, window / 4);
-    $display("FIGURE use case 3 victim throughput beside a 1%% budget: %0.2f%% of alone (limit 97%%)",
-             100.0 * budgeted / alone);
-    $display("FIGURE use case 3 victim throughput beside no budget: %0.2f%% of alone", 100.0 * unbudgeted / alone);
-    $display("FIGURE use case 3 victim throughput beside trapped split locks: %0.2f%% of alone, %0d tenures (limit 97%%, 0 tenures)",
-             100.0 * trapped / alone_short, env.model.tenures - tenures);
+    $display(
+        "FIGURE use case 3 victim throughput beside a 1%% budget: %0.2f%% of alone (limit 97%%)",
+        100.0 * budgeted / alone);
+    $display("FIGURE use case 3 victim throughput beside no budget: %0.2f%% of alone",
+             100.0 * unbudgeted / alone);
+    $display(
+        "FIGURE use case 3 victim throughput beside trapped split locks: %0.2f%% of alone, %0d tenures (limit 97%%, 0 tenures)",
+        100.0 * trapped / alone_short, env.model.tenures - tenures);
     if (budgeted < 0.97 * alone)
-      env.error($sformatf("victim kept %0.2f%% of its throughput beside a 1%% budget", 100.0 * budgeted / alone));
+      env.error(
+          $sformatf(
+          "victim kept %0.2f%% of its throughput beside a 1%% budget", 100.0 * budgeted / alone));
     if (trapped < 0.97 * alone_short)
-      env.error($sformatf("victim kept %0.2f%% of its throughput beside trapped locks",
-                          100.0 * trapped / alone_short));
+      env.error($sformatf(
+                "victim kept %0.2f%% of its throughput beside trapped locks",
+                100.0 * trapped / alone_short
+                ));
 
     // The aggressor must hurt when it is not held back, or the test shows nothing.
     if (unbudgeted >= 0.97 * alone)
@@ -630,7 +695,8 @@ class tb_test_regs;
       victim_req = victim.blank_req();
       victim_req.op = pick[0] ? OpWriteNoSnoop : OpReadNoSnoop;
       victim_req.attr = AttrUncached;
-      victim_req.addr = tb_mem_addr(RegionUncached, victim.socket, int'(pick[8:1] % cfg.uncached_pool), 0);
+      victim_req.addr =
+          tb_mem_addr(RegionUncached, victim.socket, int'(pick[8:1] % cfg.uncached_pool), 0);
       victim_req.byte_en = line_be_t'(victim_draw());
       if (victim_req.byte_en == '0) victim_req.byte_en[0] = 1'b1;
       if (pick[0]) for (int i = 0; i < LineW / 64; i++) victim_req.data[i*64+:64] = victim_draw();
@@ -649,12 +715,13 @@ class tb_test_regs;
     while (victim.open_count() != 0 && !env.finished) env.wait_cycles(1);
     victim_restart();
     first = victim.completed;
-    line = 0;
+    line  = 0;
     for (longint c = 0; c < window && !env.finished; c++) begin
       victim_step(victim);
       if (aggressor != null && !aggressor.lock_outstanding && aggressor.directed_q.size() == 0) begin
-        aggressor.push_locked(lock_of_class(aggressor.socket, (line % 2) ? ClassSplitLine :
-                                            ClassSplitPage, 30, line));
+        aggressor.push_locked(
+            lock_of_class(aggressor.socket, (line % 2) ? ClassSplitLine : ClassSplitPage, 30, line
+            ));
         line++;
       end
       env.wait_cycles(1);
@@ -662,7 +729,7 @@ class tb_test_regs;
     rate = real'(victim.completed - first) / real'(window);
     if (aggressor != null) begin
       while ((aggressor.lock_outstanding || aggressor.directed_q.size() != 0) && !env.finished)
-        env.wait_cycles(16);
+      env.wait_cycles(16);
     end
   endtask
 
@@ -694,7 +761,8 @@ class tb_test_regs;
     read_reg(master, "IRQ_STATUS", data);
     if (data[0] !== 1'b1) env.error("IRQ_STATUS.ERROR not set by the logged error");
     read_reg(master, "IRQ_PENDING", data);
-    if (data !== '0 || env.vif[master].irq !== 1'b0) env.error("a masked error raised the interrupt");
+    if (data !== '0 || env.vif[master].irq !== 1'b0)
+      env.error("a masked error raised the interrupt");
     write_reg(master, "IRQ_ENABLE", 1);
     env.wait_cycles(2);
     if (env.vif[master].irq !== 1'b1) env.error("the enabled error did not raise the interrupt");
@@ -710,8 +778,11 @@ class tb_test_regs;
     if (data[2:0] != CauseHoldTimeout) env.error("a later error replaced the first entry");
     read_reg(master, "ABORT_HOLD_TIMEOUT", data);
     if (data != env.model.aborts_by_cause[int'(CauseHoldTimeout)])
-      env.error($sformatf("ABORT_HOLD_TIMEOUT read %0d, the links show %0d", data,
-                          env.model.aborts_by_cause[int'(CauseHoldTimeout)]));
+      env.error($sformatf(
+                "ABORT_HOLD_TIMEOUT read %0d, the links show %0d",
+                data,
+                env.model.aborts_by_cause[int'(CauseHoldTimeout)]
+                ));
 
     // Write one to clear
     apb.write_ok(master, offset("IRQ_STATUS"), 32'h1);
@@ -726,7 +797,7 @@ class tb_test_regs;
     // Grant and quiesce counters of ordinary traffic. The lock rate is set
     // first because random_traffic() hands out no lock budget at a rate of zero.
     cfg.lock_permille = 200;
-    cfg.lock_tenants = 4;
+    cfg.lock_tenants  = 4;
     base.random_traffic(0, 3);
     env.set_traffic(1'b1);
     base.wait_lock_budgets(80000);
@@ -736,16 +807,22 @@ class tb_test_regs;
       longint counted;
       window_read(master, t, "TENANT_GRANTED", data);
       if (data != env.model.granted[t])
-        env.error($sformatf("TENANT_GRANTED of tenant %0d read %0d, expected %0d", t, data,
-                            env.model.granted[t]));
+        env.error(
+            $sformatf(
+            "TENANT_GRANTED of tenant %0d read %0d, expected %0d", t, data, env.model.granted[t]));
       if (env.model.granted[t] == 0) env.error($sformatf("tenant %0d was never granted", t));
       window_read(master, t, "TENANT_QUIESCED_LO", low);
       read_reg(master, "TENANT_QUIESCED_HI", high);
       counted = longint'({high, low});
       if (counted == 0 || counted < env.model.quiesced[t] - 8 * env.model.granted[t] ||
           counted > env.model.quiesced[t] + 8 * env.model.granted[t])
-        env.error($sformatf("TENANT_QUIESCED of tenant %0d reads %0d, the links show %0d over %0d tenures",
-                            t, counted, env.model.quiesced[t], env.model.granted[t]));
+        env.error($sformatf(
+                  "TENANT_QUIESCED of tenant %0d reads %0d, the links show %0d over %0d tenures",
+                  t,
+                  counted,
+                  env.model.quiesced[t],
+                  env.model.granted[t]
+                  ));
     end
 
     // Far atomics per slice and status, placed at the master's own slices
@@ -759,8 +836,8 @@ class tb_test_regs;
       read_reg(master, "FAR_STATUS_COUNT[0]", ok_before);
       for (int h = 0; h < NumHomeSlices; h++)
       for (int i = 0; i < 3 + 2 * h; i++) begin
-        base.far.inject(base.far.atomic(base.far.far_addr(master, h, i, 0), AmoAdd, Size8, 128'h1,
-                                        '0));
+        base.far.inject(base.far.atomic(
+                        base.far.far_addr(master, h, i, 0), AmoAdd, Size8, 128'h1, '0));
         sent++;
       end
       base.far.wait_far_quiet(20000);
@@ -768,24 +845,36 @@ class tb_test_regs;
       for (int h = 0; h < NumHomeSlices; h++) begin
         read_reg(master, $sformatf("FAR_SLICE_COUNT[%0d]", h), data);
         if (data - slice_before[h] != 32'(3 + 2 * h))
-          env.error($sformatf("FAR_SLICE_COUNT[%0d] moved by %0d for %0d atomics", h,
-                              data - slice_before[h], 3 + 2 * h));
+          env.error($sformatf(
+                    "FAR_SLICE_COUNT[%0d] moved by %0d for %0d atomics",
+                    h,
+                    data - slice_before[h],
+                    3 + 2 * h
+                    ));
       end
       read_reg(master, "FAR_STATUS_COUNT[0]", data);
       if (data - ok_before != sent)
-        env.error($sformatf("FAR_STATUS_COUNT[0] moved by %0d for %0d atomics answered RspOk",
-                            data - ok_before, sent));
+        env.error($sformatf(
+                  "FAR_STATUS_COUNT[0] moved by %0d for %0d atomics answered RspOk",
+                  data - ok_before,
+                  sent
+                  ));
     end
 
     // Replays per link, moved only where the links saw one
     for (int s = 0; s < cfg.num_sockets; s++)
-    for (int d = 0; d < cfg.num_sockets; d++) begin
-      if (s == d) continue;
-      read_reg(s, $sformatf("REPLAY_COUNT[%0d]", d), data);
-      if ((data != 0) != (env.model.replays_on_link[s][d] != 0))
-        env.error($sformatf("REPLAY_COUNT[%0d] of socket %0d reads %0d, the link saw %0d replays", d,
-                            s, data, env.model.replays_on_link[s][d]));
-    end
+      for (int d = 0; d < cfg.num_sockets; d++) begin
+        if (s == d) continue;
+        read_reg(s, $sformatf("REPLAY_COUNT[%0d]", d), data);
+        if ((data != 0) != (env.model.replays_on_link[s][d] != 0))
+          env.error($sformatf(
+                    "REPLAY_COUNT[%0d] of socket %0d reads %0d, the link saw %0d replays",
+                    d,
+                    s,
+                    data,
+                    env.model.replays_on_link[s][d]
+                    ));
+      end
   endtask
 
   // FIRST COUNT AFTER RESET
@@ -818,15 +907,21 @@ class tb_test_regs;
       env.wait_cycles(offset - 4);
       select_tenant(socket, tenant);
       read_reg(socket, "TENANT_TRAPPED", data);
-      $display("counter_first_read: tenant %0d read %0d with its setup %0d cycles after the request",
-               tenant, data, offset);
+      $display(
+          "counter_first_read: tenant %0d read %0d with its setup %0d cycles after the request",
+          tenant, data, offset);
       if (offset >= CounterLatency && data !== 32'd1)
-        env.error($sformatf("TENANT_TRAPPED of tenant %0d read %0d %0d cycles after its first trap, expected 1",
-                            tenant, data, offset));
+        env.error($sformatf(
+                  "TENANT_TRAPPED of tenant %0d read %0d %0d cycles after its first trap, expected 1",
+                  tenant,
+                  data,
+                  offset
+                  ));
       base.wait_locks(requester, done + 1, 2000);
       if (env.model.trapped[socket][tenant] != 1)
-        env.error($sformatf("the model saw %0d traps of tenant %0d", env.model.trapped[socket][tenant],
-                            tenant));
+        env.error($sformatf(
+                  "the model saw %0d traps of tenant %0d", env.model.trapped[socket][tenant], tenant
+                  ));
       counted_tenant = tenant;
     end
     select_tenant(socket, 0);
@@ -843,15 +938,16 @@ class tb_test_regs;
     for (int t = 0; t < 8; t++) begin
       set_buckets(t, 0, 1, 0, 1, t % 2 ? 2 : 1, t % 2 ? 1 : 2);
       window_read(cfg.master, t, "BUCKET_MODE", data);
-      if (data !== '0) env.error($sformatf("BUCKET_MODE of tenant %0d reads %h without the regulator", t, data));
+      if (data !== '0)
+        env.error($sformatf("BUCKET_MODE of tenant %0d reads %h without the regulator", t, data));
     end
-    cfg.lock_tenants = 8;
+    cfg.lock_tenants  = 8;
     cfg.lock_permille = 200;
     base.random_traffic(0, 3);
     env.set_traffic(1'b1);
     base.wait_lock_budgets(100000);
     env.set_traffic(1'b0);
     for (int t = 0; t < 8; t++)
-    if (env.model.granted[t] == 0) env.error($sformatf("tenant %0d was never granted", t));
+      if (env.model.granted[t] == 0) env.error($sformatf("tenant %0d was never granted", t));
   endtask
 endclass

@@ -15,8 +15,8 @@ class tb_test_status;
 
   function new(tb_test base);
     this.base = base;
-    this.env  = base.env;
-    this.cfg  = base.cfg;
+    this.env = base.env;
+    this.cfg = base.cfg;
     apb = new(env);
     foreach (irq_enable[s]) irq_enable[s] = 2'b00;
   endfunction
@@ -73,22 +73,22 @@ class tb_test_status;
   // COUNTERS
   function void counter_names(ref string names[$]);
     names = {
-        "ABORT_STOP_TIMEOUT",
-        "ABORT_HOLD_TIMEOUT",
-        "ABORT_FLUSH_TIMEOUT",
-        "ABORT_LINK_LOSS",
-        "ABORT_PEER_RESTART",
-        "STALE_INTAKE",
-        "STALE_SEQ",
-        "STALE_LOCAL",
-        "UNEXPECTED_SEQ",
-        "UNEXPECTED_LOCAL",
-        "STRAY_COMPLETIONS"
+      "ABORT_STOP_TIMEOUT",
+      "ABORT_HOLD_TIMEOUT",
+      "ABORT_FLUSH_TIMEOUT",
+      "ABORT_LINK_LOSS",
+      "ABORT_PEER_RESTART",
+      "STALE_INTAKE",
+      "STALE_SEQ",
+      "STALE_LOCAL",
+      "UNEXPECTED_SEQ",
+      "UNEXPECTED_LOCAL",
+      "STRAY_COMPLETIONS"
     };
     for (int n = 0; n < MaxSockets; n++) names.push_back($sformatf("LINK_DOWN_COUNT[%0d]", n));
     for (int n = 0; n < NumHomeSlices; n++) names.push_back($sformatf("FAR_SLICE_COUNT[%0d]", n));
     for (int n = 0; n <= int'(RspUnsupported); n++)
-      names.push_back($sformatf("FAR_STATUS_COUNT[%0d]", n));
+    names.push_back($sformatf("FAR_STATUS_COUNT[%0d]", n));
   endfunction
 
   function int unsigned expected_count(int unsigned socket, string name);
@@ -102,21 +102,29 @@ class tb_test_status;
     logic [31:0] second;
     counter_names(names);
     for (int s = 0; s < cfg.num_sockets; s++)
-    foreach (names[i]) begin
-      read_reg(s, names[i], first);
-      read_reg(s, names[i], second);
-      if (second !== first)
-        env.error($sformatf("%s: %s of socket %0d read %0d, then %0d", what, names[i], s, first,
-                            second));
-      if (ignored[s].exists(names[i])) begin
-        $display("%s: %s of socket %0d reads %0d (not fixed by the stimulus)", what, names[i], s,
-                 first);
-        continue;
+      foreach (names[i]) begin
+        read_reg(s, names[i], first);
+        read_reg(s, names[i], second);
+        if (second !== first)
+          env.error($sformatf(
+                    "%s: %s of socket %0d read %0d, then %0d", what, names[i], s, first, second));
+        if (ignored[s].exists(names[i])) begin
+          $display("%s: %s of socket %0d reads %0d (not fixed by the stimulus)", what, names[i], s,
+                   first);
+          continue;
+        end
+        if (first !== 32'(expected_count(s, names[i])))
+          env.error($sformatf(
+                    "%s: %s of socket %0d read %0d, expected %0d",
+                    what,
+                    names[i],
+                    s,
+                    first,
+                    expected_count(
+                        s, names[i]
+                    )
+                    ));
       end
-      if (first !== 32'(expected_count(s, names[i])))
-        env.error($sformatf("%s: %s of socket %0d read %0d, expected %0d", what, names[i], s,
-                            first, expected_count(s, names[i])));
-    end
   endtask
 
   // ERROR LOG
@@ -140,37 +148,50 @@ class tb_test_status;
         what, socket, status[0], info[2:0], info[5:4], info[13:8], info[23:16], info[28:24],
         info[31], logged_addr, later);
     if (status !== 32'h1) begin
-      env.error($sformatf("%s: ERR_STATUS of socket %0d reads %h, expected a logged error", what,
-                          socket, status));
+      env.error(
+          $sformatf(
+          "%s: ERR_STATUS of socket %0d reads %h, expected a logged error", what, socket, status));
       return;
     end
     if (info[2:0] != cause)
-      env.error($sformatf("%s: socket %0d logged cause %0d, expected %s", what, socket, info[2:0],
-                          cause.name()));
+      env.error(
+          $sformatf(
+          "%s: socket %0d logged cause %0d, expected %s", what, socket, info[2:0], cause.name()));
     if (epoch != DontCare && info[23:16] != epoch_t'(epoch))
-      env.error($sformatf("%s: socket %0d logged epoch %0d, expected %0d", what, socket,
-                          info[23:16], epoch));
+      env.error($sformatf(
+                "%s: socket %0d logged epoch %0d, expected %0d", what, socket, info[23:16], epoch));
     if (requester != DontCare && info[13:8] != requester_t'(requester))
-      env.error($sformatf("%s: socket %0d logged requester %0d, expected %0d", what, socket,
-                          info[13:8], requester));
+      env.error(
+          $sformatf(
+          "%s: socket %0d logged requester %0d, expected %0d", what, socket, info[13:8], requester
+          ));
     if (agent == NoAgent && info[31])
-      env.error($sformatf("%s: socket %0d logged agent %0d, expected none", what, socket,
-                          info[28:24]));
+      env.error($sformatf(
+                "%s: socket %0d logged agent %0d, expected none", what, socket, info[28:24]));
     if (agent >= 0 && (!info[31] || info[28:24] != agent_t'(agent)))
-      env.error($sformatf("%s: socket %0d logged agent %0d (valid %0b), expected %0d", what,
-                          socket, info[28:24], info[31], agent));
+      env.error($sformatf(
+                "%s: socket %0d logged agent %0d (valid %0b), expected %0d",
+                what,
+                socket,
+                info[28:24],
+                info[31],
+                agent
+                ));
     if (agent_socket != DontCare && info[5:4] != socket_t'(agent_socket))
-      env.error($sformatf("%s: socket %0d logged socket %0d, expected %0d", what, socket,
-                          info[5:4], agent_socket));
+      env.error(
+          $sformatf(
+          "%s: socket %0d logged socket %0d, expected %0d", what, socket, info[5:4], agent_socket));
     if (addr != DontCare && logged_addr != paddr_t'(addr))
-      env.error($sformatf("%s: socket %0d logged address %h, expected %h", what, socket,
-                          logged_addr, paddr_t'(addr)));
+      env.error(
+          $sformatf(
+          "%s: socket %0d logged address %h, expected %h", what, socket, logged_addr, paddr_t'(addr)
+          ));
     if ({addr_hi[31:20], info[30:29], info[15:14], info[7:6], info[3]} != '0)
-      env.error($sformatf("%s: socket %0d error log has bits set outside its fields", what,
-                          socket));
+      env.error($sformatf("%s: socket %0d error log has bits set outside its fields", what, socket
+                ));
     if (count != DontCare && later != 32'(count))
-      env.error($sformatf("%s: ERR_COUNT of socket %0d reads %0d, expected %0d", what, socket,
-                          later, count));
+      env.error($sformatf(
+                "%s: ERR_COUNT of socket %0d reads %0d, expected %0d", what, socket, later, count));
   endtask
 
   task check_log_empty(int unsigned socket, string what);
@@ -179,8 +200,9 @@ class tb_test_status;
     foreach (names[i]) begin
       read_reg(socket, names[i], data);
       if (data !== '0)
-        env.error($sformatf("%s: %s of socket %0d reads %h, expected an empty log", what, names[i],
-                            socket, data));
+        env.error(
+            $sformatf(
+            "%s: %s of socket %0d reads %h, expected an empty log", what, names[i], socket, data));
     end
   endtask
 
@@ -191,14 +213,25 @@ class tb_test_status;
     read_reg(socket, "IRQ_STATUS", seen);
     read_reg(socket, "IRQ_PENDING", pending);
     if ((seen[1:0] & mask) != (status & mask) || seen[31:2] != '0)
-      env.error($sformatf("%s: IRQ_STATUS of socket %0d reads %h, expected %b", what, socket, seen,
-                          status));
+      env.error($sformatf(
+                "%s: IRQ_STATUS of socket %0d reads %h, expected %b", what, socket, seen, status));
     if (pending !== (seen & 32'(irq_enable[socket])))
-      env.error($sformatf("%s: IRQ_PENDING of socket %0d reads %h with status %h and enable %b",
-                          what, socket, pending, seen, irq_enable[socket]));
+      env.error($sformatf(
+                "%s: IRQ_PENDING of socket %0d reads %h with status %h and enable %b",
+                what,
+                socket,
+                pending,
+                seen,
+                irq_enable[socket]
+                ));
     if (env.vif[socket].irq !== (pending != 0))
-      env.error($sformatf("%s: irq_o of socket %0d is %b with IRQ_PENDING %h", what, socket,
-                          env.vif[socket].irq, pending));
+      env.error($sformatf(
+                "%s: irq_o of socket %0d is %b with IRQ_PENDING %h",
+                what,
+                socket,
+                env.vif[socket].irq,
+                pending
+                ));
   endtask
 
   // A zero write leaves both write-one-to-clear registers alone, a one clears them
@@ -209,14 +242,24 @@ class tb_test_status;
     write_reg(socket, "ERR_STATUS", 32'h0);
     read_reg(socket, "ERR_STATUS", new_value);
     if (new_value !== old_value)
-      env.error($sformatf("%s: writing zero to ERR_STATUS of socket %0d changed it from %h to %h",
-                          what, socket, old_value, new_value));
+      env.error($sformatf(
+                "%s: writing zero to ERR_STATUS of socket %0d changed it from %h to %h",
+                what,
+                socket,
+                old_value,
+                new_value
+                ));
     read_reg(socket, "IRQ_STATUS", old_value);
     write_reg(socket, "IRQ_STATUS", 32'h0);
     read_reg(socket, "IRQ_STATUS", new_value);
     if (new_value !== old_value)
-      env.error($sformatf("%s: writing zero to IRQ_STATUS of socket %0d changed it from %h to %h",
-                          what, socket, old_value, new_value));
+      env.error($sformatf(
+                "%s: writing zero to IRQ_STATUS of socket %0d changed it from %h to %h",
+                what,
+                socket,
+                old_value,
+                new_value
+                ));
 
     write_reg(socket, "ERR_STATUS", 32'h1);
     check_log_empty(socket, {what, ", after the clear"});
@@ -258,7 +301,8 @@ class tb_test_status;
   endfunction
 
   function int unsigned count_of_cause(abort_cause_e cause);
-    return env.model.aborts_by_cause.exists(int'(cause)) ? env.model.aborts_by_cause[int'(cause)] : 0;
+    return env.model.aborts_by_cause.exists(int'(cause)) ? env.model.aborts_by_cause[int'(cause)] :
+        0;
   endfunction
 
   // TESTS
@@ -270,15 +314,16 @@ class tb_test_status;
     int unsigned victim;
     logic [1:0] irq_status[MaxSockets];
     logic [1:0] irq_mask[MaxSockets];
-    what = "stop timeout";
+    what   = "stop timeout";
     victim = base.non_master(0);
     base.recovery.stop_stuck(2);
     recovery_enables();
     epoch  = only_abort(what);
     holder = holder_of(epoch);
     if (count_of_cause(CauseStopTimeout) != 1)
-      env.error($sformatf("%s: the links carried %0d stop timeout aborts", what,
-                          count_of_cause(CauseStopTimeout)));
+      env.error(
+          $sformatf(
+          "%s: the links carried %0d stop timeout aborts", what, count_of_cause(CauseStopTimeout)));
     expect_aborts();
 
     // The master fills the agent named by the AbortAck into its own entry.
@@ -287,7 +332,7 @@ class tb_test_status;
         check_log(s, CauseStopTimeout, epoch, holder, AgentHomeBase + 1, victim, 0, DontCare, what);
       else check_log(s, CauseStopTimeout, epoch, holder, NoAgent, DontCare, 0, 0, what);
       irq_status[s] = 2'b01;
-      irq_mask[s] = 2'b11;
+      irq_mask[s]   = 2'b11;
     end
     check_all(what, irq_status, irq_mask);
   endtask
@@ -317,16 +362,25 @@ class tb_test_status;
     prepare();
 
     env.homes[victim][1].refuse_stop = 1'b1;
-    requester.push_locked(base.locked(tb_mem_addr(RegionUncached, requester.socket, 2, 0),
-                                      AttrUncached, AmoAdd, Size8, 128'h15, '0));
+    requester.push_locked(base.locked(
+                          tb_mem_addr(
+                              RegionUncached, requester.socket, 2, 0
+                          ),
+                          AttrUncached,
+                          AmoAdd,
+                          Size8,
+                          128'h15,
+                          '0
+                          ));
     epoch = -1;
     while (epoch < 0 && !env.finished) begin
       env.wait_cycles(1);
-      if (env.model.open_epoch >= 0 && env.model.stop_sent.exists(env.model.open_epoch) &&
-          env.model.stop_sent[env.model.open_epoch][victim])
+      if (env.model.open_epoch >= 0 && env.model.stop_sent.exists(
+              env.model.open_epoch
+          ) && env.model.stop_sent[env.model.open_epoch][victim])
         epoch = env.model.open_epoch;
     end
-    sent_at = env.cycle;
+    sent_at  = env.cycle;
 
     // StopAck deliveries at the master, timed against the Abort afterwards
     watching = 1'b1;
@@ -348,8 +402,11 @@ class tb_test_status;
     env.wait_cycles(200);
     watching = 1'b0;
     if (requester.last_lock_rsp.status != RspFaultAbort)
-      env.error($sformatf("%s: the lock was answered %s, expected RspFaultAbort", what,
-                          requester.last_lock_rsp.status.name()));
+      env.error($sformatf(
+                "%s: the lock was answered %s, expected RspFaultAbort",
+                what,
+                requester.last_lock_rsp.status.name()
+                ));
     base.recovery.expect_abort(epoch, CauseStopTimeout, what);
     if (!env.model.abort_time.exists(epoch)) return;
 
@@ -358,8 +415,8 @@ class tb_test_status;
     $display("%s: StopAck %0d delivered at %p, Abort left at %0d", what, epoch, delivered,
              env.model.abort_time[epoch]);
     if (late == 0)
-      env.error($sformatf("%s: no StopAck of socket %0d reached the master after the Abort",
-                          what, victim));
+      env.error($sformatf(
+                "%s: no StopAck of socket %0d reached the master after the Abort", what, victim));
     expected[cfg.master]["UNEXPECTED_SEQ"] = late;
     expect_aborts();
 
@@ -369,7 +426,7 @@ class tb_test_status;
         check_log(s, CauseStopTimeout, epoch, holder, DontCare, DontCare, 0, DontCare, what);
       else check_log(s, CauseStopTimeout, epoch, holder, NoAgent, DontCare, 0, 0, what);
       irq_status[s] = 2'b01;
-      irq_mask[s] = 2'b11;
+      irq_mask[s]   = 2'b11;
     end
     check_all(what, irq_status, irq_mask);
     base.recovery.expect_lock_ok(requester, tb_mem_addr(RegionUncached, requester.socket, 3, 0),
@@ -389,13 +446,15 @@ class tb_test_status;
     epoch  = only_abort(what);
     holder = holder_of(epoch);
     if (count_of_cause(CauseFlushTimeout) != 1)
-      env.error($sformatf("%s: the links carried %0d flush timeout aborts", what,
-                          count_of_cause(CauseFlushTimeout)));
+      env.error(
+          $sformatf(
+          "%s: the links carried %0d flush timeout aborts", what, count_of_cause(CauseFlushTimeout)
+          ));
     expect_aborts();
     for (int s = 0; s < cfg.num_sockets; s++) begin
       check_log(s, CauseFlushTimeout, epoch, holder, NoAgent, DontCare, 0, 0, what);
       irq_status[s] = 2'b01;
-      irq_mask[s] = 2'b11;
+      irq_mask[s]   = 2'b11;
     end
     check_all(what, irq_status, irq_mask);
   endtask
@@ -420,8 +479,8 @@ class tb_test_status;
     prepare();
 
     cfg.rmw_mmio_latency = 1600;
-    base.recovery.run_lock(requester, base.locked(addr, AttrMmio, AmoAdd, Size8, 128'h9, '0),
-                           30000, status, epoch);
+    base.recovery.run_lock(requester, base.locked(addr, AttrMmio, AmoAdd, Size8, 128'h9, '0), 30000,
+                           status, epoch);
     waited = 0;
     while (env.model.stray_completions + env.model.late_dropped == 0 && waited < 4000 &&
            !env.finished) begin
@@ -436,16 +495,20 @@ class tb_test_status;
     if (requester.last_lock_rsp.result != '0)
       env.error($sformatf("%s: RspError carried result %h", what, requester.last_lock_rsp.result));
     if (env.model.stray_completions + env.model.late_dropped != 1)
-      env.error($sformatf("%s: %0d late completions reached the executor, %0d dropped at the port",
-                          what, env.model.stray_completions, env.model.late_dropped));
+      env.error($sformatf(
+                "%s: %0d late completions reached the executor, %0d dropped at the port",
+                what,
+                env.model.stray_completions,
+                env.model.late_dropped
+                ));
     if (env.model.aborted.num() != 0) env.error($sformatf("%s: an epoch was aborted", what));
     expected[requester.socket]["STRAY_COMPLETIONS"] = env.model.stray_completions;
 
     for (int s = 0; s < cfg.num_sockets; s++) begin
       if (s == requester.socket) begin
-        check_log(s, CauseAccessTimeout, epoch,
-                  int'(requester_of(socket_t'(requester.socket), cluster_t'(requester.index))),
-                  NoAgent, requester.socket, longint'(tb_line_base(tb_line_of(addr))), 0, what);
+        check_log(s, CauseAccessTimeout, epoch, int'(requester_of(
+                  socket_t'(requester.socket), cluster_t'(requester.index))), NoAgent,
+                  requester.socket, longint'(tb_line_base(tb_line_of(addr))), 0, what);
         irq_status[s] = 2'b01;
       end else begin
         check_log_empty(s, what);
@@ -480,9 +543,10 @@ class tb_test_status;
     cfg.fault_occurrence = 1;
     cfg.fault_source = sender;
     cfg.fault_destination = cfg.master;
-    base.recovery.run_lock(requester, base.locked(tb_mem_addr(
-                           RegionUncached, requester.socket, 4, 0), AttrUncached, AmoAdd, Size8,
-                           128'h7, '0), 30000, status, epoch);
+    base.recovery.run_lock(
+        requester, base.locked(
+        tb_mem_addr(RegionUncached, requester.socket, 4, 0), AttrUncached, AmoAdd, Size8, 128'h7, '0
+        ), 30000, status, epoch);
     link = env.links[sender][cfg.master];
     if (link.dropped != 1) begin
       env.error($sformatf("%s: %0d StopAck dropped from socket %0d", what, link.dropped, sender));
@@ -492,8 +556,8 @@ class tb_test_status;
     holder = holder_of(epoch);
     base.recovery.expect_abort(epoch, CauseLinkLoss, what);
     if (status != RspFaultAbort)
-      env.error($sformatf("%s: the lock was answered %s, expected RspFaultAbort", what,
-                          status.name()));
+      env.error($sformatf(
+                "%s: the lock was answered %s, expected RspFaultAbort", what, status.name()));
     base.recovery.wait_resume(epoch);
     env.wait_cycles(200);
     expect_aborts();
@@ -504,7 +568,7 @@ class tb_test_status;
         check_log(s, CauseLinkLoss, epoch, DontCare, NoAgent, DontCare, 0, DontCare, what);
       else check_log(s, CauseLinkLoss, epoch, holder, NoAgent, DontCare, 0, 0, what);
       irq_status[s] = 2'b01;
-      irq_mask[s] = 2'b11;
+      irq_mask[s]   = 2'b11;
     end
     check_all(what, irq_status, irq_mask);
     base.recovery.expect_lock_ok(requester, tb_mem_addr(RegionUncached, requester.socket, 5, 0),
@@ -526,18 +590,20 @@ class tb_test_status;
     prepare();
 
     cfg.rmw_write_latency = 2500;
-    requester.push_locked(base.locked(tb_mem_addr(RegionUncached, cfg.master, 7, 8), AttrUncached,
-                                      AmoAdd, Size8, 128'h23, '0));
+    requester.push_locked(
+        base.locked(
+        tb_mem_addr(RegionUncached, cfg.master, 7, 8), AttrUncached, AmoAdd, Size8, 128'h23, '0));
     while (!(env.model.holder != null && env.model.holder.write_issued) && !env.finished)
       env.wait_cycles(1);
-    epoch = env.model.holder.epoch;
+    epoch  = env.model.holder.epoch;
     holder = holder_of(epoch);
     env.reset_socket(target, 8);
     base.wait_locks(requester, 1, 30000);
     cfg.rmw_write_latency = 0;
     if (requester.last_lock_rsp.status != RspOk)
-      env.error($sformatf("%s: the committed lock was answered %s", what,
-                          requester.last_lock_rsp.status.name()));
+      env.error(
+          $sformatf(
+          "%s: the committed lock was answered %s", what, requester.last_lock_rsp.status.name()));
     base.recovery.expect_abort(epoch, CausePeerRestart, what);
     base.recovery.wait_resume(epoch);
     env.wait_cycles(500);
@@ -550,12 +616,12 @@ class tb_test_status;
     ignored[target]["STALE_LOCAL"] = 1'b1;
     ignored[target]["UNEXPECTED_LOCAL"] = 1'b1;
     for (int s = 0; s < cfg.num_sockets; s++) begin
-      irq_mask[s] = 2'b11;
+      irq_mask[s]   = 2'b11;
       irq_status[s] = 2'b01;
       if (s == target) begin
         irq_mask[s] = 2'b10;
-        check_log(s, CausePeerRestart, DontCare, DontCare, DontCare, DontCare, DontCare, DontCare,
-                  {what, ", reset copy"});
+        check_log(s, CausePeerRestart, DontCare, DontCare, DontCare, DontCare, DontCare, DontCare, {
+                  what, ", reset copy"});
       end else if (s == cfg.master)
         check_log(s, CausePeerRestart, epoch, holder, DontCare, DontCare, 0, DontCare, what);
       else check_log(s, CausePeerRestart, epoch, holder, NoAgent, DontCare, 0, 0, what);
@@ -584,8 +650,9 @@ class tb_test_status;
     env.model.stale_allowed[socket] = 1'b1;
     cfg.link_cut[socket][cfg.master] = 1'b1;
     cfg.link_cut[cfg.master][socket] = 1'b1;
-    requester.push_locked(base.locked(tb_mem_addr(RegionUncached, socket, 9, 0), AttrUncached,
-                                      AmoAdd, Size8, 128'h31, '0));
+    requester.push_locked(
+        base.locked(
+        tb_mem_addr(RegionUncached, socket, 9, 0), AttrUncached, AmoAdd, Size8, 128'h31, '0));
 
     // The Init sent new_value the drop marks the end going down. The cut ends
     // old_value that Init is replayed, so the link goes down exactly once.
@@ -602,16 +669,19 @@ class tb_test_status;
     cfg.link_cut[cfg.master][socket] = 1'b0;
     env.model.link_lossy[socket] = 1'b0;
     if (!init_seen) begin
-      env.error($sformatf("%s: socket %0d sent no Init within 30000 cycles of the cut", what,
-                          socket));
+      env.error($sformatf("%s: socket %0d sent no Init within 30000 cycles of the cut", what, socket
+                ));
       return;
     end
     $display("%s: socket %0d sent Init %0d cycles new_value the cut", what, socket, waited);
 
     base.wait_locks(requester, 1, 20000);
     if (requester.last_lock_rsp.status != RspFaultAbort)
-      env.error($sformatf("%s: the lock was answered %s, expected RspFaultAbort", what,
-                          requester.last_lock_rsp.status.name()));
+      env.error($sformatf(
+                "%s: the lock was answered %s, expected RspFaultAbort",
+                what,
+                requester.last_lock_rsp.status.name()
+                ));
     env.wait_cycles(6000);
     env.model.stale_allowed[socket] = 1'b0;
     expect_aborts();
@@ -619,7 +689,7 @@ class tb_test_status;
     expected[socket][$sformatf("LINK_DOWN_COUNT[%0d]", cfg.master)] = 1;
 
     for (int s = 0; s < cfg.num_sockets; s++) begin
-      irq_mask[s] = 2'b11;
+      irq_mask[s]   = 2'b11;
       irq_status[s] = 2'b00;
       if (s == socket) begin
         check_log(s, CauseLinkLoss, DontCare, DontCare, NoAgent, DontCare, DontCare, DontCare,
@@ -676,16 +746,17 @@ class tb_test_status;
     write_reg(target, "TIMER_LOCAL", 8192);
     limit = reg_reset("TIMER_STOP") + reg_reset("TIMER_HOLD") + reg_reset("TIMER_ABORT_ACK") +
         2 * reg_reset("TIMER_FLUSH") + 6 * reg_reset("TIMER_ACCESS") + 4 * link_timeout;
-    requester.push_locked(base.locked(tb_mem_addr(RegionUncached, cfg.master, 11, 0), AttrUncached,
-                                      AmoAdd, Size8, 128'h41, '0));
+    requester.push_locked(
+        base.locked(
+        tb_mem_addr(RegionUncached, cfg.master, 11, 0), AttrUncached, AmoAdd, Size8, 128'h41, '0));
     while (env.model.holder == null && !env.finished) env.wait_cycles(1);
     epoch = env.model.holder.epoch;
     env.wait_cycles(100);
     cfg.link_cut[cfg.master][target] = 1'b1;
     base.wait_locks(requester, 1, 20000);
     if (requester.last_lock_rsp.status != RspOk)
-      env.error($sformatf("%s: the lock was answered %s", what,
-                          requester.last_lock_rsp.status.name()));
+      env.error($sformatf(
+                "%s: the lock was answered %s", what, requester.last_lock_rsp.status.name()));
 
     waited = 0;
     while (env.vif[target].hs_stop != '0 && waited < 2 * limit && !env.finished) begin
@@ -693,7 +764,7 @@ class tb_test_status;
       waited++;
     end
     released_at = env.cycle;
-    stopped_at = env.model.stop_delivery[epoch][target];
+    stopped_at  = env.model.stop_delivery[epoch][target];
     $display("%s: socket %0d stopped at %0d, released at %0d, local limit %0d", what, target,
              stopped_at, released_at, limit);
     if (env.vif[target].hs_stop != '0) begin
@@ -701,8 +772,13 @@ class tb_test_status;
       return;
     end
     if (released_at < stopped_at + limit || released_at > stopped_at + limit + ReleaseSlack)
-      env.error($sformatf("%s: socket %0d released %0d cycles after StopReq, limit %0d", what,
-                          target, released_at - stopped_at, limit));
+      env.error($sformatf(
+                "%s: socket %0d released %0d cycles after StopReq, limit %0d",
+                what,
+                target,
+                released_at - stopped_at,
+                limit
+                ));
     env.wait_cycles(50);
 
     // Nothing reaches the released socket before the link is restored.
@@ -715,14 +791,18 @@ class tb_test_status;
     cfg.link_cut[cfg.master][target] = 1'b0;
     if (late_resume) begin
       waited = 0;
-      while (!(env.model.resume_delivered.exists(epoch) && env.model.resume_delivered[epoch][target])
-             && waited < 3 * link_timeout && !env.finished) begin
+      while (!(env.model.resume_delivered.exists(
+          epoch
+      ) && env.model.resume_delivered[epoch][target]) && waited < 3 * link_timeout &&
+          !env.finished) begin
         env.wait_cycles(8);
         waited += 8;
       end
-      if (!(env.model.resume_delivered.exists(epoch) && env.model.resume_delivered[epoch][target])) begin
-        env.error($sformatf("%s: the replayed Resume %0d never reached socket %0d", what, epoch,
-                            target));
+      if (!(env.model.resume_delivered.exists(
+              epoch
+          ) && env.model.resume_delivered[epoch][target])) begin
+        env.error($sformatf(
+                  "%s: the replayed Resume %0d never reached socket %0d", what, epoch, target));
         return;
       end
       env.wait_cycles(100);
@@ -734,7 +814,7 @@ class tb_test_status;
 
     // The master's own replays are logged there as link loss.
     for (int s = 0; s < cfg.num_sockets; s++) begin
-      irq_mask[s] = 2'b11;
+      irq_mask[s]   = 2'b11;
       irq_status[s] = 2'b00;
       if (s == target) begin
         check_log(s, CauseLocalWatchdog, DontCare, DontCare, NoAgent, DontCare, 0, DontCare, what);
@@ -755,7 +835,7 @@ class tb_test_status;
   task stale();
     string what;
     int unsigned socket;
-    what = "stale Grant";
+    what   = "stale Grant";
     socket = base.non_master(0);
     base.recovery.link_loss_stale();
     recovery_enables();
@@ -795,47 +875,47 @@ class tb_test_status;
     prepare();
 
     for (int s = 0; s < cfg.num_sockets; s++)
-    for (int h = 0; h < NumHomeSlices; h++) begin
-      fab_req_t requests[$];
-      paddr_t good;
-      paddr_t bad;
-      tb_home home;
-      good = base.far.far_addr(s, h, 0, 8);
-      bad  = base.far.far_addr(s, h, 1, 16);
-      home = env.homes[s][h];
-      home.far_home_write(tb_line_of(bad), env.mem.read_actual(tb_line_of(bad)), 1'b1);
-      poisoned_lines.push_back(tb_line_of(bad));
+      for (int h = 0; h < NumHomeSlices; h++) begin
+        fab_req_t requests[$];
+        paddr_t   good;
+        paddr_t   bad;
+        tb_home   home;
+        good = base.far.far_addr(s, h, 0, 8);
+        bad  = base.far.far_addr(s, h, 1, 16);
+        home = env.homes[s][h];
+        home.far_home_write(tb_line_of(bad), env.mem.read_actual(tb_line_of(bad)), 1'b1);
+        poisoned_lines.push_back(tb_line_of(bad));
 
-      for (int i = 0; i < 2 + h + s; i++)
+        for (int i = 0; i < 2 + h + s; i++)
         requests.push_back(base.far.atomic(good, AmoAdd, Size8, operand_t'(i + 1), '0));
-      for (int i = 0; i < 1 + (h + s) % 2; i++)
+        for (int i = 0; i < 1 + (h + s) % 2; i++)
         requests.push_back(base.far.atomic(good + 4, AmoAdd, Size8, operand_t'(1), '0));
-      requests.push_back(base.far.atomic(good, amo_op_e'(4'd12), Size4, operand_t'(1), '0));
-      requests.push_back(base.far.atomic(good, AmoAdd, amo_size_e'(3'd5), operand_t'(1), '0));
-      for (int i = 0; i < 1 + h % 2; i++)
+        requests.push_back(base.far.atomic(good, amo_op_e'(4'd12), Size4, operand_t'(1), '0));
+        requests.push_back(base.far.atomic(good, AmoAdd, amo_size_e'(3'd5), operand_t'(1), '0));
+        for (int i = 0; i < 1 + h % 2; i++)
         requests.push_back(base.far.atomic(good - 8, AmoAdd, Size16, operand_t'(1), '0));
-      for (int i = 0; i < 1 + s; i++)
+        for (int i = 0; i < 1 + s; i++)
         requests.push_back(base.far.atomic(bad, AmoOr, Size4, operand_t'(i + 1), '0));
 
-      foreach (requests[i]) begin
-        rsp_status_e status;
-        status = far_status(requests[i], tb_line_of(requests[i].addr) == tb_line_of(bad));
-        if (!by_status[s].exists(status)) by_status[s][status] = 0;
-        by_status[s][status]++;
-        base.far.inject(requests[i], env.cycle + 1 + i);
+        foreach (requests[i]) begin
+          rsp_status_e status;
+          status = far_status(requests[i], tb_line_of(requests[i].addr) == tb_line_of(bad));
+          if (!by_status[s].exists(status)) by_status[s][status] = 0;
+          by_status[s][status]++;
+          base.far.inject(requests[i], env.cycle + 1 + i);
+        end
+        expected[s][$sformatf("FAR_SLICE_COUNT[%0d]", h)] = requests.size();
       end
-      expected[s][$sformatf("FAR_SLICE_COUNT[%0d]", h)] = requests.size();
-    end
     base.far.wait_far_quiet(20000);
     env.wait_cycles(100);
 
     for (int s = 0; s < cfg.num_sockets; s++) begin
       for (int n = 0; n <= int'(RspUnsupported); n++)
-        if (by_status[s].exists(rsp_status_e'(n)))
-          expected[s][$sformatf("FAR_STATUS_COUNT[%0d]", n)] = by_status[s][rsp_status_e'(n)];
+      if (by_status[s].exists(rsp_status_e'(n)))
+        expected[s][$sformatf("FAR_STATUS_COUNT[%0d]", n)] = by_status[s][rsp_status_e'(n)];
       check_log_empty(s, what);
       irq_status[s] = 2'b00;
-      irq_mask[s] = 2'b11;
+      irq_mask[s]   = 2'b11;
     end
     base.far.summary();
     check_all(what, irq_status, irq_mask);
@@ -843,8 +923,8 @@ class tb_test_status;
     // The home rewrites the poisoned lines so that memory ends clean.
     foreach (poisoned_lines[i]) begin
       tb_home home;
-      home = env.homes[tb_socket_of(tb_line_base(poisoned_lines[i]))][tb_slice_of(tb_line_base(
-          poisoned_lines[i]))];
+      home = env.homes[tb_socket_of(tb_line_base(poisoned_lines[i]))][
+          tb_slice_of(tb_line_base(poisoned_lines[i]))];
       home.far_home_write(poisoned_lines[i], {16{$urandom}}, 1'b0);
     end
   endtask
