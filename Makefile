@@ -22,6 +22,15 @@ lint:
 	@bash scripts/lint.sh default
 	@bash scripts/lint.sh far_off FAR_ENABLE=0
 	@bash scripts/lint.sh reg_off REG_ENABLE=0
+	@command -v verible-verilog-format > /dev/null || { echo "lint: verible-verilog-format is not on PATH"; exit 1; }
+	@files=$$(find rtl dv formal syn -name '*.sv' -o -name '*.svh' | sort); \
+	[ -n "$$files" ] || { echo "lint: no SystemVerilog files found"; exit 1; }; \
+	status=0; \
+	for f in $$files; do \
+	  verible-verilog-format --verify "$$f" > /dev/null 2>&1 || { echo "lint: $$f does not match Verible's format"; status=1; }; \
+	done; \
+	[ $$status = 0 ] && echo "format: $$(echo "$$files" | wc -l) files match Verible's format"; \
+	exit $$status
 
 elab:
 	@bash scripts/elab.sh default $(BUILD)/elab
