@@ -3,7 +3,8 @@
 # Usage: dv/run_tests.sh [test list]
 # Environment: BUILD_DIR (default build/tb), SOCKETS (default "2 4"), JOBS, TEST_JOBS, TEST_TIMEOUT,
 # COVERAGE (1 instruments the RTL of the plain two-socket build and keeps one data file per test),
-# OPT_FAST (the compiler's optimization of the testbench's hot code for every build)
+# OPT_FAST (the compiler's optimization of the testbench's hot code for every build),
+# TB_DIR (run the testbenches already built there instead of building), PLUSARGS (added to every test)
 # A list line may name a build variant after its socket count, as in 4:reg_off,
 # and a longer time limit in seconds as the option +time_limit=N.
 set -u
@@ -16,6 +17,7 @@ test_jobs="${TEST_JOBS:-1}"
 timeout_s="${TEST_TIMEOUT:-600}"
 mkdir -p "$build/coverage"
 build="$(cd "$build" && pwd)"
+testbenches="$(cd "${TB_DIR:-$build}" && pwd)"
 
 passed=0
 failed=0
@@ -90,11 +92,21 @@ done
 # while the other builds go on.
 declare -A build_pid
 for target in "${targets[@]}"; do
+  [[ -n "${TB_DIR:-}" ]] && break
   out="$build/s${target/:/_}"
   rm -f "$out/build.status"
   (
+    SECONDS=0
     build_one "$target"
-    echo $? > "$out/build.status"
+    status=$?
+    times | awk -v wall=$SECONDS 'NR == 2 {
+      for (i = 1; i <= 2; i++) {
+        split($i, part, "m")
+        cpu += part[1] * 60 + part[2]
+      }
+      printf "build %d s wall, %.0f s CPU\n", wall, cpu
+    }' > "$out/build.time"
+    echo $status > "$out/build.status"
   ) &
   build_pid[$target]=$!
 done
@@ -109,10 +121,19 @@ run_one() {
   [[ "$extra" =~ \+time_limit=([0-9]+) ]] && limit="${BASH_REMATCH[1]}"
   local data=()
   covered "$sockets" && data=(+verilator+coverage+file+"$build/coverage/$label.dat")
+  local start=$SECONDS
   # shellcheck disable=SC2086
-  timeout "$limit" "$build/s${sockets/:/_}/tb_top" +verilator+rand+reset+2 \
-      +verilator+seed+"$seed" +seed="$seed" +test="$name" ${extra:-} "${data[@]}" > "$log" 2>&1
+  timeout "$limit" "$testbenches/s${sockets/:/_}/tb_top" +verilator+rand+reset+2 \
+      +verilator+seed+"$seed" +seed="$seed" +test="$name" ${extra:-} ${PLUSARGS:-} "${data[@]}" > "$log" 2>&1
   status=$?
+  times | awk -v label="$label" -v wall=$((SECONDS - start)) '
+    NR == 2 {
+      for (i = 1; i <= 2; i++) {
+        split($i, part, "m")
+        cpu += part[1] * 60 + part[2]
+      }
+      printf "%s %d s wall, %.0f s CPU\n", label, wall, cpu
+    }' > "$build/$label.time"
   if [[ $status -eq 124 ]]; then
     echo "FAIL $label: timed out after ${limit}s"
   elif grep -q "^TEST PASSED" "$log" && ! grep -q "%Error\|ERROR:" "$log" && [[ $status -eq 0 ]]; then
@@ -129,7 +150,7 @@ run_one() {
 # and so does a target that was never built.
 build_ready() {
   local target=$1
-  local status_file="$build/s${target/:/_}/build.status"
+  local status_file="$testbenches/s${target/:/_}/build.status"
   [[ -n "${built[$target]:-}" ]] && return 0
   if [[ -n "${build_pid[$target]:-}" ]] && kill -0 "${build_pid[$target]}" 2> /dev/null; then
     return 1
@@ -138,7 +159,7 @@ build_ready() {
     built[$target]=1
   else
     built[$target]=0
-    [[ -n "${build_pid[$target]:-}" ]] && echo "build $target failed, see $build/s${target/:/_}/build.log" >&2
+    echo "build $target failed, see $testbenches/s${target/:/_}/build.log" >&2
   fi
   return 0
 }
@@ -149,7 +170,7 @@ while read -r name sockets seed extra; do
   [[ -z "${name:-}" || "$name" == \#* ]] && continue
   labels+=("$name.s${sockets/:/_}.seed$seed")
   lines+=("$name $sockets $seed ${extra:-}")
-  rm -f "$build/$name.s${sockets/:/_}.seed$seed.result"
+  rm -f "$build/$name.s${sockets/:/_}.seed$seed".{result,time}
 done < "$list"
 
 # With STOP_ON_FAIL=1, as in a mutant run, no test starts after one has failed
@@ -210,6 +231,11 @@ for label in "${labels[@]}"; do
     failed=$((failed + 1))
   fi
 done
+
+# Test times, slowest first
+for label in "${labels[@]}"; do
+  cat "$build/$label.time" 2> /dev/null
+done | sort -t, -k2 -rn > "$build/times.txt"
 
 echo "$passed passed, $failed failed"
 [[ $failed -eq 0 ]]

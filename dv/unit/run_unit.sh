@@ -2,7 +2,9 @@
 # Build one unit testbench with Verilator and run its tests on fixed seeds.
 # Usage: dv/unit/run_unit.sh UNIT [BUILD_DIR] [TEST]
 # PLS_RTL names another RTL folder, such as a mutated copy, and OPT_FAST the
-# compiler's optimization of the hot code (default -Os).
+# compiler's optimization of the hot code (default -Os). TB_DIR names the
+# BUILD_DIR of an earlier build whose testbench runs instead of a new build, and
+# PLUSARGS is added to every test.
 set -u
 
 unit=${1:?usage: run_unit.sh UNIT [BUILD_DIR]}
@@ -65,16 +67,21 @@ checker=$root/dv/chk/pls_${unit}_chk.sv
 [ -f "$checker" ] && sources+=("$checker")
 sources+=("$tb_dir/tb_pls_$unit.sv")
 
-rm -rf "$work/obj"
 mkdir -p "$work"
-if ! verilator --binary --timing --assert --timescale 1ns/1ps -Wno-fatal -Werror-PINMISSING -O2 -j "${JOBS:-4}" \
-  -MAKEFLAGS "OPT_FAST=$opt_fast" --top-module "tb_pls_$unit" --Mdir "$work/obj" -o "tb_pls_$unit" \
-  -I"$rtl" -I"$tb_dir" -y "$rtl" +libext+.sv \
-  "${sources[@]}" >"$work/build.log" 2>&1; then
-  tail -n 20 "$work/build.log"
-  fail_all "build failed, see $work/build.log"
+if [ -n "${TB_DIR:-}" ]; then
+  binary=$TB_DIR/$unit/obj/tb_pls_$unit
+  [ -x "$binary" ] || fail_all "no testbench at $binary"
+else
+  rm -rf "$work/obj"
+  if ! verilator --binary --timing --assert --timescale 1ns/1ps -Wno-fatal -Werror-PINMISSING -O2 -j "${JOBS:-4}" \
+    -MAKEFLAGS "OPT_FAST=$opt_fast" --top-module "tb_pls_$unit" --Mdir "$work/obj" -o "tb_pls_$unit" \
+    -I"$rtl" -I"$tb_dir" -y "$rtl" +libext+.sv \
+    "${sources[@]}" >"$work/build.log" 2>&1; then
+    tail -n 20 "$work/build.log"
+    fail_all "build failed, see $work/build.log"
+  fi
+  binary=$work/obj/tb_pls_$unit
 fi
-binary=$work/obj/tb_pls_$unit
 
 # RUN
 # With STOP_ON_FAIL=1, as in a mutant run, the tests after the first failing
@@ -87,8 +94,9 @@ for t in $tests; do
       report FAIL "$name" "not run after the failure of $first_failure"
       continue
     fi
+    # shellcheck disable=SC2086
     timeout "$time_limit" "$binary" +test="$t" +seed="$s" +verilator+seed+"$s" \
-      +verilator+rand+reset+2 >"$log" 2>&1
+      +verilator+rand+reset+2 ${PLUSARGS:-} >"$log" 2>&1
     rc=$?
     result=$(grep -m1 '^RESULT ' "$log")
     case $result in
