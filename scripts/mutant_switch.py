@@ -102,6 +102,32 @@ def switch_literal(old, variants):
 FORMS = (switch_condition, switch_continuous, switch_procedural, switch_literal)
 
 
+def switch_statement(lines, number, old, variants):
+    # A procedural assignment over several lines is written out again, with the
+    # row's line replaced, ahead of the old one. Line numbers stay the same.
+    first = number - 1
+    while first > 0 and not re.search(r"(;|\bbegin|\bend|\belse)$", trimmed(lines[first - 1])):
+        first -= 1
+    last = number - 1
+    while last < len(lines) and not trimmed(lines[last]).endswith(";"):
+        last += 1
+    if last == len(lines):
+        return None
+    body = [trimmed(text) for text in lines[first : last + 1]]
+    if not PROCEDURAL.match(" ".join(body)) or body[0].startswith(("assign ", "if ", "else ", "end ")):
+        return None
+    prefix = ""
+    for row_id, new in variants:
+        changed = list(body)
+        changed[number - 1 - first] = new
+        prefix += f"if ({flag(row_id)}) {' '.join(changed)} else "
+    edits = {first: f"begin {prefix}{lines[first].strip()}"}
+    end = edits.get(last, lines[last].rstrip("\n").strip())
+    end = re.sub(r"\s*//.*$", "", end)
+    edits[last] = f"{end} end"
+    return edits
+
+
 def main():
     out = Path(sys.argv[1])
     rows = []
@@ -132,19 +158,25 @@ def main():
         by_line.setdefault((path, number), (old, []))[1].append((row_id, new))
 
     switched = []
+    edited = set()
     for (path, number), (old, variants) in sorted(by_line.items()):
         text = None
         for form in FORMS:
             text = form(old, variants)
             if text is not None:
                 break
-        if text is None:
+        lines = path.read_text().splitlines(keepends=True)
+        edits = {number - 1: text} if text is not None else switch_statement(lines, number, old, variants)
+        if edits is not None and any((path, index) in edited for index in edits):
+            edits = None
+        if edits is None:
             for row_id, _ in variants:
                 verdict[row_id] = f"{row_id} unswitched no switch for the statement at line {number} of {path.name}"
             continue
-        lines = path.read_text().splitlines(keepends=True)
-        indent = re.match(r"\s*", lines[number - 1]).group(0)
-        lines[number - 1] = f"{indent}{text}\n"
+        for index, text in edits.items():
+            edited.add((path, index))
+            indent = re.match(r"\s*", lines[index]).group(0)
+            lines[index] = f"{indent}{text}\n"
         path.write_text("".join(lines))
         for row_id, _ in variants:
             verdict[row_id] = f"{row_id} switched"
