@@ -1,6 +1,7 @@
 #!/usr/bin/env bash
 # Run lint, elab, test, coverage, formal and mutants, and print one closing count over all of them.
 set -uo pipefail
+SECONDS=0
 build=${BUILD:-build}
 mkdir -p "$build"
 passed=0
@@ -120,5 +121,14 @@ counted formal
 finish mutants
 counted mutants
 
+# Every stage has been waited for, so the children's times cover the whole run
+times | awk -v wall=$SECONDS '
+  NR == 2 {
+    for (i = 1; i <= 2; i++) {
+      split($i, part, "m")
+      cpu += part[1] * 60 + part[2]
+    }
+    printf "time total: %d s wall, %d s CPU\n", wall, cpu
+  }'
 echo "$passed passed, $failed failed"
 [ "$failed" -eq 0 ]
