@@ -73,7 +73,7 @@ prepare() {
     while read -r list; do
       grep -vE '^[[:space:]]*(#|$)' "dv/tests/cases/$list"
     done < "$switch/system.lists" | sort -u > "$switch/system.list"
-    PLS_RTL=$switch/rtl SOCKETS=2 JOBS="$build_jobs" TEST_JOBS=1 BUILD_DIR="$switch/system" \
+    PLS_RTL=$switch/rtl SOCKETS=2 JOBS="$build_jobs" TEST_JOBS="$jobs" BUILD_DIR="$switch/system" \
       bash dv/run_tests.sh "$switch/system.list" > "$switch/system.log" 2>&1
   else
     PLS_RTL=$switch/rtl JOBS="$build_jobs" bash dv/unit/run_unit.sh "$name" "$switch/unit" \
