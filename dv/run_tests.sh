@@ -88,6 +88,18 @@ for target in "${targets[@]}"; do
   [[ ${test_count[$target]} -le 4 ]] && opt_default[$target]=-O1
 done
 
+# Processor time of a shell's finished children, from what times wrote to a
+# file. Piped, times would run in a subshell and see no children.
+children_cpu() {
+  awk 'NR == 2 {
+    for (i = 1; i <= 2; i++) {
+      split($i, part, "m")
+      cpu += part[1] * 60 + part[2]
+    }
+    printf "%.0f", cpu
+  }' "$1"
+}
+
 # Each build leaves its exit status in its folder, so that its tests can start
 # while the other builds go on.
 declare -A build_pid
@@ -99,13 +111,8 @@ for target in "${targets[@]}"; do
     SECONDS=0
     build_one "$target"
     status=$?
-    times | awk -v wall=$SECONDS 'NR == 2 {
-      for (i = 1; i <= 2; i++) {
-        split($i, part, "m")
-        cpu += part[1] * 60 + part[2]
-      }
-      printf "build %d s wall, %.0f s CPU\n", wall, cpu
-    }' > "$out/build.time"
+    times > "$out/build.times"
+    echo "build $SECONDS s wall, $(children_cpu "$out/build.times") s CPU" > "$out/build.time"
     echo $status > "$out/build.status"
   ) &
   build_pid[$target]=$!
@@ -126,14 +133,8 @@ run_one() {
   timeout "$limit" "$testbenches/s${sockets/:/_}/tb_top" +verilator+rand+reset+2 \
       +verilator+seed+"$seed" +seed="$seed" +test="$name" ${extra:-} ${PLUSARGS:-} "${data[@]}" > "$log" 2>&1
   status=$?
-  times | awk -v label="$label" -v wall=$((SECONDS - start)) '
-    NR == 2 {
-      for (i = 1; i <= 2; i++) {
-        split($i, part, "m")
-        cpu += part[1] * 60 + part[2]
-      }
-      printf "%s %d s wall, %.0f s CPU\n", label, wall, cpu
-    }' > "$build/$label.time"
+  times > "$build/$label.times"
+  echo "$label $((SECONDS - start)) s wall, $(children_cpu "$build/$label.times") s CPU" > "$build/$label.time"
   if [[ $status -eq 124 ]]; then
     echo "FAIL $label: timed out after ${limit}s"
   elif grep -q "^TEST PASSED" "$log" && ! grep -q "%Error\|ERROR:" "$log" && [[ $status -eq 0 ]]; then
@@ -170,7 +171,7 @@ while read -r name sockets seed extra; do
   [[ -z "${name:-}" || "$name" == \#* ]] && continue
   labels+=("$name.s${sockets/:/_}.seed$seed")
   lines+=("$name $sockets $seed ${extra:-}")
-  rm -f "$build/$name.s${sockets/:/_}.seed$seed".{result,time}
+  rm -f "$build/$name.s${sockets/:/_}.seed$seed".{result,time,times}
 done < "$list"
 
 # With STOP_ON_FAIL=1, as in a mutant run, no test starts after one has failed

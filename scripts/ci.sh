@@ -121,14 +121,16 @@ counted formal
 finish mutants
 counted mutants
 
-# Every stage has been waited for, so the children's times cover the whole run
-times | awk -v wall=$SECONDS '
+# Every stage has been waited for, so the children's times cover the whole run.
+# A pipe would run times in a subshell that has no children.
+times > "$build/ci_total.time"
+awk -v wall=$SECONDS '
   NR == 2 {
     for (i = 1; i <= 2; i++) {
       split($i, part, "m")
       cpu += part[1] * 60 + part[2]
     }
     printf "time total: %d s wall, %d s CPU\n", wall, cpu
-  }'
+  }' "$build/ci_total.time"
 echo "$passed passed, $failed failed"
 [ "$failed" -eq 0 ]
