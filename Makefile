@@ -6,7 +6,7 @@ export TMPDIR := /tmp
 # Files written by scripts/regmap.py from doc/registers.toml
 REGMAP_OUTPUTS = include/pls_regs.h doc/registers.rst rtl/pls_csr_map_pkg.sv dv/tb/tb_regs.svh
 
-.PHONY: all ci lint elab test model formal mutants synth sta seeds long coverage clean
+.PHONY: all ci lint elab test model formal mutants synth sta pnr pnr_report seeds long coverage clean
 
 all: lint elab test
 
@@ -79,6 +79,30 @@ sta:
 	  PLS_STA_RING=$(SYN_RESULTS)/pls_sta_ring.v \
 	  sta -no_init -no_splash -threads 2 -exit syn/sta.tcl > $(SYN_LOGS)/pls_sta.log 2>&1
 	@python3 scripts/syn_report.py $(SYN_REPORTS) $(SYN_RESULTS)
+
+# Layout of one unit in ASAP7, outside CI. DESIGN=pls_<unit> picks the shell
+# syn/pls_<unit>_syn.sv where there is one. The die is sized from the synthesis
+# statistics before the rest of the flow runs.
+PNR_DIR ?= $(abspath $(CURDIR)/../pnr_runs)
+PNR_CORES ?= 4
+PNR_SHELL = $(wildcard syn/$(DESIGN)_syn.f)
+PNR_DESIGN = $(if $(PNR_SHELL),$(DESIGN)_syn,$(DESIGN))
+PNR_FILES = $(if $(PNR_SHELL),$(CURDIR)/$(PNR_SHELL),$(CURDIR)/rtl/pls.f)
+PNR_WORK = $(PNR_DIR)/$(PNR_DESIGN)
+PNR_FLOW = $(MAKE) -C $(PNR_WORK) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+  PLS_ROOT=$(CURDIR) DESIGN_NAME=$(PNR_DESIGN) PLS_FILES=$(PNR_FILES) WORK_HOME=$(PNR_WORK) \
+  NUM_CORES=$(PNR_CORES)
+
+pnr:
+	@test "$(DESIGN)" != pls_top || { echo "pnr: pls_top is not laid out, give DESIGN=pls_<unit>"; exit 1; }
+	@mkdir -p $(PNR_WORK)
+	$(PNR_FLOW) synth
+	box="$$(python3 syn/pnr_die.py $(PNR_WORK)/reports/asap7/$(PNR_DESIGN)/base/synth_stat.txt $(PNR_DESIGN))" && \
+	  $(PNR_FLOW) PLS_DIE_AREA="$$(echo "$$box" | sed -n 1p)" PLS_CORE_AREA="$$(echo "$$box" | sed -n 2p)"
+	@$(MAKE) --no-print-directory pnr_report
+
+pnr_report:
+	@python3 scripts/pnr_report.py $(PNR_WORK) $(PNR_DESIGN)
 
 clean:
 	rm -rf $(BUILD)

@@ -32,5 +32,18 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
 
+# FLOORPLAN
+# make pnr sizes a square die after synthesis (syn/pnr_die.py) and passes it in
+# PLS_DIE_AREA and PLS_CORE_AREA. The flattened channels give a unit thousands
+# of port bits, so for most units the pins, not the cells, set the die.
+ifneq ($(PLS_DIE_AREA),)
+export DIE_AREA = $(PLS_DIE_AREA)
+export CORE_AREA = $(PLS_CORE_AREA)
+else
 export CORE_UTILIZATION = 40
+endif
 export PLACE_DENSITY = 0.55
+
+# Pins go on every M4 and M5 track instead of every second one, which halves
+# the perimeter the ports need.
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks

@@ -1,0 +1,55 @@
+#!/usr/bin/env python3
+import argparse
+import math
+import re
+import sys
+
+PIN_PITCH = 0.048  # M4 and M5 track pitch in um, one pin per track
+PIN_SLACK = 1.15  # pin positions lost at the corners and to rounding
+CORE_MARGIN = 2.16  # eight rows between the die edge and the core
+GRID = 0.27  # row height, both boxes snap to it
+
+
+def read_stat(path, design):
+    port_bits = None
+    area = None
+    with open(path) as stat:
+        for line in stat:
+            found = re.match(r"\s*(\d+)\s+-?\s*port bits", line)
+            if found:
+                port_bits = int(found.group(1))
+            found = re.match(r"\s*Chip area for (?:top )?module '\\?(\S+)':\s*([\d.]+)", line)
+            if found and found.group(1) == design:
+                area = float(found.group(2))
+    if port_bits is None or area is None:
+        sys.exit(f"pnr_die: {path} has no port bits or no chip area for {design}")
+    return port_bits, area
+
+
+def snap(value):
+    return math.ceil(value / GRID) * GRID
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("stat")
+    parser.add_argument("design")
+    parser.add_argument("--utilization", type=float, default=40.0)
+    args = parser.parse_args()
+
+    port_bits, area = read_stat(args.stat, args.design)
+
+    # Square die, large enough for both the cells and the pins
+    cell_side = math.sqrt(area / (args.utilization / 100.0)) + 2 * CORE_MARGIN
+    pin_side = port_bits * PIN_PITCH * PIN_SLACK / 4.0
+    side = snap(max(cell_side, pin_side))
+    core_high = side - CORE_MARGIN
+
+    print(f"0 0 {side:.2f} {side:.2f}")
+    print(f"{CORE_MARGIN:.2f} {CORE_MARGIN:.2f} {core_high:.2f} {core_high:.2f}")
+    print(f"{args.design}: {port_bits} port bits, {area:.1f} um2 of cells, "
+          f"die {side:.2f} um square", file=sys.stderr)
+
+
+if __name__ == "__main__":
+    main()
