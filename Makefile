@@ -89,6 +89,7 @@ PNR_SHELL = $(wildcard syn/$(DESIGN)_syn.f)
 PNR_DESIGN = $(if $(PNR_SHELL),$(DESIGN)_syn,$(DESIGN))
 PNR_FILES = $(if $(PNR_SHELL),$(CURDIR)/$(PNR_SHELL),$(CURDIR)/rtl/pls.f)
 PNR_WORK = $(PNR_DIR)/$(PNR_DESIGN)
+PNR_REPORTS = $(PNR_WORK)/reports/asap7/$(PNR_DESIGN)/base
 PNR_FLOW = $(MAKE) -C $(PNR_WORK) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
   PLS_ROOT=$(CURDIR) DESIGN_NAME=$(PNR_DESIGN) PLS_FILES=$(PNR_FILES) WORK_HOME=$(PNR_WORK) \
   NUM_CORES=$(PNR_CORES)
@@ -97,12 +98,16 @@ pnr:
 	@test "$(DESIGN)" != pls_top || { echo "pnr: pls_top is not laid out, give DESIGN=pls_<unit>"; exit 1; }
 	@mkdir -p $(PNR_WORK)
 	$(PNR_FLOW) synth
-	box="$$(python3 syn/pnr_die.py $(PNR_WORK)/reports/asap7/$(PNR_DESIGN)/base/synth_stat.txt $(PNR_DESIGN))" && \
+	box="$$(python3 syn/pnr_die.py $(PNR_REPORTS)/synth_stat.txt $(PNR_DESIGN))" && \
 	  $(PNR_FLOW) PLS_DIE_AREA="$$(echo "$$box" | sed -n 1p)" PLS_CORE_AREA="$$(echo "$$box" | sed -n 2p)"
 	@$(MAKE) --no-print-directory pnr_report
 
+# The flow reports slack as the worst over both corners, so the routed design
+# is timed again per corner (syn/pnr_corners.tcl) before the summary.
 pnr_report:
-	@python3 scripts/pnr_report.py $(PNR_WORK) $(PNR_DESIGN)
+	@rm -f $(PNR_REPORTS)/pls_corners.rpt
+	$(PNR_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/pnr_corners.tcl RUN_LOG_NAME_STEM=pls_corners > /dev/null
+	@python3 scripts/pnr_report.py $(PNR_WORK)
 
 clean:
 	rm -rf $(BUILD)
