@@ -686,3 +686,46 @@ The 65 ``fakeregfile_32x46`` macros are the four root-port hold buffers
 (16 x 629 bits, 14 macros each) and the intake payload (16 x 378 bits, 9
 macros). Most flops sit in the root-port shims (about 6,100 each, mostly flit
 FIFOs) and the cluster shims (about 150 each).
+
+Layout
+~~~~~~
+
+``make pnr DESIGN=pls_<unit>`` lays out one unit with the stock flow for ASAP7,
+driven by ``syn/config.mk`` and the same constraint file as synthesis. It uses
+the unit's shell in ``syn/`` where there is one and runs in ``PNR_DIR``
+(``../pnr_runs`` by default), outside the repository, on 4 cores. The flow runs
+through floorplan, placement, clock tree, routing and the final report, and
+``make pnr_report`` then summarises the routed unit (``scripts/pnr_report.py``).
+
+The shells flatten the channels, so most units have thousands of port bits and
+the pins, not the cells, set the die. After synthesis ``syn/pnr_die.py`` reads
+the port bits and the cell area from the synthesis statistics and picks a
+square die whose side is the larger of:
+
+- the side that holds the cells at 40% utilisation, plus a core margin of
+  2.16 um (eight rows) on each edge,
+- the side whose perimeter holds every port bit at one pin per M4 or M5 track
+  (0.048 um), with 15% spare for the corners.
+
+The pin placer's default spacing is two tracks. We place pins on every track,
+which halves the perimeter the ports need. The cluster shim has 8,134 port
+bits and 480 um² of cells, so its die is 112.32 um square at about 4%
+utilisation.
+
+The constraint file is the one described above: one 3,000 ps clock, and on
+every input and output a maximum delay of 20% and a minimum delay of 2% of the
+period. In layout the clock is propagated after clock tree synthesis and the
+reset is timed as a data input. The flow's final report gives the worst slack
+over both corners, so ``make pnr_report`` times the routed design again with
+its extracted parasitics (``syn/pnr_corners.tcl``) and reports setup at the
+slow corner (WC) and hold at the fast corner (BC). A missing report or section
+fails the summary.
+
+``scripts/pnr_gate_x.py`` simulates each routed netlist in Icarus with the
+ASAP7 cell models. Every flop starts unknown, reset is held for 5 cycles and
+released for 4, and every one-bit output and every output named like a
+handshake or status (valid, ready, ack, stop, flush, grant, eligible, deny,
+irq) must be known in reset and after it. The check runs once with every
+input at 0 and once at 1, because inputs at 0 can mask an unknown flop behind
+an AND gate. It also counts the outputs that are unknown before reset, which
+shows that the check sees an unknown state.
