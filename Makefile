@@ -6,7 +6,7 @@ export TMPDIR := /tmp
 # Files written by scripts/regmap.py from doc/registers.toml
 REGMAP_OUTPUTS = include/pls_regs.h doc/registers.rst rtl/pls_csr_map_pkg.sv dv/tb/tb_regs.svh
 
-.PHONY: all ci lint elab test model formal mutants synth sta pnr pnr_report seeds long coverage clean
+.PHONY: all ci lint elab test model formal mutants synth sta pnr pnr_report pnr_gate seeds long coverage clean
 
 all: lint elab test
 
@@ -108,6 +108,10 @@ pnr_report:
 	@rm -f $(PNR_REPORTS)/pls_corners.rpt
 	$(PNR_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/pnr_corners.tcl RUN_LOG_NAME_STEM=pls_corners > /dev/null
 	@python3 scripts/pnr_report.py $(PNR_WORK)
+
+# Control outputs of the routed netlist after reset from an unknown state
+pnr_gate:
+	@python3 scripts/pnr_gate_x.py --build $(abspath $(BUILD))/gate_x $(PNR_WORK)
 
 clean:
 	rm -rf $(BUILD)

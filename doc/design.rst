@@ -721,7 +721,7 @@ its extracted parasitics (``syn/pnr_corners.tcl``) and reports setup at the
 slow corner (WC) and hold at the fast corner (BC). A missing report or section
 fails the summary.
 
-``scripts/pnr_gate_x.py`` simulates each routed netlist in Icarus with the
+``make pnr_gate`` (``scripts/pnr_gate_x.py``) simulates the routed netlist in Icarus with the
 ASAP7 cell models. Every flop starts unknown, reset is held for 5 cycles and
 released for 4, and every one-bit output and every output named like a
 handshake or status (valid, ready, ack, stop, flush, grant, eligible, deny,
