@@ -93,7 +93,7 @@ def unit_row(work):
     drc = int(metric(route, route_path, "detailedroute__route__drc_errors"))
 
     usage = read_cell_usage(os.path.join(logs, "6_report.log"))
-    physical = sum(usage.get(name, 0) for name in ("Fill cell", "Tap cell", "Tie cell", "Antenna cell"))
+    physical = sum(usage.get(name, 0) for name in ("Fill cell", "Tap cell", "Endcap cell", "Antenna cell"))
     macros = usage.get("Macro", 0)
     if "Sequential cell" not in usage:
         raise Missing(f"no sequential cell count in {logs}/6_report.log")
