@@ -47,3 +47,9 @@ export PLACE_DENSITY = 0.55
 # Pins go on every M4 and M5 track instead of every second one, which halves
 # the perimeter the ports need.
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+
+# ROUTING
+# Detailed routing stops after 16 of its 64 iterations. On the cluster shim the
+# last two violations stayed from the 4th iteration on, and every five further
+# iterations took 4 minutes. Violations left are counted by make pnr_report.
+export DETAILED_ROUTE_END_ITERATION = 16
