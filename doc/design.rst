@@ -721,11 +721,17 @@ its extracted parasitics (``syn/pnr_corners.tcl``) and reports setup at the
 slow corner (WC) and hold at the fast corner (BC). A missing report or section
 fails the summary.
 
-``make pnr_gate`` (``scripts/pnr_gate_x.py``) simulates the routed netlist in Icarus with the
-ASAP7 cell models. Every flop starts unknown, reset is held for 5 cycles and
-released for 4, and every one-bit output and every output named like a
-handshake or status (valid, ready, ack, stop, flush, grant, eligible, deny,
-irq) must be known in reset and after it. The check runs once with every
-input at 0 and once at 1, because inputs at 0 can mask an unknown flop behind
-an AND gate. It also counts the outputs that are unknown before reset, which
-shows that the check sees an unknown state.
+Detailed routing stops after 16 of its 64 iterations. On the cluster shim the
+last two violations stayed from the fourth iteration on, and each further
+group of five iterations took about 4 minutes on the shared machine. The
+violations left are in the summary's DRC column.
+
+``make pnr_gate`` (``scripts/pnr_gate_x.py``) simulates the routed netlist in
+Icarus with the ASAP7 cell models. Every flop starts unknown. Reset is held for
+5 cycles and released for 4, and every one-bit output and every output whose
+name contains valid, ready, ack, stop, flush, grant, eligible, deny, irq, done,
+busy or error must be known in reset and after it. The check runs once with
+every input at 0 and once at 1, because inputs at 0 can mask an unknown flop
+behind an AND gate. It also counts the checked outputs that are unknown before
+the first clock edge with reset not yet asserted, which shows that the check
+can see an unknown state.
