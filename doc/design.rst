@@ -750,10 +750,11 @@ its extracted parasitics (``syn/pnr_corners.tcl``) and reports setup at the
 slow corner (WC) and hold at the fast corner (BC). A missing report or section
 fails the summary.
 
-Detailed routing stops after 16 of its 64 iterations. On the cluster shim the
-last two violations stayed from the fourth iteration on, and each further
-group of five iterations took about 4 minutes on the shared machine. The
-violations left are in the summary's DRC column.
+Detailed routing stops after 16 of its 64 iterations. The cluster shim was
+routed with the full 64: its last two violations stayed from the 4th to the
+18th iteration and were cleared in the 19th, and each group of five of those
+iterations took about 4 minutes on the shared machine. Violations left by the
+limit are in the summary's DRC column.
 
 ``make pnr_gate`` (``scripts/pnr_gate_x.py``) simulates the routed netlist in
 Icarus with the ASAP7 cell models. Every flop starts unknown. Reset is held for
@@ -764,3 +765,88 @@ every input at 0 and once at 1, because inputs at 0 can mask an unknown flop
 behind an AND gate. It also counts the checked outputs that are unknown before
 the first clock edge with reset not yet asserted, which shows that the check
 can see an unknown state.
+
+Layout results
+~~~~~~~~~~~~~~
+
+Setup is at the slow corner and hold at the fast corner, after routing, with
+parasitics extracted from the routed design. Power is the slow-corner total at
+the tool's default switching activity. Cells exclude tap and filler cells.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 10 8 10 12 8 8 8 8 6 10
+
+   * - unit
+     - setup WNS
+     - setup TNS
+     - hold WNS
+     - core area
+     - util.
+     - cells
+     - flops
+     - macros
+     - DRC
+     - power
+   * - ``pls_cshim``
+     - +1,057 ps
+     - 0 ps
+     - +28 ps
+     - 11,664 um²
+     - 2.3%
+     - 1,934
+     - 155
+     - 0
+     - 0
+     - 0.179 mW
+
+Each row was measured with ``make pnr DESIGN=pls_<unit>``, which ends in
+``make pnr_report``. The cluster shim took 87 minutes, 67 of them in detailed
+routing, because its 8,134 pins spread its wires over the die (201 mm of wire
+for 1,934 cells). Its worst hold slack over both corners is +19 ps, at the slow
+corner. The reset check (``make pnr_gate``) finds all 19 checked outputs known
+in and after reset, with inputs at 0 and at 1. Before reset 1 and 7 of them
+are unknown.
+
+The other units have not been laid out. The regulator (``pls_reg``, 91,972
+cells) and the register file (``pls_csr``, 106,720 cells) are larger than the
+60,000 cells that take 18 GB of the machine's 24 GB, so they are not run as
+they are. Most of their cells are per-tenant tables kept in flops:
+
+- ``pls_reg`` holds the bucket settings (2 buckets x 64 tenants x 42 bits) and
+  levels (2 x 64 x 32 bits), 9,472 of its 10,130 flops. Their read ports (the
+  sweep, each bucket's charge and the register view) and the level write
+  select are most of the rest, 49,256 of the 88,036 cells of a generic Yosys
+  synthesis are 2:1 multiplexers.
+- ``pls_csr`` holds five event tallies (four 64 x 32 and one 64 x 64), each
+  with an update copy and a register copy in ``pls_ram_1r1w``. At 2,048 and
+  4,096 bits every copy is at or under the wrapper's macro threshold, so
+  every copy stays in flops. In a generic Yosys synthesis the tallies are
+  40,491 of the unit's 49,807 cells and all of its 12,672 flops with an
+  enable.
+
+Moving these tables into register-file macros would take:
+
+- For the tallies, only a way past the threshold. They already go through
+  ``pls_ram_1r1w``, so a wrapper parameter that forces the macro would put
+  each copy in one ``fakeregfile_64x64`` (10 macros, half the width unused in
+  the 32-bit tallies). The ``written_q`` flags and the forward of the last sum
+  stay in flops. This removes about 12,300 flops and most of the tallies'
+  cells.
+- For the regulator's rates and depths (80 bits per tenant), one 64 x 80 table
+  in two ``fakeregfile_64x64`` macros. The sweep reads one tenant per cycle,
+  which a registered read port serves, but the register view needs a second
+  copy or a free cycle, and a field write becomes a read-modify-write of the
+  row. The modes stay in flops because eligibility reads every tenant's modes
+  in every cycle.
+- For the levels, a change of the regulator. Each level is read by the sweep,
+  by the charge and by the view, and written by the refill and the charge in
+  the same cycle. A one-read one-write table needs the charges folded into the
+  sweep (a pending charge per bucket, applied when the sweep reaches the
+  tenant) and a flop per tenant and bucket that tells eligibility whether the
+  level is at or below zero. That changes when a charge takes effect, so the
+  regulator's share tests would have to be rerun.
+
+The whole ``pls_top`` is synthesized and timed but not laid out. At 727,401
+cells it is about twelve times the largest unit that fits the machine, and its
+77,848 input ports kept the flow's timing step running for hours.
