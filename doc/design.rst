@@ -803,7 +803,8 @@ the tool's default switching activity. Cells exclude tap and filler cells.
 Each row was measured with ``make pnr DESIGN=pls_<unit>``, which ends in
 ``make pnr_report``. The cluster shim took 87 minutes, 67 of them in detailed
 routing, because its 8,134 pins spread its wires over the die (201 mm of wire
-for 1,934 cells). Its worst hold slack over both corners is +19 ps, at the slow
+for 1,934 cells). Synthesis counts 5,650 cells because 4,378 of them are
+buffers between ports, which the floorplan step removes. Its worst hold slack over both corners is +19 ps, at the slow
 corner. The reset check (``make pnr_gate``) finds all 19 checked outputs known
 in and after reset, with inputs at 0 and at 1. Before reset 1 and 7 of them
 are unknown.
