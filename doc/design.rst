@@ -726,8 +726,8 @@ the unit's shell in ``syn/`` where there is one and runs in ``PNR_DIR``
 through floorplan, placement, clock tree, routing and the final report, and
 ``make pnr_report`` then summarises the routed unit (``scripts/pnr_report.py``).
 
-The shells flatten the channels, so most units have thousands of port bits and
-the pins, not the cells, set the die. After synthesis ``syn/pnr_die.py`` reads
+The shells flatten the channels, so a unit can have thousands of port bits.
+After synthesis ``syn/pnr_die.py`` reads
 the port bits and the cell area from the synthesis statistics and picks a
 square die whose side is the larger of:
 
@@ -737,9 +737,41 @@ square die whose side is the larger of:
   (0.048 um), with 15% spare for the corners.
 
 The pin placer's default spacing is two tracks. We place pins on every track,
-which halves the perimeter the ports need. The cluster shim has 8,134 port
-bits and 480 um² of cells, so its die is 112.32 um square at about 4%
-utilisation.
+which halves the perimeter the ports need. The pins set the die of the cluster
+shim and the intake, and the cells set it for the other units. The port bits
+of the shells are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20
+
+   * - unit
+     - port bits
+   * - ``pls_intake``
+     - 19,672
+   * - ``pls_cshim``
+     - 8,134
+   * - ``pls_ioshim``
+     - 7,388
+   * - ``pls_rmw``
+     - 3,332
+   * - ``pls_far``
+     - 2,306
+   * - ``pls_xmsg``
+     - 1,427
+   * - ``pls_csr``
+     - 1,056
+   * - ``pls_quiesce``
+     - 871
+   * - ``pls_ras``
+     - 781
+   * - ``pls_arb``
+     - 458
+   * - ``pls_reg``
+     - 356
+
+The cluster shim has 8,134 port bits and 480 um² of cells, so its die is
+112.32 um square at about 4% utilisation.
 
 The constraint file is the one described above: one 3,000 ps clock, and on
 every input and output a maximum delay of 20% and a minimum delay of 2% of the

@@ -34,8 +34,8 @@ export GDS_ALLOW_EMPTY = fake.*
 
 # FLOORPLAN
 # make pnr sizes a square die after synthesis (syn/pnr_die.py) and passes it in
-# PLS_DIE_AREA and PLS_CORE_AREA. The flattened channels give a unit thousands
-# of port bits, so for most units the pins, not the cells, set the die.
+# PLS_DIE_AREA and PLS_CORE_AREA. The flattened channels give the cluster shim
+# and the intake so many port bits that their pins, not their cells, set the die.
 ifneq ($(PLS_DIE_AREA),)
 export DIE_AREA = $(PLS_DIE_AREA)
 export CORE_AREA = $(PLS_CORE_AREA)
@@ -50,6 +50,6 @@ export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 
 # ROUTING
 # Detailed routing stops after 16 of its 64 iterations. On the cluster shim the
-# last two violations stayed from the 4th iteration on, and every five further
-# iterations took 4 minutes. Violations left are counted by make pnr_report.
+# last two violations took from the 4th to the 19th iteration, at 4 minutes per
+# five iterations. Violations left are counted by make pnr_report.
 export DETAILED_ROUTE_END_ITERATION = 16
