@@ -739,7 +739,8 @@ square die whose side is the larger of:
 The pin placer's default spacing is two tracks. We place pins on every track,
 which halves the perimeter the ports need. The pins set the die of the cluster
 shim and the intake, and the cells set it for the other units. The port bits
-of the shells are listed below.
+of the shells, counted by Yosys after elaboration (``stat``), are listed
+below.
 
 .. list-table::
    :header-rows: 1
