@@ -11,19 +11,14 @@ GRID = 0.27  # row height, both boxes snap to it
 
 
 def read_stat(path, design):
-    port_bits = None
-    area = None
     with open(path) as stat:
-        for line in stat:
-            found = re.match(r"\s*(\d+)\s+-?\s*port bits", line)
-            if found:
-                port_bits = int(found.group(1))
-            found = re.match(r"\s*Chip area for (?:top )?module '\\?(\S+)':\s*([\d.]+)", line)
-            if found and found.group(1) == design:
-                area = float(found.group(2))
+        text = stat.read()
+    section = re.search(r"^=== " + re.escape(design) + r" ===$(.*?)(?=^=== |\Z)", text, re.M | re.S)
+    port_bits = re.search(r"^\s*(\d+)\s+-?\s*port bits", section.group(1), re.M) if section else None
+    area = re.search(r"Chip area for (?:top )?module '\\?" + re.escape(design) + r"':\s*([\d.]+)", text)
     if port_bits is None or area is None:
         sys.exit(f"pnr_die: {path} has no port bits or no chip area for {design}")
-    return port_bits, area
+    return int(port_bits.group(1)), float(area.group(1))
 
 
 def snap(value):
