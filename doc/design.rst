@@ -832,17 +832,33 @@ the tool's default switching activity. Cells exclude tap and filler cells.
      - 0
      - 0
      - 0.179 mW
+   * - ``pls_quiesce``
+     - +1,263 ps
+     - 0 ps
+     - +31 ps
+     - 773 um²
+     - 45.5%
+     - 2,652
+     - 371
+     - 0
+     - 0
+     - 0.257 mW
 
 Each row was measured with ``make pnr DESIGN=pls_<unit>``, which ends in
 ``make pnr_report``. The cluster shim took 87 minutes, 67 of them in detailed
 routing, because its 8,134 pins spread its wires over the die (201 mm of wire
 for 1,934 cells). Synthesis counts 5,650 cells because 4,378 of them are
 buffers between ports, which the floorplan step removes. Its worst hold slack over both corners is +19 ps, at the slow
-corner. The reset check (``make pnr_gate``) finds all 19 checked outputs known
-in and after reset, with inputs at 0 and at 1. Before reset 1 and 7 of them
-are unknown.
+corner. The stop controller took 20 minutes on a 32.13 um die and was routed
+without violations by the 3rd iteration. Its worst hold slack over both
+corners is +9 ps, also at the slow corner.
 
-The other units have not been laid out. The regulator (``pls_reg``, 91,972
+The reset check (``make pnr_gate``) finds every checked output known in and
+after reset, with inputs at 0 and at 1: 19 outputs of the cluster shim (1 and
+7 of them unknown before reset) and 64 of the stop controller (42 unknown
+before reset).
+
+The other units have not been laid out yet. The regulator (``pls_reg``, 91,972
 cells) and the register file (``pls_csr``, 106,720 cells) are larger than the
 60,000 cells that take 18 GB of the machine's 24 GB, so they are not run as
 they are. Most of their cells are per-tenant tables kept in flops:
