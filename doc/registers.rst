@@ -64,7 +64,8 @@ quiesced cycle.
   ineligible for grants. In deny mode (2) the tenant's arriving lock requests
   are answered ``RspFaultDeny``, and requests already queued are still granted.
 * A new rate or depth takes effect when the sweep next reaches the tenant, at
-  most 64 cycles later. A new mode takes effect within two cycles. A depth below
+  most 64 cycles later. A new mode takes effect within two cycles after the
+  cycle in which its write completes (``PREADY`` high). A depth below
   the level brings the level down to the depth at that sweep.
 
 A tenant in throttle mode on its quiesce bucket gets R/4096 of all cycles as
