@@ -220,7 +220,8 @@ RspOk           Done. ``result`` holds the old value of an atomic or locked
                 operation, right-aligned, with the bits above its size zero.
 RspError        The request is not valid, or is a cacheable locked request inside
                 one line (not a bus lock), or an MMIO access of the locked
-                operation timed out.
+                operation timed out, or the fabric answers an MMIO request that
+                a reset of its target copy dropped.
 RspFaultTrap    The tenant's policy traps this class of locked request. Nothing
                 left the socket.
 RspFaultAbort   The lock was aborted before its write. Memory is unchanged.
@@ -685,11 +686,25 @@ name such a request as follows:
   usual.
 
 A reset of a copy drops every transfer that the copy has accepted and not yet
-passed on: posted writes in a hold buffer, MMIO requests taken on ``fr_tgt`` and
-not yet sent. Their requesters get no completion from that copy. A request or
-writeback offered at a cluster port is not lost: its offer on ``fc_req`` or
-``fc_wb`` is withdrawn while the copy is in reset, the cluster still holds it,
-and it is offered again once the port opens at the first ``Resume``.
+passed on: posted writes in a hold buffer, and MMIO requests taken on
+``fr_tgt`` whose completion has not left on ``fr_tgt_rsp`` or ``fr_tgt_data``,
+reads already sent to the device included. A request or writeback offered at a
+cluster port is not lost: its offer on ``fc_req`` or ``fc_wb`` is withdrawn
+while the copy is in reset, the cluster still holds it, and it is offered again
+once the port opens at the first ``Resume``.
+
+The fabric, outside the block, completes every request that a cluster port or
+root port forwarded, as the home slice does for far atomics (see Reset under
+far atomics). It answers each MMIO request that a reset copy dropped with
+``RspError``, carrying the root port's node in ``src``, at most its completion
+timeout of 8,192 cycles after the request entered the fabric. A shim counts
+that completion as drained like any other and never writes a request off by
+itself. With the default stop limit, which is shorter than the completion
+timeout, a stop that starts just after the reset ends in a stop timeout whose
+``AbortAck`` names the waiting cluster port, and the first stop after the error
+completion can complete. MMIO accesses of the executor are not answered this
+way, because the executor gives each of them up at ``access_timeout`` (see MMIO
+lines).
 
 An access in the first cycle after reset is held at the port until the first
 ``Resume``, which is the only thing that opens the request channels.
@@ -884,7 +899,9 @@ answers each atomic that has no result yet with ``RspFaultPoison``, writes poiso
 to every line it holds for an engine write-back, and releases those lines. An
 atomic that was answered before the reset and whose line was not yet written back
 is lost with the line's poison, so a later read of the line sees poison rather
-than stale data. The engine accepts no atomic while its copy is in reset.
+than stale data. The engine accepts no atomic while its copy is in reset. The
+fabric has the same duty for the MMIO requests that a reset copy had taken at
+its root ports (see Restart of one socket).
 
 The home's answers to a reset carry the home slice's node in ``src``. A line read
 that the home has not yet served is dropped with the reset, and its line was
