@@ -140,6 +140,7 @@ class tb_cfg;
   int unsigned dir_capacity = 12;
   int unsigned scrub_permille = 2;
   int unsigned stop_ack_delay_max = 6;
+  int unsigned completion_timeout = 8192;  // fabric answers a request its reset target dropped
 
   // link faults
   bit fault_enable = 1'b0;

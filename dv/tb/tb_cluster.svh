@@ -17,6 +17,8 @@ class tb_cl_txn;
   line_addr_t line;
   longint issue_cycle;
   bit accepted = 1'b0;
+  longint accept_cycle;
+  bit fabric_error = 1'b0;  // target copy reset, the fabric owes RspError
 endclass
 
 class tb_wb_entry;
@@ -59,6 +61,8 @@ class tb_cluster;
   int unsigned completed = 0;
   int unsigned snoops = 0;
   int unsigned locks_done = 0;
+  int unsigned fabric_errors = 0;  // RspError of the fabric after a target's reset
+  longint last_fabric_error = 0;
   fab_rsp_t last_lock_rsp;
   bit traffic_on = 1'b0;
   int unsigned lock_budget = 0;  // random locked requests still to issue
@@ -366,6 +370,7 @@ class tb_cluster;
       return;
     end
     outstanding[int'(req.tag)].accepted = 1'b1;
+    outstanding[int'(req.tag)].accept_cycle = env.cycle;
     if (req.op == OpLocked) env.model.lock_accepted(socket, index, req);
   endfunction
 
@@ -414,6 +419,20 @@ class tb_cluster;
                 ));
     outstanding.delete(tag);
     completed++;
+    if (txn.fabric_error) begin
+      busy_line.delete(txn.line);
+      fabric_errors++;
+      last_fabric_error = env.cycle;
+      if (rsp.status != RspError)
+        env.error($sformatf(
+                  "cluster %0d.%0d: tag %0d, dropped by a reset, completed with %s instead of RspError",
+                  socket,
+                  index,
+                  tag,
+                  rsp.status.name()
+                  ));
+      return;
+    end
     case (txn.kind)
       TxnLocked: begin
         lock_outstanding = 1'b0;
@@ -470,6 +489,13 @@ class tb_cluster;
     outstanding.delete(tag);
     busy_line.delete(txn.line);
     completed++;
+    if (txn.fabric_error)
+      env.error($sformatf(
+                "cluster %0d.%0d: read data for tag %0d, which a reset of its target dropped",
+                socket,
+                index,
+                tag
+                ));
     case (txn.kind)
       TxnLoad, TxnStore: begin
         if (data.data != env.mem.coherent_value(txn.line))

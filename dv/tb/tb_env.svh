@@ -81,6 +81,15 @@ class tb_env;
   int unsigned far_during_stop = 0;  // atomics accepted while a stop was open
   tb_nonposted late_read[MaxSockets][NumRootPorts][int];  // in the fabric at a reset, by fabric tag
 
+  // ERROR COMPLETIONS OWED BY THE FABRIC
+  typedef struct {
+    int unsigned socket;  // the reset copy
+    longint due;
+    fab_rsp_t rsp;
+  } tb_owed_t;
+  tb_owed_t owed[$];
+  int unsigned owed_sent = 0;
+
   // release tracking for the latency measurement
   bit ready_seen_low[MaxSockets][NumClusters];
   longint ready_rise[MaxSockets][NumClusters];
@@ -751,6 +760,7 @@ class tb_env;
     step_links();
     for (int s = 0; s < cfg.num_sockets; s++) if (!in_reset[s]) take_inputs(s);
     for (int s = 0; s < cfg.num_sockets; s++) if (!in_reset[s]) take_outputs(s);
+    send_owed();
     for (int s = 0; s < cfg.num_sockets; s++) begin
       for (int c = 0; c < NumClusters; c++) clusters[s][c].step();
       for (int r = 0; r < NumRootPorts; r++) devices[s][r].step();
@@ -775,6 +785,7 @@ class tb_env;
   endfunction
 
   function bit system_quiet();
+    if (owed.size() != 0) return 1'b0;
     for (int s = 0; s < cfg.num_sockets; s++) begin
       for (int c = 0; c < NumClusters; c++) begin
         if (!clusters[s][c].quiet()) return 1'b0;
@@ -794,6 +805,12 @@ class tb_env;
   endfunction
 
   function void describe_busy();
+    if (owed.size() != 0)
+      $display(
+          "  fabric: %0d error completions owed, the first due in cycle %0d",
+          owed.size(),
+          owed[0].due
+      );
     for (int s = 0; s < cfg.num_sockets; s++) begin
       for (int c = 0; c < NumClusters; c++) begin
         tb_cluster cl;
@@ -902,7 +919,20 @@ class tb_env;
     for (int r = 0; r < NumRootPorts; r++) begin
       tb_device dev;
       dev = devices[s][r];
-      foreach (dev.targets[i]) lose_request(dev.targets[i].req.src, dev.targets[i].req.tag);
+      // The executor gives up its own accesses at the access timeout.
+      foreach (dev.targets[i]) begin
+        node_t src;
+        src = dev.targets[i].req.src;
+        if (src.agent < NumClusters) owe_error(s, r, dev.targets[i].req);
+        else if (!is_rmw_node(src))
+          error($sformatf(
+                "root port %0d.%0d: reset dropped a request of node %0d.%0d, which has no model",
+                s,
+                r,
+                src.socket,
+                src.agent
+                ));
+      end
       dev.targets.delete();
       for (int i = 0; i < dev.posted.size(); i++)
       if (dev.posted[i].accepted && !dev.posted[i].forwarded) begin
@@ -939,6 +969,45 @@ class tb_env;
       far_open[s][h].delete();
       homes[s][h].far_reset();
       vif[s].hs_far_rdata_valid[h] = 1'b0;
+    end
+  endfunction
+
+  // A request that a reset copy took on fr_tgt and never completed. The fabric
+  // answers it with RspError once it has been in the fabric for the completion
+  // timeout.
+  function void owe_error(int unsigned s, int unsigned r, fab_req_t req);
+    tb_cluster cl;
+    tb_owed_t  item;
+    cl = clusters[req.src.socket][req.src.agent];
+    if (!cl.outstanding.exists(int'(req.tag))) begin
+      error($sformatf(
+            "root port %0d.%0d: MMIO request of %0d.%0d tag %0d taken at a reset but not open at its cluster",
+            s,
+            r,
+            req.src.socket,
+            req.src.agent,
+            req.tag
+            ));
+      return;
+    end
+    cl.outstanding[int'(req.tag)].fabric_error = 1'b1;
+    item.socket = s;
+    item.due = cl.outstanding[int'(req.tag)].accept_cycle + cfg.completion_timeout;
+    item.rsp = '0;
+    item.rsp.dst = req.src;
+    item.rsp.src = node_of(socket_t'(s), AgentRootPortBase + r);
+    item.rsp.tag = req.tag;
+    item.rsp.status = RspError;
+    owed.push_back(item);
+  endfunction
+
+  function void send_owed();
+    for (int i = 0; i < owed.size(); i++)
+    if (owed[i].due <= cycle) begin
+      send_rsp(owed[i].socket, owed[i].rsp, 0);
+      owed_sent++;
+      owed.delete(i);
+      i--;
     end
   endfunction
 
@@ -1027,6 +1096,8 @@ class tb_env;
         "[%0d] summary: %0d cluster requests, %0d tenures, %0d locks ok, %0d locks faulted, %0d replays, %0d far atomics",
         cycle, requests, model.tenures, model.locks_ok, model.locks_faulted, model.replays,
         far_atomics);
+    if (owed_sent != 0)
+      $display("[%0d] fabric: %0d requests dropped by a reset answered RspError", cycle, owed_sent);
     if (errors == 0) $display("TEST PASSED %s", cfg.test_name);
     else $display("TEST FAILED %s: %0d errors, first: %s", cfg.test_name, errors, first_error);
   endfunction
