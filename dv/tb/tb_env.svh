@@ -999,6 +999,9 @@ class tb_env;
     item.rsp.tag = req.tag;
     item.rsp.status = RspError;
     owed.push_back(item);
+    $display(
+        "[%0d] fabric: request of %0d.%0d tag %0d dropped at root port %0d.%0d, RspError due in cycle %0d",
+        cycle, req.src.socket, req.src.agent, req.tag, s, r, item.due);
   endfunction
 
   function void send_owed();
