@@ -83,8 +83,7 @@ class tb_env;
 
   // ERROR COMPLETIONS OWED BY THE FABRIC
   typedef struct {
-    int unsigned socket;  // the reset copy
-    longint due;
+    longint   due;
     fab_rsp_t rsp;
   } tb_owed_t;
   tb_owed_t owed[$];
@@ -991,7 +990,6 @@ class tb_env;
       return;
     end
     cl.outstanding[int'(req.tag)].fabric_error = 1'b1;
-    item.socket = s;
     item.due = cl.outstanding[int'(req.tag)].accept_cycle + cfg.completion_timeout;
     item.rsp = '0;
     item.rsp.dst = req.src;
@@ -1004,10 +1002,12 @@ class tb_env;
         cycle, req.src.socket, req.src.agent, req.tag, s, r, item.due);
   endfunction
 
+  // The timer runs beside the requester, so the answer is presented at its
+  // cluster port when the timeout expires and takes no fabric crossing.
   function void send_owed();
     for (int i = 0; i < owed.size(); i++)
     if (owed[i].due <= cycle) begin
-      send_rsp(owed[i].socket, owed[i].rsp, 0);
+      fc_rsp_q[owed[i].rsp.dst.socket][owed[i].rsp.dst.agent].push(owed[i].rsp, cycle);
       owed_sent++;
       owed.delete(i);
       i--;
