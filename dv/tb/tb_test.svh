@@ -738,6 +738,8 @@ class tb_test;
       "split_mmio_abort": recovery.split_mmio(1'b0);
       "split_mmio_poison": recovery.split_mmio(1'b1);
       "hold_limit_reset": recovery.hold_limit_reset();
+      "reset_mmio_target": recovery.reset_mmio_target(1'b0);
+      "reset_mmio_master": recovery.reset_mmio_target(1'b1);
       "snoop_blocked_wb": recovery.snoop_blocked_wb();
       "dir_overflow_stop": recovery.dir_overflow_stop();
       "link_loss_stale": recovery.link_loss_stale();

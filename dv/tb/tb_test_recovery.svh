@@ -3,6 +3,7 @@
 localparam logic [ApbAddrW-1:0] RegTimerHold = 12'h010;
 localparam logic [ApbAddrW-1:0] RegTimerLocal = 12'h01C;
 localparam logic [ApbAddrW-1:0] RegTimerAccess = 12'h028;
+localparam logic [ApbAddrW-1:0] RegIrqStatus = 12'h040;
 localparam logic [ApbAddrW-1:0] RegIrqEnable = 12'h044;
 localparam logic [ApbAddrW-1:0] RegErrStatus = 12'h050;
 localparam logic [ApbAddrW-1:0] RegErrInfo = 12'h054;
@@ -1281,6 +1282,150 @@ class tb_test_recovery;
     if (env.model.aborted.num() != 0) env.error("the long hold ended in an abort");
   endtask
 
+  // MMIO READ DROPPED BY A RESET OF ITS TARGET
+  // A cluster's MMIO read is taken by a root port of another copy, which is then
+  // reset, alone or as the master while its own cluster's lock is stopping the
+  // system. Until the fabric answers the read, the cluster's port cannot drain,
+  // so the first stop after the restart times out and names it. The fabric's
+  // RspError comes after that stop's Resume, and the lock after it completes
+  // without an abort.
+  task reset_mmio_target(bit master_holds);
+    localparam int unsigned Port = 2;
+    localparam int unsigned ReadySlack = 64;  // valid gaps and random ready at the port
+    int unsigned reader_socket;
+    int unsigned target;
+    int unsigned waited;
+    int epoch;
+    int tag;
+    tb_cluster reader;
+    tb_cluster requester;
+    tb_device device;
+    fab_req_t req;
+    rsp_status_e status;
+    logic [31:0] rdata;
+    bit error;
+    longint accepted;
+    string what;
+
+    // A stuck port on a peer is seen in its AbortAck on the link. Two sockets
+    // have one peer, so there a reset peer leaves the master's own cluster
+    // waiting.
+    if (master_holds) begin
+      target = cfg.master;
+      reader_socket = base.non_master(2);
+      what = "MMIO read dropped by a reset of the holding master";
+    end else if (cfg.num_sockets > 2) begin
+      target = base.non_master(1);
+      reader_socket = base.non_master(0);
+      what = "MMIO read dropped by a reset of its target";
+    end else begin
+      target = base.non_master(0);
+      reader_socket = cfg.master;
+      what = "MMIO read dropped by a reset of its target";
+    end
+    reader = env.clusters[reader_socket][2];
+    requester = env.clusters[reader_socket][7];
+    device = env.devices[target][Port];
+    prepare();
+
+    // READ TAKEN, THEN THE TARGET RESETS
+    req = reader.blank_req();
+    req.op = OpReadNoSnoop;
+    req.attr = AttrMmio;
+    req.addr = tb_mmio_addr(target, Port, 3, 0);
+    req.byte_en = 64'hff;
+    if (!reader.issue(TxnMmioRead, req)) begin
+      env.error($sformatf("%s: cluster %0d.%0d has no free tag", what, reader_socket, reader.index
+                ));
+      return;
+    end
+    waited = 0;
+    while (!(device.targets.size() != 0 && device.targets[0].sent) && waited < 2000 &&
+           !env.finished) begin
+      env.wait_cycles(1);
+      waited++;
+    end
+    if (device.targets.size() == 0 || !device.targets[0].sent) begin
+      env.error($sformatf("%s: root port %0d.%0d never sent the read", what, target, Port));
+      return;
+    end
+    tag = int'(device.targets[0].req.tag);
+    accepted = reader.outstanding[tag].accept_cycle;
+    if (master_holds) begin
+      tb_cluster holder;
+      holder = env.clusters[cfg.master][5];
+      holder.push_locked(
+          base.locked(
+          tb_mem_addr(RegionUncached, cfg.master, 6, 0), AttrUncached, AmoAdd, Size8, 128'h11, '0));
+      while (!(env.model.holder != null && env.model.holder.socket == cfg.master) &&
+             env.cycle < accepted + 1000 && !env.finished)
+      env.wait_cycles(1);
+      if (env.model.holder == null || env.model.holder.socket != cfg.master) begin
+        env.error($sformatf("%s: the master's own lock was never selected", what));
+        return;
+      end
+      if (device.targets.size() == 0) begin
+        env.error($sformatf("%s: the read completed before the reset", what));
+        return;
+      end
+    end
+    env.reset_socket(target, 8);
+    env.wait_cycles(1500);
+
+    // The reset copy's interrupt enable is back at zero.
+    for (int s = 0; s < cfg.num_sockets; s++) begin
+      apb_access(s, 1'b1, RegErrStatus, 32'h1, rdata, error);
+      apb_access(s, 1'b1, RegIrqStatus, 32'h3, rdata, error);
+      apb_access(s, 1'b1, RegIrqEnable, 32'h1, rdata, error);
+    end
+
+    // FIRST STOP TIMES OUT ON THE READER
+    run_lock(
+        requester, base.locked(
+        tb_mem_addr(RegionUncached, reader_socket, 4, 0), AttrUncached, AmoAdd, Size8, 128'h9, '0),
+        20000, status, epoch);
+    if (status != RspFaultAbort)
+      env.error($sformatf(
+                "%s: the first lock was answered %s, expected RspFaultAbort", what, status.name()));
+    expect_abort(epoch, CauseStopTimeout, what);
+    if (epoch >= 0) begin
+      expect_abort_acks(epoch, reader_socket, reader.index, what);
+      expect_resumed(epoch, what);
+    end
+    expect_logged(cfg.master, CauseStopTimeout, epoch, reader.index, what);
+    if (!reader.outstanding.exists(tag))
+      env.error($sformatf(
+                "%s: the read was answered before the stop timed out, at cycle %0d",
+                what,
+                reader.last_fabric_error
+                ));
+
+    // FABRIC ANSWERS, THEN A CLEAN LOCK
+    waited = 0;
+    while (reader.outstanding.exists(
+        tag
+    ) && waited < cfg.completion_timeout && !env.finished) begin
+      env.wait_cycles(8);
+      waited += 8;
+    end
+    if (reader.fabric_errors != 1)
+      env.error($sformatf(
+                "%s: the reader got %0d error completions from the fabric, expected 1",
+                what,
+                reader.fabric_errors
+                ));
+    else if (reader.last_fabric_error > accepted + cfg.completion_timeout + ReadySlack)
+      env.error($sformatf(
+                "%s: the error completion came %0d cycles after the read, above the completion timeout",
+                what,
+                reader.last_fabric_error - accepted
+                ));
+    $display(
+        "%s: read of cluster %0d.%0d taken in cycle %0d, epoch %0d aborted, RspError in cycle %0d",
+        what, reader_socket, reader.index, accepted, epoch, reader.last_fabric_error);
+    expect_lock_ok(requester, tb_mem_addr(RegionUncached, reader_socket, 5, 0), what);
+  endtask
+
   // SNOOP OF A BLOCKED WRITEBACK
   // A cluster evicts a dirty line after its port has drained. The executor's read
   // snoops it, the snoop is answered with the data from the blocked writeback, and
@@ -1389,6 +1534,11 @@ class tb_test_recovery;
       end
       "hold_limit_reset": begin
         cfg.lock_permille = 0;
+        cfg.max_cycles = 80000;
+      end
+      "reset_mmio_target", "reset_mmio_master": begin
+        cfg.device_latency_min = 300;
+        cfg.device_latency_max = 300;
         cfg.max_cycles = 80000;
       end
       "stop_offer": begin
