@@ -693,18 +693,18 @@ cluster port is not lost: its offer on ``fc_req`` or ``fc_wb`` is withdrawn
 while the copy is in reset, the cluster still holds it, and it is offered again
 once the port opens at the first ``Resume``.
 
-The fabric, outside the block, completes every request that a cluster port or
-root port forwarded, as the home slice does for far atomics (see Reset under
-far atomics). It answers each MMIO request that a reset copy dropped with
+The fabric, outside the block, completes every request that a cluster port
+forwarded, as the home slice does for far atomics (see Reset under far
+atomics). It answers each MMIO request that a reset copy dropped with
 ``RspError``, carrying the root port's node in ``src``, at most its completion
-timeout of 8,192 cycles after the request entered the fabric. A shim counts
-that completion as drained like any other and never writes a request off by
-itself. With the default stop limit, which is shorter than the completion
-timeout, a stop that starts just after the reset ends in a stop timeout whose
-``AbortAck`` names the waiting cluster port, and the first stop after the error
-completion can complete. MMIO accesses of the executor are not answered this
-way, because the executor gives each of them up at ``access_timeout`` (see MMIO
-lines).
+timeout of 8,192 cycles after the request entered the fabric. A cluster port
+counts that completion as drained like any other and never writes a request
+off by itself. Until the answer comes, a stop that waits on the port ends in a
+stop timeout whose ``AbortAck`` names it, and once the answer has come the next
+stop can complete. The completion timeout is longer than the default stop
+limit, so a stop that starts just after the reset ends this way. MMIO accesses
+of the executor are not answered, because the executor gives each of them up
+at ``access_timeout`` (see MMIO lines).
 
 An access in the first cycle after reset is held at the port until the first
 ``Resume``, which is the only thing that opens the request channels.
