@@ -7,7 +7,7 @@ faults they could show. A second reading of the plan later added the cases
 marked R, and a review of the later units and of the rules changed after the
 code review added DR12 to DR16. DR17 to DR19 were found later, DR17 by a
 failing random seed and DR18 and DR19 by reading the recovery rules against the
-code. Each row gives the failing case against the plan, its severity, the
+code, and DR20 by failing seeds of the reset tests. Each row gives the failing case against the plan, its severity, the
 fix now in the design, and the test or run that covers it. A covering test
 marked as a known failure fails today and is listed in the README's known
 issues.
@@ -223,3 +223,16 @@ issues.
        timeouts plus the link timeout, and the local limit carried in
        ``StopReq`` adds that floor.
      - ``abort_tail``
+   * - DR20
+     - A cluster of socket 0 has an MMIO read outstanding at a root port of
+       socket 1, and socket 1 resets. The root port's copy drops the read, no
+       completion ever comes, socket 0's cluster port never drains, and every
+       later stop ends in a stop timeout.
+     - high
+     - The fabric completes every forwarded request, with an error completion
+       within its completion timeout when the target copy resets. A shim counts
+       it as drained and writes off nothing by itself. The specification states
+       it as the fabric's duty and the fabric model does it.
+     - ``reset_mmio_target``, ``reset_mmio_master``, and the seeds 104673 and
+       596242 of ``reset_other`` at 2 sockets and 464370 of ``reset_holder``
+       at 4 sockets

@@ -235,6 +235,14 @@ reg_off            The build without the regulator (list socket token
                    all granted.
 ================== ==============================================================
 
+The fabric model completes every request that a cluster forwarded, as the
+specification requires of the fabric. When a copy is reset, each MMIO request
+that its root ports had taken and not completed is answered ``RspError``
+exactly the completion timeout after it entered the fabric, with the root
+port's node in ``src``. The cluster model then requires exactly that
+answer and no read data. MMIO accesses of the executor are not answered, and
+the reference model lets them expire at the access timeout.
+
 Recovery tests
 --------------
 
@@ -332,6 +340,21 @@ link_loss_stale      Both directions of one socket's link to the master are cut
                      core gets a second response. The test prints how many such
                      ``LockReq`` messages reached the master, because the window
                      is a race.
+reset_mmio_target    Cluster 2 has an MMIO read taken by root port 2 of another
+                     copy, whose device answers after 300 cycles, and that copy
+                     is reset before the answer. The first lock after the reset
+                     times out in its stop, and the ``AbortAck`` and the
+                     master's error log name agent 2. The fabric's
+                     ``RspError`` reaches the cluster after that ``Resume`` and
+                     within the completion timeout of the read, and the next
+                     lock succeeds with no abort (DR20). At two sockets the
+                     reader is on the master, so only the master's error log
+                     names it.
+reset_mmio_master    As ``reset_mmio_target``, with the read of cluster 2 of
+                     socket 3 (socket 1 at two sockets) at a root port of the
+                     master. The master is reset while its own cluster's lock
+                     is stopping the system, and that lock is lost with it.
+                     Every later epoch must still end in ``Resume`` (DR20).
 ==================== ============================================================
 
 After ``Resume`` every agent must open again within 2,000 cycles. A home slice
@@ -344,7 +367,7 @@ ordered.
 
 The lines from ``stop_stuck_cluster`` to ``hold_limit_reset`` above, except
 ``stop_offer`` and ``evict_storm``, pass at two and four sockets on their listed
-seeds.
+seeds. So do ``reset_mmio_target`` and ``reset_mmio_master``.
 
 ``make seeds`` runs ``traffic_quiesce``, ``contention``, ``reset_other``,
 ``reset_holder``, ``link_fault`` and ``lock_mid_quiesce`` on 20 fresh seeds each
