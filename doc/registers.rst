@@ -159,7 +159,7 @@ offset         register            access reset      fields                     
 0x210          ABORT_PEER_RESTART  RO     0x00000000 COUNT [31:0]                                                                                Aborts sent with cause peer restart.
 0x220 to 0x22C REPLAY_COUNT[n]     RO     0x00000000 COUNT [31:0]                                                                                Replay reports of the link to socket n.
 0x230 to 0x23C LINK_DOWN_COUNT[n]  RO     0x00000000 COUNT [31:0]                                                                                Times the link to socket n went down.
-0x240          STALE_INTAKE        RO     0x00000000 COUNT [31:0]                                                                                Grant or Deny that matched no waiting intake entry.
+0x240          STALE_INTAKE        RO     0x00000000 COUNT [31:0]                                                                                StopReq or Deny that found no waiting intake entry, or Grant that found no selected one.
 0x244          STALE_SEQ           RO     0x00000000 COUNT [31:0]                                                                                Messages to the sequencer of an epoch that is not open.
 0x248          STALE_LOCAL         RO     0x00000000 COUNT [31:0]                                                                                Messages to the local stop controller of an epoch that is not open.
 0x24C          UNEXPECTED_SEQ      RO     0x00000000 COUNT [31:0]                                                                                Messages to the sequencer of the open epoch in the wrong phase or from the wrong sender.

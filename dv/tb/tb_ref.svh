@@ -1412,6 +1412,10 @@ class tb_ref;
     return stale_at_intake.exists(mtype) ? stale_at_intake[mtype] : 0;
   endfunction
 
+  function int unsigned stale_intake_count();
+    return stale_delivered(MsgStopReq) + stale_delivered(MsgGrant) + stale_delivered(MsgDeny);
+  endfunction
+
   function int unsigned replay_reports(int unsigned socket, int unsigned peer);
     return replay_rounds[socket][peer] + replays_delivered[peer][socket];
   endfunction

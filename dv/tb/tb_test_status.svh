@@ -745,7 +745,7 @@ class tb_test_status;
     env.wait_cycles(6000);
     env.model.stale_allowed[socket] = 1'b0;
     expect_aborts();
-    expected[socket]["STALE_INTAKE"] = env.model.stale_grant.num();
+    expected[socket]["STALE_INTAKE"] = env.model.stale_intake_count();
     expected[socket][$sformatf("LINK_DOWN_COUNT[%0d]", cfg.master)] = 1;
 
     for (int s = 0; s < cfg.num_sockets; s++) begin
@@ -891,8 +891,9 @@ class tb_test_status;
     recovery_enables();
     env.wait_cycles(200);
     expect_aborts();
-    expected[socket]["STALE_INTAKE"] = env.model.stale_grant.num();
-    $display("%s: %0d Grants found no waiting entry", what, env.model.stale_grant.num());
+    expected[socket]["STALE_INTAKE"] = env.model.stale_intake_count();
+    $display("%s: %0d StopReq and %0d Grant found no waiting entry", what,
+             env.model.stale_delivered(MsgStopReq), env.model.stale_delivered(MsgGrant));
 
     // The cut lasts a fixed time, so how often each end went down is not fixed.
     ignored[socket][$sformatf("LINK_DOWN_COUNT[%0d]", cfg.master)] = 1'b1;
@@ -1030,7 +1031,7 @@ class tb_test_status;
       env.error($sformatf("%s: %0d stale LockReqs, but %0d Grant and Deny messages expected", what,
                           env.model.stale_lockreqs, answered));
     expect_aborts();
-    expected[socket]["STALE_INTAKE"] = answered;
+    expected[socket]["STALE_INTAKE"] = env.model.stale_intake_count();
     expected[socket][$sformatf("LINK_DOWN_COUNT[%0d]", cfg.master)] = 1;
 
     // The master takes the restored link's Init as a restart of the socket.
