@@ -438,9 +438,9 @@ status_late_resume    As ``status_local_watchdog``, with the master's link
                       socket's ``UNEXPECTED_LOCAL`` is 1, with no link down
                       anywhere.
 status_stale          The link-loss stimulus of ``link_loss_stale``.
-                      ``STALE_INTAKE`` equals the number of ``Grant`` messages
-                      that found no waiting entry, as the reference model saw
-                      them.
+                      ``STALE_INTAKE`` equals the number of ``StopReq`` and
+                      ``Grant`` messages that found no waiting entry, as the
+                      reference model saw them.
 status_stale_intake   One cluster's ``LockReq`` waits while its socket's link to
                       the master is cut both ways. The cadence of its replays
                       gives the cycle in which the socket's end goes down, and
@@ -450,9 +450,10 @@ status_stale_intake   One cluster's ``LockReq`` waits while its socket's link to
                       tenant in deny mode and an empty bucket. A ``LockReq``
                       taken in the cycle of the drop or just after leaves once
                       the link is back, although its request was answered.
-                      ``STALE_INTAKE`` must equal the ``Grant`` and ``Deny``
-                      messages that the model expects for them (at least
-                      one), every request must be answered ``RspFaultAbort``,
+                      ``STALE_INTAKE`` must equal the ``StopReq``, ``Grant``
+                      and ``Deny`` messages that the model saw delivered for
+                      them (at least one ``Grant`` or ``Deny``), every request
+                      must be answered ``RspFaultAbort``,
                       and ``LINK_DOWN_COUNT`` is 1. It prints what
                       ``STALE_INTAKE`` reads right after each stale
                       ``StopReq``.
@@ -480,17 +481,16 @@ We read the specification as follows where it leaves a field open:
   local watchdog release does not end it. A ``Resume`` of that epoch reaching
   the released socket is therefore counted in ``UNEXPECTED_LOCAL`` (wrong
   phase), not in ``STALE_LOCAL``.
-* ``STALE_INTAKE`` counts ``Grant`` and ``Deny`` messages that find no entry, as
-  the register table says, and not the ``StopReq`` messages that are dropped for
-  the same reason. ``status_stale_intake`` shows that the design counts such a
-  ``StopReq`` as well, which the interface specification's "dropped and counted"
-  also allows. The test keeps the register table's reading and is a known
-  failure until the two documents agree.
+* ``STALE_INTAKE`` counts a ``StopReq`` or ``Deny`` that finds no waiting entry
+  and a ``Grant`` that finds no selected one. The model counts those messages
+  delivered to the socket for requests that were already answered.
 * A request that waits while its socket's link to the master is down is
   answered ``RspFaultAbort`` and sends no ``LockReq``, including one that the
-  intake takes after the drop. In ``status_stale_intake`` the design holds the
-  requests taken in the cycles just after the drop and serves them once the
-  link is back, which fails the test.
+  intake takes after the drop. A request first offered once the socket has
+  stopped its agents waits at its port and is served after the master's
+  ``Resume``. ``status_stale_intake`` still expects ``RspFaultAbort`` for every
+  cluster, so it fails on the clusters whose requests reach the port from that
+  cycle on (13 to 15 at 2 sockets).
 * A copy reset during an epoch may take that epoch's ``Abort`` after its reset.
   How it counts that message is not fixed, so its stale and unexpected local
   counts are printed only.
@@ -550,8 +550,8 @@ bucket 0x084 to 0x094   ``RATE``, ``DEPTH``, ``LOCK``, ``QUIESCE`` ``regs_reset_
                                                                                                                 ``status_stale_intake``, printed only in
                                                                                                                 ``status_stale`` and
                                                                                                                 ``status_local_watchdog``, else 0
-``STALE_INTAKE``        ``COUNT``                                  ``status_stale_intake``, ``status_stale``,   model (``Grant`` and ``Deny`` of answered
-                                                                   ``status_link_down``                         requests)
+``STALE_INTAKE``        ``COUNT``                                  ``status_stale_intake``, ``status_stale``,   model (``StopReq``, ``Grant`` and ``Deny``
+                                                                   ``status_link_down``                         of answered requests)
 ``STALE_SEQ``           ``COUNT``                                  ``status_stale_stop_ack``, every status test model (sequencer messages after the close)
 ``STALE_LOCAL``         ``COUNT``                                  every status test                            0
 ``UNEXPECTED_SEQ``      ``COUNT``                                  ``status_late_stop_ack``, every status test  links (``StopAck`` between ``Abort`` and
