@@ -666,11 +666,11 @@ stopped and its messenger sends ``Init`` to every peer.
 A socket whose link to the master goes down takes the drop as the master's
 ``Init``, delivered in the next cycle, and stops its agents one cycle after
 that. Its own ``Init`` leaves on the link in the cycle after the agents stop. A
-locked request that a cluster port offered before the stop is taken by the
-intake and answered ``RspFaultAbort``. A request first offered in the cycle of
-the stop or later waits at its port, as at any stopped port. The port opens at
-the master's ``Resume``, and the request is then served as usual, with its
-``LockReq`` sent on the restored link.
+locked request that a cluster port offered before the stop stays offered and is
+taken by the intake, which answers it ``RspFaultAbort`` if the link is still
+down. A request first offered in the cycle of the stop or later waits at its
+port, as at any stopped port. The port opens at the master's ``Resume``, and the
+request is then served as usual, with its ``LockReq`` sent on the restored link.
 
 A socket that is still stopping in an epoch, or stopped since its own reset,
 accepts ``Flush`` of that epoch and answers ``FlushAck`` once its root ports have
