@@ -490,7 +490,7 @@ We read the specification as follows where it leaves a field open:
   stopped its agents waits at its port and is served after the master's
   ``Resume``. ``status_stale_intake`` still expects ``RspFaultAbort`` for every
   cluster, so it fails on the clusters whose requests reach the port from that
-  cycle on (13 to 15 at 2 sockets).
+  cycle on (13 to 15 at 2 and 4 sockets).
 * A copy reset during an epoch may take that epoch's ``Abort`` after its reset.
   How it counts that message is not fixed, so its stale and unexpected local
   counts are printed only.
