@@ -1015,8 +1015,9 @@ The mutant table ``dv/mutants/mutants.tsv`` holds deliberate test bugs: one-line
 faults drawn with ``shuf`` from the units' RTL by ``scripts/mutant_draw.py``,
 which picks each fault from a fixed list of operators, half of them on control
 lines. The first draw put 30 rows on the 2,012 candidate lines of the files
-below. ``make mutants`` applies each row to a copy of the RTL and runs the test
-named in the row. A build error or a wall-clock time-out is not a kill.
+below. ``make mutants`` puts every row behind its own plusarg in one copy of the
+RTL, builds that copy once per testbench, and runs each row's test with its
+plusarg. A build error or a wall-clock time-out is not a kill.
 
 ======= ================================================ ==========
 unit    files drawn                                      first draw
@@ -1063,6 +1064,35 @@ M42 ioshim  stale executor reads are never marked                        ioshim 
 M43 quiesce the first flush takes the watchdog expiry as a repeated one  flush_stuck
 M44 ras     the local limit carried by ``StopReq`` is one cycle long     flush_stuck (ras checker)
 === ======= ============================================================ ==========================
+
+The draw after the executor and intake splits took the lines changed since
+``964f0b0`` with ``--seed pls-closure``: three rows from ``pls_rmw`` and
+``pls_rmw_access`` (``system:mutant.list``), three from ``pls_intake``,
+``pls_intake_front`` and ``pls_intake_pkg`` (``system:mutant.list``), one from
+``pls_csr`` (``system:regs.list``) and one from ``pls_ioshim_tgt``
+(``unit:ioshim``). The package lines changed by the format pass are enumeration
+values, whose mutants do not build, so ``pls_pkg`` got no row.
+
+=== ======= ============================================================ ==========================
+id  unit    fault                                                        caught by
+=== ======= ============================================================ ==========================
+M45 rmw     order debt is recorded only when no debt is reported         mutant.list
+M46 rmw     a later access's request loads when none is asked            mutant.list
+M47 rmw     a taken request stays valid                                  mutant.list
+M48 intake  split-line and uncached single-line locks swap classes       regs.list
+M49 intake  the picked cluster's index is built from the unset bits      mutant.list
+M50 intake  a counted policy never reports its count event               regs.list
+M51 csr     the regulator write registers load in every cycle but the    waived
+            write's last one
+M52 ioshim  queued executor reads are marked stale only while stopped    ioshim unit
+=== ======= ============================================================ ==========================
+
+M48 and M50 survived the short lock list they were drawn with, which uses
+allow policies only, and run the register tests instead, whose ``policy`` test
+sets a different policy per class and reads the count events. M51 is waived:
+APB holds the address, data and strobes from the setup phase to the end of the
+access, so the values the mutant loads in the cycle before the write are those
+of the write. It was not proved equivalent.
 
 M38 runs the late ``StopAck`` status test alone, the only test that expects a
 nonzero ``UNEXPECTED_SEQ``. M44 is caught only by the recovery unit's checker,
