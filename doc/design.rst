@@ -539,11 +539,9 @@ behave as the wrapper's behavioural array does.
 Results
 ~~~~~~~
 
-The ``pls_top`` netlist was synthesized before three later changes: the
-trimmed root-port shim queues, the regulator's combined charge and refill, and
-the root-port debt in ``AbortAck``. Every unit was also synthesized alone from
-the present RTL, as listed further below. Synthesis of the whole block takes
-about 2 hours, most of it in ABC.
+The ``pls_top`` netlist is of the present RTL, with the executor and intake
+splits and the registered regulator writes. Synthesis of the whole block took
+67 minutes of Yosys, 53 of them in ABC, and the timing 4 minutes.
 
 .. list-table::
    :header-rows: 1
@@ -553,27 +551,22 @@ about 2 hours, most of it in ABC.
      - value
      - measured by
    * - ``pls_top``: cells, flops, area incl. macros
-     - 727,401, 100,842, 104,349 um²
+     - 743,721, 101,118, 105,536 um²
      - ``make synth``
    * - ``pls_top``: macros
      - 65 ``fakeregfile_32x46``, 20 ``fakeregfile_64x64``
      - ``make synth``
-   * - arrays over 4,096 bits left in flops
-     - 0
-     - ``make synth``
    * - ``pls_top``: worst and total negative slack
-     - +149 ps, 0 ps
+     - +342 ps, 0 ps
      - ``make sta``
 
-Every one of the 4,000 worst paths of ``pls_top`` starts at an input port. The
-worst runs from a root-port completion flit (``rp_in_cpl_i``) to its ready
-(``rp_in_cpl_ready_o``). The shim extends the completion's stamp against
-``mark_q`` and compares it with the held and in-flight posted writes before it
-raises ready, so this path spends both port budgets in one cycle. The straps
-(``socket_id_i``, ``master_socket_i``) reach many registers through long
-decode chains, but they are static, so those paths are not critical in use.
-The worst slack of each class of path is given below, measured in the same
-netlist with ``find_timing_paths`` filtered by start and end.
+The worst paths start at input ports. The worst runs from a root-port
+completion flit (``rp_in_cpl_i``) to its ready (``rp_in_cpl_ready_o``). The
+shim extends the completion's stamp against ``mark_q`` and compares it with the
+held and in-flight posted writes before it raises ready, so this path spends
+both port budgets in one cycle. Next come the straps (``socket_id_i``) into the
+messenger's replay entries, which are static, so those paths are not critical
+in use. The worst slack of each class of path, as ``make sta`` prints it:
 
 .. list-table::
    :header-rows: 1
@@ -582,25 +575,17 @@ netlist with ``find_timing_paths`` filtered by start and end.
    * - paths
      - worst slack
    * - input port to output port (``rp_in_cpl_i`` to ``rp_in_cpl_ready_o``)
-     - +149 ps
-   * - input port to register (``rp_in_np_i`` to the root-port hold buffer)
-     - +381 ps
-   * - ``socket_id_i`` to the messenger's replay entries
-     - +550 ps
-   * - register to output port (root-port ``posted_order_q`` to ``rp_in_cpl_ready_o``)
-     - +791 ps
-   * - register to register (root-port ``mark_q`` to the hold buffer)
-     - +949 ps
-   * - regulator refill to the bucket levels
-     - +968 ps
-   * - register file to regulator (``update_tenant_q`` to the bucket levels)
-     - +1,130 ps
-   * - APB inputs to regulator flops
-     - +1,439 ps
-   * - APB inputs to register file flops
-     - +890 ps
-   * - APB inputs to output ports
-     - no path
+     - +342 ps
+   * - input port to register (``socket_id_i`` to the messenger's replay entries)
+     - +473 ps
+   * - register to output port
+     - +715 ps
+   * - register to register
+     - +999 ps
+
+The finer classes of the earlier netlist (regulator refill, register file to
+regulator, APB inputs to the regulator and register file flops) were not
+measured again.
 
 Units synthesized alone, each behind its shell and with the same port
 budgets:
@@ -897,6 +882,6 @@ Moving these tables into register-file macros would take:
   level is at or below zero. That changes when a charge takes effect, so the
   regulator's share tests would have to be rerun.
 
-The whole ``pls_top`` is synthesized and timed but not laid out. At 727,401
+The whole ``pls_top`` is synthesized and timed but not laid out. At 743,721
 cells it is about twelve times the largest unit that fits the machine, and its
 77,848 input ports kept the flow's timing step running for hours.
