@@ -11,20 +11,24 @@ from collections import defaultdict
 TARGET = 90.0
 
 
-def load_exclusions(path):
-    """Lines excluded from the figures, each with its reason: FILE LINE REASON."""
-    excluded = set()
+def reasoned_rows(path, fields, failure):
+    """Rows of a commented list file, each FIELDS words and then a reason."""
     if not os.path.exists(path):
-        return excluded
+        return
     for text in open(path):
         text = text.strip()
         if not text or text.startswith("#"):
             continue
-        parts = text.split(None, 2)
-        if len(parts) < 3:
-            sys.exit(f"FAIL coverage: exclusion without a reason: {text}")
-        excluded.add((os.path.basename(parts[0]), int(parts[1])))
-    return excluded
+        parts = text.split(None, fields)
+        if len(parts) < fields + 1:
+            sys.exit(f"FAIL {failure}: {text}")
+        yield parts
+
+
+def load_exclusions(path):
+    """Lines excluded from the figures, each with its reason: FILE LINE REASON."""
+    rows = reasoned_rows(path, 2, "coverage: exclusion without a reason")
+    return {(os.path.basename(parts[0]), int(parts[1])) for parts in rows}
 
 
 def load_known(path):
@@ -173,18 +177,8 @@ def collect(labels, folder):
 
 def load_long_bins(path):
     """Bins reachable only by make long, each with its reason: BIN REASON."""
-    long_bins = {}
-    if not os.path.exists(path):
-        return long_bins
-    for text in open(path):
-        text = text.strip()
-        if not text or text.startswith("#"):
-            continue
-        parts = text.split(None, 1)
-        if len(parts) < 2:
-            sys.exit(f"FAIL fcov: long-run bin without a reason: {text}")
-        long_bins[parts[0]] = parts[1]
-    return long_bins
+    rows = reasoned_rows(path, 1, "fcov: long-run bin without a reason")
+    return {parts[0]: parts[1] for parts in rows}
 
 
 def write_rst(path, rows):
