@@ -1,8 +1,9 @@
 // Register-file wrapper with one write port and one registered read port.
 module pls_ram_1r1w #(
-    parameter  int unsigned WIDTH = 32,
-    parameter  int unsigned DEPTH = 16,
-    localparam int unsigned AddrW = $clog2(DEPTH)
+    parameter  int unsigned WIDTH       = 32,
+    parameter  int unsigned DEPTH       = 16,
+    parameter  bit          FORCE_MACRO = 1'b0,          // macro at any size
+    localparam int unsigned AddrW       = $clog2(DEPTH)
 ) (
     input logic clk,
 
@@ -17,10 +18,11 @@ module pls_ram_1r1w #(
 
   // Arrays over 4,096 bits go to the platform's register-file macros
 `ifdef PLS_RAM_MACROS
-  localparam bit UseMacro = (WIDTH * DEPTH) > 4096;
+  localparam bit MacrosOn = 1'b1;
 `else
-  localparam bit UseMacro = 1'b0;
+  localparam bit MacrosOn = 1'b0;
 `endif
+  localparam bit UseMacro = MacrosOn && (FORCE_MACRO || (WIDTH * DEPTH) > 4096);
 
   if (!UseMacro) begin : g_array
 
