@@ -36,34 +36,114 @@ module pls_reg
       return mode == ModeThrottle || mode == ModeDeny;
     endfunction
 
-    // STATE
-    bucket_cfg_t [NumBuckets-1:0][NumTenants-1:0] cfg_q;
-    level_t      [NumBuckets-1:0][NumTenants-1:0] level_q;
+    // MODES AND LEVELS
+    bucket_mode_e [NumBuckets-1:0][NumTenants-1:0] mode_q;
+    level_t       [NumBuckets-1:0][NumTenants-1:0] level_q;
+    logic         [NumBuckets-1:0][NumTenants-1:0] level_positive_q;  // level_q above zero
 
-    // SETTINGS
     always_ff @(posedge clk) begin
       if (!rst_n) begin
-        cfg_q <= '0;
-      end else if (regcfg.write_valid) begin
-        unique case (regcfg.write_field)
-          FieldLockRate: cfg_q[BucketLock][regcfg.write_tenant].rate <= rate_t'(regcfg.write_data);
-          FieldLockDepth:
-          cfg_q[BucketLock][regcfg.write_tenant].depth <= depth_t'(regcfg.write_data);
-          FieldQuiesceRate: begin
-            cfg_q[BucketQuiesce][regcfg.write_tenant].rate <= rate_t'(regcfg.write_data);
-          end
-          FieldQuiesceDepth: begin
-            cfg_q[BucketQuiesce][regcfg.write_tenant].depth <= depth_t'(regcfg.write_data);
-          end
-          FieldMode: begin
-            cfg_q[BucketLock][regcfg.write_tenant].mode <=
-                bucket_mode_e'(regcfg.write_data[BucketModeLockLsb+:BucketModeLockW]);
-            cfg_q[BucketQuiesce][regcfg.write_tenant].mode <=
-                bucket_mode_e'(regcfg.write_data[BucketModeQuiesceLsb+:BucketModeQuiesceW]);
-          end
-          default: ;
-        endcase
+        mode_q <= '0;
+      end else if (regcfg.write_valid && regcfg.write_field == FieldMode) begin
+        mode_q[BucketLock][regcfg.write_tenant] <=
+            bucket_mode_e'(regcfg.write_data[BucketModeLockLsb+:BucketModeLockW]);
+        mode_q[BucketQuiesce][regcfg.write_tenant] <=
+            bucket_mode_e'(regcfg.write_data[BucketModeQuiesceLsb+:BucketModeQuiesceW]);
       end
+    end
+
+    // RATE AND DEPTH TABLES
+    // Each field has its own pair of RAMs, one read by the sweep and one by the
+    // window view, both written by every write of the field. The RAMs are not
+    // cleared at reset, so a field reads zero until its first write after reset.
+    tenant_t                                  sweep_q;
+    logic    [NumBuckets-1:0]                 rate_write;
+    logic    [NumBuckets-1:0]                 depth_write;
+    logic    [NumBuckets-1:0][NumTenants-1:0] rate_written_q;
+    logic    [NumBuckets-1:0][NumTenants-1:0] depth_written_q;
+    rate_t   [NumBuckets-1:0]                 sweep_rate_data;
+    depth_t  [NumBuckets-1:0]                 sweep_depth_data;
+    rate_t   [NumBuckets-1:0]                 view_rate_data;
+    depth_t  [NumBuckets-1:0]                 view_depth_data;
+
+    assign rate_write[BucketLock] = regcfg.write_valid && regcfg.write_field == FieldLockRate;
+    assign depth_write[BucketLock] = regcfg.write_valid && regcfg.write_field == FieldLockDepth;
+    assign rate_write[BucketQuiesce] = regcfg.write_valid && regcfg.write_field == FieldQuiesceRate;
+    assign depth_write[BucketQuiesce] =
+        regcfg.write_valid && regcfg.write_field == FieldQuiesceDepth;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        rate_written_q  <= '0;
+        depth_written_q <= '0;
+      end else begin
+        for (int unsigned b = 0; b < NumBuckets; b++) begin
+          if (rate_write[b]) begin
+            rate_written_q[b][regcfg.write_tenant] <= 1'b1;
+          end
+          if (depth_write[b]) begin
+            depth_written_q[b][regcfg.write_tenant] <= 1'b1;
+          end
+        end
+      end
+    end
+
+    for (genvar b = 0; b < NumBuckets; b++) begin : g_table
+      pls_ram_1r1w #(
+          .WIDTH      (RateW),
+          .DEPTH      (NumTenants),
+          .FORCE_MACRO(1'b1)
+      ) u_sweep_rate (
+          .clk       (clk),
+          .write_en  (rate_write[b]),
+          .write_addr(regcfg.write_tenant),
+          .write_data(rate_t'(regcfg.write_data)),
+          .read_en   (1'b1),
+          .read_addr (sweep_q),
+          .read_data (sweep_rate_data[b])
+      );
+
+      pls_ram_1r1w #(
+          .WIDTH      (DepthW),
+          .DEPTH      (NumTenants),
+          .FORCE_MACRO(1'b1)
+      ) u_sweep_depth (
+          .clk       (clk),
+          .write_en  (depth_write[b]),
+          .write_addr(regcfg.write_tenant),
+          .write_data(regcfg.write_data),
+          .read_en   (1'b1),
+          .read_addr (sweep_q),
+          .read_data (sweep_depth_data[b])
+      );
+
+      pls_ram_1r1w #(
+          .WIDTH      (RateW),
+          .DEPTH      (NumTenants),
+          .FORCE_MACRO(1'b1)
+      ) u_view_rate (
+          .clk       (clk),
+          .write_en  (rate_write[b]),
+          .write_addr(regcfg.write_tenant),
+          .write_data(rate_t'(regcfg.write_data)),
+          .read_en   (1'b1),
+          .read_addr (regcfg.view_tenant),
+          .read_data (view_rate_data[b])
+      );
+
+      pls_ram_1r1w #(
+          .WIDTH      (DepthW),
+          .DEPTH      (NumTenants),
+          .FORCE_MACRO(1'b1)
+      ) u_view_depth (
+          .clk       (clk),
+          .write_en  (depth_write[b]),
+          .write_addr(regcfg.write_tenant),
+          .write_data(regcfg.write_data),
+          .read_en   (1'b1),
+          .read_addr (regcfg.view_tenant),
+          .read_data (view_depth_data[b])
+      );
     end
 
     // CHARGES
@@ -97,24 +177,23 @@ module pls_reg
 
     assign charge_tenant[BucketLock] = grant_tenant_q;
     assign charge_amount[BucketLock] = LockCharge;
-    assign charge_on[BucketLock] = grant_valid_q && mode_on(cfg_q[BucketLock][grant_tenant_q].mode);
+    assign charge_on[BucketLock] = grant_valid_q && mode_on(mode_q[BucketLock][grant_tenant_q]);
 
     assign charge_tenant[BucketQuiesce] = tenure_tenant_q;
     assign charge_amount[BucketQuiesce] = level_t'(tenure_cycles_q) <<< LevelFracW;
     assign charge_on[BucketQuiesce] = tenure_valid_q && mode_on(
-        cfg_q[BucketQuiesce][tenure_tenant_q].mode
+        mode_q[BucketQuiesce][tenure_tenant_q]
     );
 
     // SWEEP
     // Sample one tenant, compute its refill a cycle later, and add it in the
     // third cycle. A charge that lands in between only lowers the level, so the
     // refill computed from the sample never lifts the level past the depth.
-    tenant_t                  sweep_q;
     logic                     sample_valid_q;
     tenant_t                  sample_tenant_q;
     level_t  [NumBuckets-1:0] sample_level_q;
-    rate_t   [NumBuckets-1:0] sample_rate_q;
-    depth_t  [NumBuckets-1:0] sample_depth_q;
+    logic    [NumBuckets-1:0] sample_rate_written_q;
+    logic    [NumBuckets-1:0] sample_depth_written_q;
     charge_t [NumBuckets-1:0] sample_charge_q;  // charges since the sample
     logic                     refill_valid_q;
     tenant_t                  refill_tenant_q;
@@ -122,6 +201,8 @@ module pls_reg
     level_t  [NumBuckets-1:0] refill_q;
     charge_t [NumBuckets-1:0] refill_charge_q;
 
+    rate_t   [NumBuckets-1:0] sample_rate;
+    depth_t  [NumBuckets-1:0] sample_depth;
     level_t  [NumBuckets-1:0] refill;
     charge_t [NumBuckets-1:0] sweep_charge;
     charge_t [NumBuckets-1:0] sample_charge;
@@ -129,9 +210,11 @@ module pls_reg
     always_comb begin
       for (int unsigned b = 0; b < NumBuckets; b++) begin
         wide_t headroom;
-        headroom = (wide_t'(sample_depth_q[b]) <<< LevelFracW) - wide_t'(sample_level_q[b]);
-        refill[b] = (headroom < wide_t'(sample_rate_q[b])) ? level_t'(headroom) :
-            level_t'(sample_rate_q[b]);
+        sample_rate[b] = sample_rate_written_q[b] ? sweep_rate_data[b] : '0;
+        sample_depth[b] = sample_depth_written_q[b] ? sweep_depth_data[b] : '0;
+        headroom = (wide_t'(sample_depth[b]) <<< LevelFracW) - wide_t'(sample_level_q[b]);
+        refill[b] = (headroom < wide_t'(sample_rate[b])) ? level_t'(headroom) :
+            level_t'(sample_rate[b]);
       end
     end
 
@@ -150,26 +233,26 @@ module pls_reg
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
-        sweep_q         <= '0;
-        sample_valid_q  <= 1'b0;
-        sample_tenant_q <= '0;
-        sample_level_q  <= '0;
-        sample_rate_q   <= '0;
-        sample_depth_q  <= '0;
-        sample_charge_q <= '0;
-        refill_valid_q  <= 1'b0;
-        refill_tenant_q <= '0;
-        refill_base_q   <= '0;
-        refill_q        <= '0;
-        refill_charge_q <= '0;
+        sweep_q                <= '0;
+        sample_valid_q         <= 1'b0;
+        sample_tenant_q        <= '0;
+        sample_level_q         <= '0;
+        sample_rate_written_q  <= '0;
+        sample_depth_written_q <= '0;
+        sample_charge_q        <= '0;
+        refill_valid_q         <= 1'b0;
+        refill_tenant_q        <= '0;
+        refill_base_q          <= '0;
+        refill_q               <= '0;
+        refill_charge_q        <= '0;
       end else begin
         sweep_q         <= sweep_q + 1'b1;
         sample_valid_q  <= 1'b1;
         sample_tenant_q <= sweep_q;
         for (int unsigned b = 0; b < NumBuckets; b++) begin
-          sample_level_q[b] <= level_q[b][sweep_q];
-          sample_rate_q[b]  <= cfg_q[b][sweep_q].rate;
-          sample_depth_q[b] <= cfg_q[b][sweep_q].depth;
+          sample_level_q[b]         <= level_q[b][sweep_q];
+          sample_rate_written_q[b]  <= rate_written_q[b][sweep_q];
+          sample_depth_written_q[b] <= depth_written_q[b][sweep_q];
         end
         sample_charge_q <= sweep_charge;
         refill_valid_q  <= sample_valid_q;
@@ -201,14 +284,17 @@ module pls_reg
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
-        level_q <= '0;
+        level_q          <= '0;
+        level_positive_q <= '0;
       end else begin
         for (int unsigned b = 0; b < NumBuckets; b++) begin
           if (refill_valid_q) begin
-            level_q[b][refill_tenant_q] <= refill_level[b];
+            level_q[b][refill_tenant_q]          <= refill_level[b];
+            level_positive_q[b][refill_tenant_q] <= refill_level[b] > 0;
           end
           if (charge_on[b] && !charge_joins[b]) begin
-            level_q[b][charge_tenant[b]] <= charge_level[b];
+            level_q[b][charge_tenant[b]]          <= charge_level[b];
+            level_positive_q[b][charge_tenant[b]] <= charge_level[b] > 0;
           end
         end
       end
@@ -229,9 +315,9 @@ module pls_reg
           throttled = 1'b0;
           denied    = 1'b0;
           for (int unsigned b = 0; b < NumBuckets; b++) begin
-            if (level_q[b][t] <= 0) begin
-              throttled |= cfg_q[b][t].mode == ModeThrottle;
-              denied |= cfg_q[b][t].mode == ModeDeny;
+            if (!level_positive_q[b][t]) begin
+              throttled |= mode_q[b][t] == ModeThrottle;
+              denied |= mode_q[b][t] == ModeDeny;
             end
           end
           eligible_q[t] <= !throttled;
@@ -244,22 +330,38 @@ module pls_reg
     assign budget.deny = deny_q;
 
     // WINDOW VIEW
-    bucket_cfg_t [NumBuckets-1:0] view_cfg_q;
-    level_t      [NumBuckets-1:0] view_level_q;
+    bucket_mode_e [NumBuckets-1:0] view_mode_q;
+    logic         [NumBuckets-1:0] view_rate_written_q;
+    logic         [NumBuckets-1:0] view_depth_written_q;
+    level_t       [NumBuckets-1:0] view_level_q;
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
-        view_cfg_q   <= '0;
-        view_level_q <= '0;
+        view_mode_q          <= '0;
+        view_rate_written_q  <= '0;
+        view_depth_written_q <= '0;
+        view_level_q         <= '0;
       end else begin
         for (int unsigned b = 0; b < NumBuckets; b++) begin
-          view_cfg_q[b]   <= cfg_q[b][regcfg.view_tenant];
-          view_level_q[b] <= level_q[b][regcfg.view_tenant];
+          view_mode_q[b]          <= mode_q[b][regcfg.view_tenant];
+          view_rate_written_q[b]  <= rate_written_q[b][regcfg.view_tenant];
+          view_depth_written_q[b] <= depth_written_q[b][regcfg.view_tenant];
+          view_level_q[b]         <= level_q[b][regcfg.view_tenant];
         end
       end
     end
 
-    assign regcfg.view_cfg   = view_cfg_q;
+    bucket_cfg_t [NumBuckets-1:0] view_cfg;
+
+    always_comb begin
+      for (int unsigned b = 0; b < NumBuckets; b++) begin
+        view_cfg[b].mode  = view_mode_q[b];
+        view_cfg[b].rate  = view_rate_written_q[b] ? view_rate_data[b] : '0;
+        view_cfg[b].depth = view_depth_written_q[b] ? view_depth_data[b] : '0;
+      end
+    end
+
+    assign regcfg.view_cfg   = view_cfg;
     assign regcfg.view_level = view_level_q;
 
   end else begin : g_bypass
