@@ -394,11 +394,11 @@ watchdog, replay, stuck agent.
 Regulator
 ---------
 
-``pls_reg`` keeps a lock bucket and a quiesce bucket per tenant. Levels, rates,
-depths and modes are all flops. A sweep visits one tenant per cycle in three
-stages: it samples the tenant's levels and settings, computes the refill as the
-smaller of the rate and the room below the depth, and writes the sampled level
-plus the refill back. Each bucket kind has one adder for the sweep and one for
+``pls_reg`` keeps a lock bucket and a quiesce bucket per tenant. The modes are
+flops, and the rates, depths and levels sit in ``pls_ram_1r1w``. A sweep visits
+one tenant per cycle in three stages: it samples the tenant's levels and
+settings, computes the refill as the smaller of the rate and the room below the
+depth, and writes the sampled level plus the refill back. Each bucket kind has one adder for the sweep and one for
 the charge (a grant for the lock bucket, the end of a tenure for the quiesce
 bucket). The charges from the sequencer are registered before use.
 
@@ -418,16 +418,38 @@ and a rate of R is R/4096 tokens per cycle. Levels are 32-bit signed and
 saturate at both ends, which covers a full-depth quiesce bucket charged a
 maximal tenure twice.
 
-Eligibility and deny are registered from the levels and modes. The arbiter
-registers eligibility once more, so a level change reaches the pick two cycles
-later, which the arbitration rules allow.
+Eligibility and deny are registered from the modes and from a flag per level
+that is set while the level is above zero. The flag is written in the same
+cycle and from the same adder result as its level, so eligibility reads no
+level table and compares no levels. The arbiter registers eligibility once
+more, so a level change reaches the pick two cycles later, which the
+arbitration rules allow. The modes stay in flops because eligibility reads
+every tenant's modes in every cycle.
 
-We keep the rates and depths in flops rather than in a RAM because the sweep
-reads one tenant's settings in every cycle. A one-port read would leave no slot
-for register reads within the slave's single wait state, and a second copy of a
-5,376-bit table costs more than the flops save. The register file reads one
-tenant at a time through a registered view of the tenant selected by its index
-register.
+Rates and depths are read by the sweep at its pointer and by the register view
+at the tenant index, and both reads are registered, as the wrapper's read port
+is. Each of the four fields (lock rate and depth, quiesce rate and depth) has
+two 64-entry RAMs, one per reader, and every write of the field goes to both.
+We keep the fields apart because a field is written alone, and a shared row
+would need a read-modify-write while both read ports are busy in every cycle.
+
+Each level is read by the sweep, by the view and by its bucket's charge. It is
+written by the refill and by the charge, which can write two tenants of one
+bucket in the same cycle. Every reader has two RAMs per bucket, one written by the refill and one by the
+charge, which makes twelve. Two flags per level record whether it has been
+written since reset and which writer was last. A reader registers the flags
+with its RAM read and takes the RAM they name, or zero for a level not yet
+written. The charge reader is addressed with the sequencer's tenant, a cycle
+before the registered charge uses it, and a refill or charge that writes that
+level in the same cycle is forwarded past the RAMs.
+
+A RAM read of the entry written in the same cycle returns the old contents,
+which is what a flop gives, so every reader sees the same value in the same
+cycle as it would from a flop table. None of the RAMs is cleared at reset, and the
+written flags (a 64-bit vector per setting field, and the level flags) make an
+entry read zero until its first write after reset. All twenty RAMs set
+``FORCE_MACRO``, and each becomes one ``fakeregfile_64x64`` although it holds
+16 to 32 bits per entry.
 
 With ``REG_ENABLE`` at 0 the module keeps no state: every tenant is eligible, none
 is denied, and the view reads zero.
@@ -484,8 +506,8 @@ tenant reads as zero.
      - flops
      - arrays
    * - ``pls_reg``
-     - 10,206
-     - none
+     - 1,972, of which 544 are the arrays' read registers
+     - four of 64 x 16 bits, four of 64 x 24 bits and twelve of 64 x 32 bits
    * - ``pls_csr``
      - 2,776, of which 384 are the arrays' read registers
      - eight of 64 x 32 bits and two of 64 x 64 bits
@@ -649,11 +671,11 @@ budgets:
      - +1,569 ps
      - +2,107 ps
    * - ``pls_reg`` (``pls_reg_syn``)
-     - 91,972
-     - 10,130
-     - 11,166 um²
-     - +1,663 ps
-     - +1,663 ps
+     - 12,638
+     - 1,352
+     - 6,148 um², of which 4,586 in 20 macros
+     - +1,488 ps
+     - +1,488 ps
    * - ``pls_csr`` (``pls_csr_syn``)
      - 106,720
      - 15,027
@@ -843,16 +865,11 @@ after reset, with inputs at 0 and at 1: 19 outputs of the cluster shim (1 and
 7 of them unknown before reset) and 64 of the stop controller (42 unknown
 before reset).
 
-The other units have not been laid out yet. The regulator (``pls_reg``, 91,972
-cells) and the register file (``pls_csr``, 106,720 cells) are larger than the
-60,000 cells that take 18 GB of the machine's 24 GB, so they are not run as
-they are. Most of their cells are per-tenant tables kept in flops:
+The other units have not been laid out yet. The register file (``pls_csr``,
+106,720 cells) is larger than the 60,000 cells that take 18 GB of the machine's
+24 GB, so it is not run as it is. Most of its cells are per-tenant tables kept
+in flops:
 
-- ``pls_reg`` holds the bucket settings (2 buckets x 64 tenants x 42 bits) and
-  levels (2 x 64 x 32 bits), 9,472 of its 10,130 flops. Their read ports (the
-  sweep, each bucket's charge and the register view) and the level write
-  select are most of the rest, 49,256 of the 88,036 cells of a generic Yosys
-  synthesis are 2:1 multiplexers.
 - ``pls_csr`` holds five event tallies (four 64 x 32 and one 64 x 64), each
   with an update copy and a register copy in ``pls_ram_1r1w``. At 2,048 and
   4,096 bits every copy is at or under the wrapper's macro threshold, so
@@ -860,27 +877,16 @@ they are. Most of their cells are per-tenant tables kept in flops:
   40,491 of the unit's 49,807 cells and all of its 12,672 flops with an
   enable.
 
-Moving these tables into register-file macros would take:
+Moving these tables into register-file macros would take only a way past the
+threshold. They already go through ``pls_ram_1r1w``, so a wrapper parameter
+that forces the macro would put each copy in one ``fakeregfile_64x64`` (10
+macros, half the width unused in the 32-bit tallies). The ``written_q`` flags
+and the forward of the last sum stay in flops. This removes about 12,300 flops
+and most of the tallies' cells.
 
-- For the tallies, only a way past the threshold. They already go through
-  ``pls_ram_1r1w``, so a wrapper parameter that forces the macro would put
-  each copy in one ``fakeregfile_64x64`` (10 macros, half the width unused in
-  the 32-bit tallies). The ``written_q`` flags and the forward of the last sum
-  stay in flops. This removes about 12,300 flops and most of the tallies'
-  cells.
-- For the regulator's rates and depths (80 bits per tenant), one 64 x 80 table
-  in two ``fakeregfile_64x64`` macros. The sweep reads one tenant per cycle,
-  which a registered read port serves, but the register view needs a second
-  copy or a free cycle, and a field write becomes a read-modify-write of the
-  row. The modes stay in flops because eligibility reads every tenant's modes
-  in every cycle.
-- For the levels, a change of the regulator. Each level is read by the sweep,
-  by the charge and by the view, and written by the refill and the charge in
-  the same cycle. A one-read one-write table needs the charges folded into the
-  sweep (a pending charge per bucket, applied when the sweep reaches the
-  tenant) and a flop per tenant and bucket that tells eligibility whether the
-  level is at or below zero. That changes when a charge takes effect, so the
-  regulator's share tests would have to be rerun.
+The regulator keeps its rates, depths and levels in 20 ``fakeregfile_64x64``
+macros, as described under Regulator, and synthesizes alone to 12,638 cells, so
+it fits the machine. Its layout has not been run.
 
 The whole ``pls_top`` is synthesized and timed but not laid out. At 743,721
 cells it is about twelve times the largest unit that fits the machine, and its
