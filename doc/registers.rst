@@ -125,11 +125,11 @@ offset         register            access reset      fields                     
 0x00C          TIMER_STOP          RW     0x00001000 CYCLES [19:0]                                                                               Stop watchdog, StopReq to the last StopAck.
 0x010          TIMER_HOLD          RW     0x00001000 CYCLES [19:0]                                                                               Hold watchdog, Grant to Unlock.
 0x014          TIMER_FLUSH         RW     0x00001000 CYCLES [19:0]                                                                               Flush watchdog, Flush to the last FlushAck.
-0x028          TIMER_ACCESS        RW     0x00000400 CYCLES [19:0]                                                                               Time limit of each MMIO access of the executor.
 0x018          TIMER_ABORT_ACK     RW     0x00001000 CYCLES [19:0]                                                                               Abort-ack timeout, Abort to Resume without every AbortAck. The master uses at least 6 x TIMER_ACCESS + TIMER_LINK.
 0x01C          TIMER_LOCAL         RW     0x00008000 CYCLES [19:0]                                                                               Local watchdog, stop to a release without Resume.
 0x020          TIMER_INIT          RW     0x00001000 CYCLES [19:0]                                                                               Time the master waits for InitAck after its reset.
 0x024          TIMER_SETTLE        RW     0x00000400 CYCLES [19:0]                                                                               Settle time of the shims after reset.
+0x028          TIMER_ACCESS        RW     0x00000400 CYCLES [19:0]                                                                               Time limit of each MMIO access of the executor.
 0x040          IRQ_STATUS          W1C    0x00000000 ERROR [0], LINK_DOWN [1]                                                                    Interrupt sources seen since last cleared.
 0x044          IRQ_ENABLE          RW     0x00000000 ERROR [0], LINK_DOWN [1]                                                                    Interrupt enables, one per source.
 0x048          IRQ_PENDING         RO     0x00000000 ERROR [0], LINK_DOWN [1]                                                                    Status and enable. irq_o is high while any bit is set.
