@@ -50,116 +50,158 @@ REG_ENABLE     1       Tenant regulator present. With 0 every tenant is always
 Ports
 -----
 
-Every channel is a valid/ready pair with one flit (``*_valid``, ``*_ready`` and
-the flit itself). A transfer happens in a cycle where both are high. A source
-must hold valid and keep the flit stable until the transfer. Replicated ports
-are packed arrays indexed by cluster, root port, home slice or peer socket.
+Every channel is a valid/ready pair with one flit. A transfer happens in a cycle
+where both are high. A source must hold valid and keep the flit stable until the
+transfer. A channel ``X`` has the ports ``X_valid``, ``X_ready`` and ``X``, and
+each port name ends in ``_i`` for an input or ``_o`` for an output (for example
+``cl_req_valid_i``, ``cl_req_ready_o`` and ``cl_req_i``). The rest of this
+document names channel signals without that suffix. Replicated ports are packed
+arrays indexed by cluster, root port, home slice or peer socket, with the number
+of entries given in the count column.
 
 .. list-table:: Ports of ``pls_top``
    :header-rows: 1
-   :widths: 24 8 14 54
+   :widths: 24 8 10 14 44
 
    * - port group
      - dir
+     - count
      - flit
      - use
+   * - ``clk``, ``rst_n``
+     - in
+     - 1
+     - level
+     - Fabric clock and its synchronous active-low reset.
+   * - ``socket_id_i``, ``master_socket_i``
+     - in
+     - 1
+     - ``socket_t``
+     - Straps with the socket number of this copy and of the lock master.
    * - ``cl_req``
      - in
+     - 16
      - ``fab_req_t``
      - New requests of each cluster, locked requests included.
    * - ``cl_wb``
      - in
+     - 16
      - ``fab_req_t``
      - Writebacks (``OpWriteBack``) and clean evictions (``OpEvict``).
    * - ``cl_snprsp``
      - in
+     - 16
      - ``fab_rsp_t``
      - Snoop responses without data.
    * - ``cl_dout``
      - in
+     - 16
      - ``fab_data_t``
      - Snoop responses with a dirty line (kind ``DataSnoop``).
    * - ``cl_snp``
      - out
+     - 16
      - ``fab_snp_t``
      - Snoops to the cluster.
    * - ``cl_rsp``
      - out
+     - 16
      - ``fab_rsp_t``
      - Completions to the cluster, including locked-request responses.
    * - ``cl_din``
      - out
+     - 16
      - ``fab_data_t``
      - Read data to the cluster.
    * - ``fc_*``
      - mirror
+     - 16
      - as ``cl_*``
-     - The fabric side of each cluster port: ``fc_req``, ``fc_wb``,
-       ``fc_snprsp`` and ``fc_dout`` out, ``fc_snp``, ``fc_rsp`` and ``fc_din``
-       in.
+     - The fabric side of each cluster port. ``fc_req``, ``fc_wb``,
+       ``fc_snprsp`` and ``fc_dout`` are outputs, and ``fc_snp``, ``fc_rsp``
+       and ``fc_din`` are inputs.
    * - ``rp_in_p``, ``rp_in_np``, ``rp_in_cpl``
      - in
+     - 4
      - ``pcie_tlp_t``
      - Inbound posted writes (DMA writes), non-posted requests (DMA reads) and
        completions (of MMIO reads) from each root port.
    * - ``rp_out_p``, ``rp_out_np``, ``rp_out_cpl``
      - out
+     - 4
      - ``pcie_tlp_t``
      - Outbound MMIO writes, MMIO reads and DMA read completions.
    * - ``fr_req``
      - out
+     - 4
      - ``fab_req_t``
      - DMA requests of each root port into the fabric.
    * - ``fr_rsp``, ``fr_din``
      - in
+     - 4
      - ``fab_rsp_t``, ``fab_data_t``
      - Completions of those DMA requests.
    * - ``fr_tgt``
      - in
+     - 4
      - ``fab_req_t``
      - MMIO requests from the fabric to each root port.
    * - ``fr_tgt_rsp``, ``fr_tgt_data``
      - out
+     - 4
      - ``fab_rsp_t``, ``fab_data_t``
      - Completions of MMIO writes and reads.
    * - ``hs_far_req``, ``hs_far_rsp``
      - in, out
+     - 4
      - ``fab_req_t``, ``fab_rsp_t``
      - Far atomics delivered by each home slice, and their results.
    * - ``hs_far_rd``, ``hs_far_rdata``
      - out, in
+     - 4
      - ``far_rd_t``, ``far_rdata_t``
      - Line reads of the far-atomics engine and their data.
    * - ``hs_far_wb``
      - out
+     - 4
      - ``far_wb_t``
      - Line write-backs of the far-atomics engine.
    * - ``hs_line_wanted``
      - in
+     - 4
      - ``line_addr_t``
-     - Valid only (no ready). The home has another access waiting for a line
-       that the engine holds.
+     - Valid only (``hs_line_wanted_valid_i`` and ``hs_line_wanted_i``, no
+       ready). The home has another access waiting for a line that the engine
+       holds.
    * - ``hs_stop_o``, ``hs_stop_ack_i``
      - out, in
+     - 4
      - level
      - Stop handshake of each home slice.
    * - ``rmw_req``, ``rmw_rsp``, ``rmw_din``
      - out, in, in
+     - 1
      - ``fab_req_t``, ``fab_rsp_t``, ``fab_data_t``
      - Fabric requester port of the locked-operation executor.
    * - ``link_tx``, ``link_rx``
      - out, in
+     - ``NUM_SOCKETS``
      - ``link_flit_t``
      - One link per peer socket, valid only (no ready), indexed by the peer's
-       socket number. The entry of the own socket is unused (``link_tx_valid``
-       low, ``link_rx`` ignored).
+       socket number. The ports are ``link_tx_valid_o``, ``link_tx_flit_o``,
+       ``link_rx_valid_i`` and ``link_rx_flit_i``. The entry of the own socket
+       is unused (``link_tx_valid`` and ``link_tx_flit`` low, ``link_rx``
+       ignored).
    * - APB4
      - slave
+     - 1
      - 32-bit
-     - ``psel``, ``penable``, ``pwrite``, ``paddr`` (12 bits), ``pwdata``,
-       ``pstrb``, ``pprot``, ``prdata``, ``pready``, ``pslverr``.
+     - ``psel_i``, ``penable_i``, ``pwrite_i``, ``paddr_i`` (12 bits),
+       ``pwdata_i``, ``pstrb_i`` (4 bits), ``pprot_i`` (3 bits), ``prdata_o``,
+       ``pready_o`` and ``pslverr_o``.
    * - ``irq_o``
      - out
+     - 1
      - level
      - Interrupt.
 
@@ -177,24 +219,24 @@ A write carries its line in the request (``data`` and ``byte_en``), so there is
 no separate write-data flit and a request that is held back never leaves stray
 data in the fabric. A request with ``poison`` set writes a poisoned line.
 
-================= ======================================================================
-opcode            meaning
-================= ======================================================================
-OpReadShared      Cacheable read of a whole line, shared copy.
-OpReadUnique      Cacheable read of a whole line for ownership.
-OpReadNoSnoop     Uncacheable or MMIO read of the enabled bytes. With no byte enabled
-                  it is a zero-length read: it completes in order behind earlier
-                  accesses to the device and has no effect on the target.
-OpWriteNoSnoop    Uncacheable or MMIO write of the enabled bytes. An MMIO write is
-                  posted and completes once the root port has sent it.
-OpWriteUnique     Coherent write of the enabled bytes.
-OpWriteBack       Dirty full-line eviction (writeback channel only).
-OpEvict           Clean eviction (writeback channel only).
-OpAtomic          Far atomic (``amo``, ``size``, ``operand``, ``compare``), executed
-                  at the home slice and completed by a response with ``result``.
-OpLocked          Locked read-modify-write. Diverted to the lock intake and
-                  completed by one response with ``result``.
-================= ======================================================================
+================= ==== ======================================================================
+opcode            code meaning
+================= ==== ======================================================================
+OpReadShared      0    Cacheable read of a whole line, shared copy.
+OpReadUnique      1    Cacheable read of a whole line for ownership.
+OpReadNoSnoop     2    Uncacheable or MMIO read of the enabled bytes. With no byte enabled
+                       it is a zero-length read: it completes in order behind earlier
+                       accesses to the device and has no effect on the target.
+OpWriteNoSnoop    3    Uncacheable or MMIO write of the enabled bytes. An MMIO write is
+                       posted and completes once the root port has sent it.
+OpWriteUnique     4    Coherent write of the enabled bytes.
+OpWriteBack       5    Dirty full-line eviction (writeback channel only).
+OpEvict           6    Clean eviction (writeback channel only).
+OpAtomic          7    Far atomic (``amo``, ``size``, ``operand``, ``compare``), executed
+                       at the home slice and completed by a response with ``result``.
+OpLocked          8    Locked read-modify-write. Diverted to the lock intake and
+                       completed by one response with ``result``.
+================= ==== ======================================================================
 
 Snoops go from a home to a cluster on ``fc_snp``/``cl_snp`` and are answered by
 exactly one flit: a ``fab_rsp_t`` on the snoop-response channel, or a
@@ -213,25 +255,25 @@ slice completes every request that reaches it, stopped or not.
 Response status
 ---------------
 
-=============== =====================================================================
-status          meaning
-=============== =====================================================================
-RspOk           Done. ``result`` holds the old value of an atomic or locked
-                operation, right-aligned, with the bits above its size zero.
-RspError        The request is not valid, or is a cacheable locked request inside
-                one line (not a bus lock), or an MMIO access of the locked
-                operation timed out, or the fabric answers an MMIO request that
-                a reset of its target copy dropped.
-RspFaultTrap    The tenant's policy traps this class of locked request. Nothing
-                left the socket.
-RspFaultAbort   The lock was aborted before its write. Memory is unchanged.
-RspFaultPoison  The locked read returned poisoned data (nothing was written), or an
-                abort cut a split lock between its two writes (the cacheable lines
-                of the pair are poisoned).
-RspFaultDeny    The tenant's budget is exhausted and the tenant is in deny mode.
-RspUnsupported  Far atomic in a build without the far-atomics engine, or an
-                operation and size that the engine does not support.
-=============== =====================================================================
+=============== ==== =====================================================================
+status          code meaning
+=============== ==== =====================================================================
+RspOk           0    Done. ``result`` holds the old value of an atomic or locked
+                     operation, right-aligned, with the bits above its size zero.
+RspError        1    The request is not valid, or is a cacheable locked request inside
+                     one line (not a bus lock), or an MMIO access of the locked
+                     operation timed out, or the fabric answers an MMIO request that
+                     a reset of its target copy dropped.
+RspFaultTrap    2    The tenant's policy traps this class of locked request. Nothing
+                     left the socket.
+RspFaultAbort   3    The lock was aborted before its write. Memory is unchanged.
+RspFaultPoison  4    The locked read returned poisoned data (nothing was written), or an
+                     abort cut a split lock between its two writes (the cacheable lines
+                     of the pair are poisoned).
+RspFaultDeny    5    The tenant's budget is exhausted and the tenant is in deny mode.
+RspUnsupported  6    Far atomic in a build without the far-atomics engine, or an
+                     operation and size that the engine does not support.
+=============== ==== =====================================================================
 
 Cluster ports
 -------------
@@ -463,28 +505,32 @@ Lock messages (``lock_msg_t``) travel between the copies over the links. The
 messages of the master's own socket take the same path through a loopback, so a
 copy treats its own socket exactly as a peer.
 
-============= ===================== ===================== ===========================
-message       from                  to                    fields used
-============= ===================== ===================== ===========================
-LockReq       requester's socket    master                requester, tenant, lclass
-Deny          master                requester's socket    requester
-StopReq       master                every socket          epoch, requester (holder),
-                                                          tenant, local_limit
-StopAck       every socket          master                epoch
-Grant         master                holder's socket       epoch, requester
-Unlock        holder's socket       master                epoch, requester, debt
-Flush         master                every socket          epoch
-FlushAck      every socket          master                epoch
-Abort         master                every socket          epoch, cause, requester
-AbortAck      every socket          master                epoch, committed, debt,
-                                                          stuck_valid, stuck_agent
-Resume        master                every socket, or one  epoch
-                                    restarted socket
-Init          messenger after reset every peer            none
-              or link down
-InitAck       messenger             the Init's sender     ack: the number after the
-                                                          answered Init
-============= ===================== ===================== ===========================
+============= ==== ===================== ===================== ===========================
+message       code from                  to                    fields used
+============= ==== ===================== ===================== ===========================
+LockReq       0    requester's socket    master                requester, tenant, lclass
+Deny          1    master                requester's socket    requester
+StopReq       2    master                every socket          epoch, requester (holder),
+                                                               tenant, local_limit
+StopAck       3    every socket          master                epoch
+Grant         4    master                holder's socket       epoch, requester
+Unlock        5    holder's socket       master                epoch, requester, debt
+Flush         6    master                every socket          epoch
+FlushAck      7    every socket          master                epoch
+Abort         8    master                every socket          epoch, cause, requester
+AbortAck      9    every socket          master                epoch, committed, debt,
+                                                               stuck_valid, stuck_agent
+Resume        10   master                every socket, or one  epoch
+                                         restarted socket
+Init          11   messenger after reset every peer            none
+                   or link down
+InitAck       12   messenger             the Init's sender     ack: the number after the
+                                                               answered Init
+============= ==== ===================== ===================== ===========================
+
+The code is that of ``mtype`` (``msg_type_e``, where each name carries the
+prefix ``Msg``). Every message also carries the socket of its sender in
+``src``.
 
 A normal lock runs in this order.
 
@@ -729,7 +775,9 @@ bounds each MMIO access by ``access_timeout``.
 
 The master latches its stop, hold, flush and abort-ack limits in the cycle in
 which it queues ``StopReq``, and uses the latched values until the next
-``StopReq``, so a register write takes effect from the next epoch. The
+``StopReq``. A register write applies to every ``StopReq`` queued after the
+cycle in which the write completes (``pready`` high), so an open epoch keeps
+its limits. The
 abort-ack limit in use is the larger of ``abort_ack_timeout`` and six times
 ``access_timeout`` plus ``link_timeout``, all of the master. ``StopReq`` carries
 in ``local_limit`` the sum of the stop and hold limits, ``abort_ack_timeout``,
@@ -743,26 +791,26 @@ its local watchdog with the larger of the ``local_limit`` of the last
 ``StopReq`` it took and its own ``local_timeout``. Until its first ``StopReq``
 after a reset it uses its own.
 
-================== ========= =========================================================
-timer              default   rule
-================== ========= =========================================================
-ack_interval       32        Quiet cycles before a flit that carries only an
-                             acknowledgement.
-link_timeout       512       Above two link latencies plus ``ack_interval``.
-stop_timeout       4,096     Above ``link_timeout`` plus one link latency.
-hold_timeout       4,096     As above.
-flush_timeout      4,096     As above.
-access_timeout     1,024     Above the longest MMIO access, device included.
-abort_ack_timeout  4,096     Above ``link_timeout`` plus one link latency. The
-                             master raises the limit in use to six access
-                             timeouts plus ``link_timeout`` (see below).
-local_timeout      32,768    Above the sum of the stop and hold limits, twice the
-                             flush limit and the abort-ack limit in use, plus six
-                             link latencies.
-init_timeout       4,096     Master waits this long for ``InitAck`` after its reset.
-settle_time        1,024     Above the longest completion latency in the fabric.
-link_down_replays  8         Replays without progress before a link is down.
-================== ========= =========================================================
+================== ================== ========= =========================================================
+timer              register           default   rule
+================== ================== ========= =========================================================
+ack_interval       TIMER_ACK_INTERVAL 32        Quiet cycles before a flit that carries only an
+                                                acknowledgement.
+link_timeout       TIMER_LINK         512       Above two link latencies plus ``ack_interval``.
+stop_timeout       TIMER_STOP         4,096     Above ``link_timeout`` plus one link latency.
+hold_timeout       TIMER_HOLD         4,096     As above.
+flush_timeout      TIMER_FLUSH        4,096     As above.
+access_timeout     TIMER_ACCESS       1,024     Above the longest MMIO access, device included.
+abort_ack_timeout  TIMER_ABORT_ACK    4,096     Above ``link_timeout`` plus one link latency. The
+                                                master raises the limit in use to six access
+                                                timeouts plus ``link_timeout`` (see below).
+local_timeout      TIMER_LOCAL        32,768    Above the sum of the stop and hold limits, twice the
+                                                flush limit and the abort-ack limit in use, plus six
+                                                link latencies.
+init_timeout       TIMER_INIT         4,096     Master waits this long for ``InitAck`` after its reset.
+settle_time        TIMER_SETTLE       1,024     Above the longest completion latency in the fabric.
+link_down_replays  LINK_DOWN_REPLAYS  8         Replays without progress before a link is down.
+================== ================== ========= =========================================================
 
 The defaults assume a link latency of at most 200 cycles one way. The abort-ack
 limit must cover the committed tail of an MMIO lock. ``Abort`` can reach the
@@ -791,9 +839,6 @@ as the register specification says (Pereira-SLU registers, Error log and interru
 error                 cause                    detected by
 ===================== ======================== ====================================
 ``Abort`` received    its cause                every socket
-``AbortAck`` naming a none, with the agent     master, which fills the agent into
-stuck agent                                    the logged ``Abort`` of that epoch
-                                               if it has none
 split write torn by   cause of the ``Abort``   holder's socket, with the address
 an abort                                       of the first line
 local watchdog        ``CauseLocalWatchdog``   the released socket, with its
@@ -801,10 +846,14 @@ release                                        lowest unacknowledged agent
 replay                ``CauseLinkLoss``        sending and receiving socket
 MMIO access expired   ``CauseAccessTimeout``   holder's socket, with the address
                                                of the line
+``AbortAck`` naming a none, with the agent     master, which fills the agent into
+stuck agent                                    the logged ``Abort`` of that epoch
+                                               if it has none
 ===================== ======================== ====================================
 
 Several errors detected in one cycle are reported as the first of them in the
-order of the table and a count of the others.
+order of the table and a count of the others. A stuck agent that is reported
+together with another error is therefore only counted.
 
 Far atomics
 -----------
@@ -831,13 +880,13 @@ are right-aligned and only their low ``2**size`` bytes are used.
   with the bits above the size zero.
 
 =========================================================== ==================
-request                                                     response status
+request, first match                                        response status
 =========================================================== ==================
+any request in a build with ``FAR_ENABLE`` at 0             ``RspUnsupported``
 ``op`` other than ``OpAtomic``, ``amo`` above ``AmoCas``,    ``RspError``
 ``size`` above ``Size16``, or ``addr`` not a multiple of
 ``2**size``
 16-byte operation other than ``AmoCas``                     ``RspUnsupported``
-any atomic in a build with ``FAR_ENABLE`` at 0              ``RspUnsupported``
 line read returned with ``poison``                          ``RspFaultPoison``
 =========================================================== ==================
 
@@ -977,3 +1026,56 @@ the master, to a line homed on its own socket and uncached elsewhere, completes
 within 6 link latencies plus 120 cycles (720 cycles), measured from the intake
 accepting the request to the last agent released. This holds for uncacheable
 single-line and split-line locks.
+
+Flit layouts and codes
+----------------------
+
+Every flit is a packed structure of ``pls_pkg``. The fields below are listed
+from the most significant end, with their widths in bits. A node (``node_t``)
+is a socket number (2 bits) above an agent number (5 bits).
+
+=============== ==== ==========================================================================
+flit            bits fields
+=============== ==== ==========================================================================
+``fab_req_t``   959  ``op`` (4), ``attr`` (2), ``attr_hi`` (2), ``addr`` (52), ``src`` (7),
+                     ``tag`` (6), ``byte_en`` (64), ``data`` (512), ``poison`` (1), ``amo`` (4),
+                     ``size`` (3), ``operand`` (128), ``compare`` (128), ``tenant`` (6),
+                     ``page_hi`` (40)
+``fab_rsp_t``   151  ``dst`` (7), ``src`` (7), ``tag`` (6), ``status`` (3), ``result`` (128)
+``fab_data_t``  599  ``kind`` (1), ``dst`` (7), ``src`` (7), ``tag`` (6), ``data`` (512),
+                     ``byte_en`` (64), ``poison`` (1), ``debt`` (1)
+``fab_snp_t``   61   ``op`` (2), ``line`` (46), ``src`` (7), ``tag`` (6)
+``pcie_tlp_t``  652  ``stamp`` (16), ``addr`` (52), ``tag`` (6), ``byte_en`` (64), ``data`` (512),
+                     ``poison`` (1), ``error`` (1)
+``far_rd_t``    52   ``line`` (46), ``id`` (6)
+``far_rdata_t`` 519  ``id`` (6), ``data`` (512), ``poison`` (1)
+``far_wb_t``    559  ``line`` (46), ``data`` (512), ``poison`` (1)
+``lock_msg_t``  59   ``mtype`` (4), ``src`` (2), ``epoch`` (8), ``requester`` (6), ``tenant`` (6),
+                     ``lclass`` (2), ``cause`` (3), ``committed`` (1), ``debt`` (1),
+                     ``stuck_valid`` (1), ``stuck_agent`` (5), ``local_limit`` (20)
+``link_flit_t`` 78   ``msg_valid`` (1), ``replayed`` (1), ``seq`` (8), ``msg`` (59),
+                     ``ack_valid`` (1), ``ack`` (8)
+=============== ==== ==========================================================================
+
+The opcodes, response status codes and message types are given in their own
+tables above. The other encodings are these.
+
+===================== ================= ===========================================================
+field                 type              codes
+===================== ================= ===========================================================
+``attr``, ``attr_hi`` ``mem_attr_e``    0 ``AttrWriteBack``, 1 ``AttrUncached``, 2 ``AttrMmio``,
+                                        3 undefined
+``amo``               ``amo_op_e``      0 ``AmoAdd``, 1 ``AmoAnd``, 2 ``AmoOr``, 3 ``AmoXor``,
+                                        4 ``AmoSmin``, 5 ``AmoSmax``, 6 ``AmoUmin``, 7 ``AmoUmax``,
+                                        8 ``AmoSwap``, 9 ``AmoCas``
+``size``              ``amo_size_e``    0 ``Size1``, 1 ``Size2``, 2 ``Size4``, 3 ``Size8``,
+                                        4 ``Size16``
+``kind``              ``data_kind_e``   0 ``DataRead``, 1 ``DataSnoop``
+``op`` of a snoop     ``snp_op_e``      0 ``SnpInvalidate``, 1 ``SnpShared``
+``lclass``            ``lock_class_e``  0 ``ClassUncached``, 1 ``ClassSplitLine``,
+                                        2 ``ClassSplitPage``
+``cause``             ``abort_cause_e`` 0 ``CauseNone``, 1 ``CauseStopTimeout``,
+                                        2 ``CauseHoldTimeout``, 3 ``CauseFlushTimeout``,
+                                        4 ``CauseLinkLoss``, 5 ``CausePeerRestart``,
+                                        6 ``CauseLocalWatchdog``, 7 ``CauseAccessTimeout``
+===================== ================= ===========================================================
