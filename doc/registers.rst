@@ -65,7 +65,7 @@ quiesced cycle.
   are answered ``RspFaultDeny``, and requests already queued are still granted.
 * A new rate or depth takes effect when the sweep next reaches the tenant, at
   most 64 cycles later. A new mode takes effect within two cycles after the
-  cycle in which its write completes (``PREADY`` high). A depth below
+  cycle in which its write completes (``pready`` high). A depth below
   the level brings the level down to the depth at that sweep.
 
 A tenant in throttle mode on its quiesce bucket gets R/4096 of all cycles as
@@ -89,7 +89,8 @@ The error log keeps the first error reported by the recovery unit in full and
 counts the later ones in ``ERR_COUNT``, which saturates. Writing one to
 ``ERR_STATUS.VALID`` clears the entry and the count. An error reported in the
 same cycle as that write becomes the new first entry. The cause codes are those
-of ``abort_cause_e`` and the agent is a local agent number of the socket in
+of ``abort_cause_e`` (Pereira-SLU port-level specification, Flit layouts and
+codes) and the agent is a local agent number of the socket in
 ``ERR_INFO.SOCKET``. That socket is the sender for a received ``Abort`` or
 ``AbortAck``, the far end of the link for a replay, and the logging copy for
 every other error.
@@ -106,8 +107,11 @@ Counters are 32-bit, count from zero after reset, wrap, and are read only. The
 per-tenant counts of denied, trapped and counted requests are those of the
 copy's own intake. A request that the intake traps or counts is included in
 every read of ``TENANT_TRAPPED`` or ``TENANT_COUNTED`` whose setup phase is 4 or
-more cycles after the cycle in which the request was taken on its cluster port. Far-atomic responses are counted as they are taken on
-``hs_far_rsp``, per slice and per status code, in both builds.
+more cycles after the cycle in which the request was taken on its cluster port.
+
+Far-atomic responses are counted as they are taken on ``hs_far_rsp``, per slice
+and per status code, in both builds. The status codes are those of the
+port-level specification (Response status).
 
 Register table
 --------------
