@@ -65,7 +65,7 @@ quiesced cycle.
   are answered ``RspFaultDeny``, and requests already queued are still granted.
 * A new rate or depth takes effect when the sweep next reaches the tenant, at
   most 64 cycles later. A new mode takes effect within two cycles after the
-  cycle in which its write completes (``PREADY`` high). A depth below
+  cycle in which its write completes (``pready`` high). A depth below
   the level brings the level down to the depth at that sweep.
 
 A tenant in throttle mode on its quiesce bucket gets R/4096 of all cycles as
@@ -89,7 +89,8 @@ The error log keeps the first error reported by the recovery unit in full and
 counts the later ones in ``ERR_COUNT``, which saturates. Writing one to
 ``ERR_STATUS.VALID`` clears the entry and the count. An error reported in the
 same cycle as that write becomes the new first entry. The cause codes are those
-of ``abort_cause_e`` and the agent is a local agent number of the socket in
+of ``abort_cause_e`` (Pereira-SLU port-level specification, Flit layouts and
+codes) and the agent is a local agent number of the socket in
 ``ERR_INFO.SOCKET``. That socket is the sender for a received ``Abort`` or
 ``AbortAck``, the far end of the link for a replay, and the logging copy for
 every other error.
@@ -106,8 +107,11 @@ Counters are 32-bit, count from zero after reset, wrap, and are read only. The
 per-tenant counts of denied, trapped and counted requests are those of the
 copy's own intake. A request that the intake traps or counts is included in
 every read of ``TENANT_TRAPPED`` or ``TENANT_COUNTED`` whose setup phase is 4 or
-more cycles after the cycle in which the request was taken on its cluster port. Far-atomic responses are counted as they are taken on
-``hs_far_rsp``, per slice and per status code, in both builds.
+more cycles after the cycle in which the request was taken on its cluster port.
+
+Far-atomic responses are counted as they are taken on ``hs_far_rsp``, per slice
+and per status code, in both builds. The status codes are those of the
+port-level specification (Response status).
 
 Register table
 --------------
@@ -125,11 +129,11 @@ offset         register            access reset      fields                     
 0x00C          TIMER_STOP          RW     0x00001000 CYCLES [19:0]                                                                               Stop watchdog, StopReq to the last StopAck.
 0x010          TIMER_HOLD          RW     0x00001000 CYCLES [19:0]                                                                               Hold watchdog, Grant to Unlock.
 0x014          TIMER_FLUSH         RW     0x00001000 CYCLES [19:0]                                                                               Flush watchdog, Flush to the last FlushAck.
-0x028          TIMER_ACCESS        RW     0x00000400 CYCLES [19:0]                                                                               Time limit of each MMIO access of the executor.
 0x018          TIMER_ABORT_ACK     RW     0x00001000 CYCLES [19:0]                                                                               Abort-ack timeout, Abort to Resume without every AbortAck. The master uses at least 6 x TIMER_ACCESS + TIMER_LINK.
 0x01C          TIMER_LOCAL         RW     0x00008000 CYCLES [19:0]                                                                               Local watchdog, stop to a release without Resume.
 0x020          TIMER_INIT          RW     0x00001000 CYCLES [19:0]                                                                               Time the master waits for InitAck after its reset.
 0x024          TIMER_SETTLE        RW     0x00000400 CYCLES [19:0]                                                                               Settle time of the shims after reset.
+0x028          TIMER_ACCESS        RW     0x00000400 CYCLES [19:0]                                                                               Time limit of each MMIO access of the executor.
 0x040          IRQ_STATUS          W1C    0x00000000 ERROR [0], LINK_DOWN [1]                                                                    Interrupt sources seen since last cleared.
 0x044          IRQ_ENABLE          RW     0x00000000 ERROR [0], LINK_DOWN [1]                                                                    Interrupt enables, one per source.
 0x048          IRQ_PENDING         RO     0x00000000 ERROR [0], LINK_DOWN [1]                                                                    Status and enable. irq_o is high while any bit is set.
