@@ -441,8 +441,9 @@ Uncached       ``attr`` is ``AttrUncached`` or ``AttrMmio``.
 (none)         Cacheable and inside one line: not a bus lock, answered ``RspError``.
 ============== ======================================================================
 
-A request with an ``amo`` code above ``AmoCas``, a size above ``Size16`` or an
-attribute encoding other than the three defined is answered ``RspError``. A
+A request with an ``amo`` code above ``AmoCas``, a size above ``Size16``, or an
+attribute encoding other than the three defined in ``attr`` or, for SplitPage,
+in ``attr_hi`` is answered ``RspError``. A
 policy entry with the undefined encoding traps. The tenant's policy for the class (``PolicyAllow``,
 ``PolicyCount``, ``PolicyTrap``) is applied next. Trap answers ``RspFaultTrap``
 at once and nothing leaves the socket. Count increments the tenant's counter and

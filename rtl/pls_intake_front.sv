@@ -146,7 +146,10 @@ module pls_intake_front
   assign s1_cross_page = s1_page_last[PageOffsetW];
   assign s1_cross_line = s1_line_last[LineOffsetW];
 
-  assign s1_malformed = !s1_locked_q || s1_payload_q.amo > AmoCas || s1_payload_q.size > Size16;
+  // The second page's attribute is checked only when the lock crosses a page,
+  // because attr_hi is not used otherwise.
+  assign s1_malformed = !s1_locked_q || s1_payload_q.amo > AmoCas || s1_payload_q.size > Size16 ||
+      s1_payload_q.attr > AttrMmio || (s1_cross_page && s1_payload_q.attr_hi > AttrMmio);
   assign s1_not_lock = !s1_cross_line && s1_payload_q.attr != AttrUncached &&
       s1_payload_q.attr != AttrMmio;
 
