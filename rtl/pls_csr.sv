@@ -520,14 +520,18 @@ module pls_csr
 
   // ERROR LOG
   // The first error is kept in full, and a later one that names the stuck
-  // agent of the logged abort fills in its agent instead of counting.
+  // agent of the logged abort fills in its agent instead of counting. Other
+  // entries of the same epoch can lack an agent too, and an abort can carry
+  // CauseLinkLoss like a replay, so only an entry marked as an Abort received
+  // is filled.
+  logic                 err_abort_q;  // the logged entry is an Abort received
   logic                 log_empty;
   logic                 fill;
   logic [  ErrCountW:0] err_added;
   logic [ErrCountW+1:0] err_sum;
 
   assign log_empty = !err_valid_q || err_clear;
-  assign fill = events.error_fill && !err_entry_q.agent_valid &&
+  assign fill = events.error_fill && err_abort_q && !err_entry_q.agent_valid &&
       err_entry_q.epoch == events.error_entry.epoch;
 
   always_comb begin
@@ -541,11 +545,13 @@ module pls_csr
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       err_valid_q <= 1'b0;
+      err_abort_q <= 1'b0;
       err_entry_q <= '0;
       err_count_q <= '0;
     end else if (events.error_valid) begin
       if (log_empty) begin
         err_valid_q <= 1'b1;
+        err_abort_q <= events.error_abort;
         err_entry_q <= events.error_entry;
       end else if (fill) begin
         err_entry_q.socket      <= events.error_entry.socket;
@@ -555,6 +561,7 @@ module pls_csr
       err_count_q <= (err_sum > (ErrCountW + 2)'({ErrCountW{1'b1}})) ? '1 : err_sum[ErrCountW-1:0];
     end else if (err_clear) begin
       err_valid_q <= 1'b0;
+      err_abort_q <= 1'b0;
       err_entry_q <= '0;
       err_count_q <= '0;
     end

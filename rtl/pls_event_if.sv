@@ -27,6 +27,7 @@ interface pls_event_if;
   err_entry_t         error_entry;  // the highest-priority error of the cycle
   logic         [3:0] error_more;  // further errors of the same cycle, counted only
   logic               error_fill;  // error_entry names the stuck agent of its epoch's abort
+  logic               error_abort;  // error_entry is an Abort received
 
   modport intake(
       output trap_valid,
@@ -40,7 +41,13 @@ interface pls_event_if;
   modport rmw(output rmw_stray);
   modport seq(output seq_stale, output seq_unexpected, output abort_valid, output abort_cause);
   modport local_ctrl(output local_stale, output local_unexpected);
-  modport ras(output error_valid, output error_entry, output error_more, output error_fill);
+  modport ras(
+      output error_valid,
+      output error_entry,
+      output error_more,
+      output error_fill,
+      output error_abort
+  );
   modport csr(
       input trap_valid,
       input trap_tenant,
@@ -59,6 +66,7 @@ interface pls_event_if;
       input error_valid,
       input error_entry,
       input error_more,
-      input error_fill
+      input error_fill,
+      input error_abort
   );
 endinterface

@@ -347,17 +347,20 @@ module pls_ras
   logic         pick_valid;
   err_entry_t   pick_entry;
   logic         pick_stuck;
+  logic         pick_abort;
   event_count_t counted;
 
   always_comb begin
     pick_valid = 1'b0;
     pick_entry = '0;
     pick_stuck = 1'b0;
+    pick_abort = 1'b0;
     for (int e = NumEvents - 1; e >= 0; e--) begin
       if (event_valid[e]) begin
         pick_valid = 1'b1;
         pick_entry = event_entry[e];
         pick_stuck = e >= int'(EvStuck);
+        pick_abort = e < int'(EvAbort + MaxSockets);
       end
     end
 
@@ -370,6 +373,7 @@ module pls_ras
   logic         report_valid_q;
   err_entry_t   report_entry_q;
   logic         report_fill_q;
+  logic         report_abort_q;
   event_count_t report_more_q;
   logic         err_valid_q;
 
@@ -377,11 +381,13 @@ module pls_ras
     if (!rst_n) begin
       report_valid_q <= 1'b0;
       report_fill_q  <= 1'b0;
+      report_abort_q <= 1'b0;
       report_more_q  <= '0;
       err_valid_q    <= 1'b0;
     end else begin
       report_valid_q <= pick_valid;
       report_fill_q  <= pick_valid && pick_stuck;
+      report_abort_q <= pick_valid && pick_abort;
       report_more_q  <= pick_valid ? counted - event_count_t'(1) : '0;
       err_valid_q    <= err_valid_q || pick_valid;
     end
@@ -397,6 +403,7 @@ module pls_ras
   assign events.error_valid = report_valid_q;
   assign events.error_entry = report_entry_q;
   assign events.error_fill  = report_fill_q;
+  assign events.error_abort = report_abort_q;
   assign events.error_more  = 4'(report_more_q);
   assign err_valid          = err_valid_q;
 

@@ -46,6 +46,7 @@ module pls_csr_syn
     input err_entry_t         error_entry,
     input logic         [3:0] error_more,
     input logic               error_fill,
+    input logic               error_abort,
 
     input logic    grant_valid,
     input tenant_t grant_tenant,
@@ -96,6 +97,7 @@ module pls_csr_syn
   assign events.error_entry      = error_entry;
   assign events.error_more       = error_more;
   assign events.error_fill       = error_fill;
+  assign events.error_abort      = error_abort;
 
   assign budget.grant_valid      = grant_valid;
   assign budget.grant_tenant     = grant_tenant;

@@ -23,6 +23,7 @@ module pls_ras_chk
     input logic             error_valid,
     input logic       [3:0] error_more,
     input logic             error_fill,
+    input logic             error_abort,
     input err_entry_t       error_entry
 );
 
@@ -158,6 +159,9 @@ module pls_ras_chk
   a_fill_names_agent :
   assert property (error_fill |-> error_entry.agent_valid);
 
+  a_abort_is_report :
+  assert property (error_abort |-> error_valid && !error_fill && !error_entry.agent_valid);
+
   // COVERAGE
   c_stop_timeout :
   cover property (abort_req && abort_cause == CauseStopTimeout);
@@ -183,6 +187,9 @@ module pls_ras_chk
   c_agent_fill :
   cover property (error_fill);
 
+  c_abort_report :
+  cover property (error_abort);
+
   c_several_errors :
   cover property (error_more != '0);
 
@@ -207,5 +214,6 @@ bind pls_ras pls_ras_chk u_chk (
     .error_valid   (events.error_valid),
     .error_more    (events.error_more),
     .error_fill    (events.error_fill),
+    .error_abort   (events.error_abort),
     .error_entry   (events.error_entry)
 );
