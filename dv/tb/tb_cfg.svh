@@ -65,6 +65,10 @@ function automatic mem_attr_e tb_attr_of(paddr_t addr);
   endcase
 endfunction
 
+function automatic bit tb_attr_defined(mem_attr_e attr);
+  return attr inside {AttrWriteBack, AttrUncached, AttrMmio};
+endfunction
+
 function automatic line_addr_t tb_line_of(paddr_t addr);
   return addr[PaW-1:LineOffsetW];
 endfunction

@@ -226,10 +226,12 @@ class tb_fcov;
     lock_class.delete(index);
     lock_policy.delete(index);
     throttle_noted.delete(index);
-    if (req.amo > AmoCas || req.size > Size16) return;
+    if (req.amo > AmoCas || req.size > Size16 || !tb_attr_defined(req.attr)) return;
     last = req.addr + tb_size_bytes(req.size) - 1;
-    if (last[PaW-1:PageOffsetW] != req.addr[PaW-1:PageOffsetW]) lclass = ClassSplitPage;
-    else if (last[PaW-1:LineOffsetW] != req.addr[PaW-1:LineOffsetW]) lclass = ClassSplitLine;
+    if (last[PaW-1:PageOffsetW] != req.addr[PaW-1:PageOffsetW]) begin
+      if (!tb_attr_defined(req.attr_hi)) return;
+      lclass = ClassSplitPage;
+    end else if (last[PaW-1:LineOffsetW] != req.addr[PaW-1:LineOffsetW]) lclass = ClassSplitLine;
     else if (req.attr == AttrUncached || req.attr == AttrMmio) lclass = ClassUncached;
     else return;
     lock_req[index]   = req;

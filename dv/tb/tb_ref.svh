@@ -239,15 +239,23 @@ class tb_ref;
     if (master_resync[socket]) lock.init_crossed = 1'b1;
 
     // classification
-    if (req.amo > AmoCas || req.size > Size16) begin
+    // The undefined attribute code is malformed in every class, and attr_hi
+    // only in a page split, the one class that reads it.
+    if (req.amo > AmoCas || req.size > Size16 || !tb_attr_defined(req.attr)) begin
       lock.expect_error = 1'b1;
     end else begin
       lock.size_bytes = tb_size_bytes(req.size);
       last = req.addr + lock.size_bytes - 1;
-      if (last[PaW-1:PageOffsetW] != req.addr[PaW-1:PageOffsetW]) lock.lclass = ClassSplitPage;
-      else if (last[PaW-1:LineOffsetW] != req.addr[PaW-1:LineOffsetW]) lock.lclass = ClassSplitLine;
-      else if (req.attr == AttrUncached || req.attr == AttrMmio) lock.lclass = ClassUncached;
-      else lock.expect_error = 1'b1;
+      if (last[PaW-1:PageOffsetW] != req.addr[PaW-1:PageOffsetW]) begin
+        lock.lclass = ClassSplitPage;
+        if (!tb_attr_defined(req.attr_hi)) lock.expect_error = 1'b1;
+      end else if (last[PaW-1:LineOffsetW] != req.addr[PaW-1:LineOffsetW]) begin
+        lock.lclass = ClassSplitLine;
+      end else if (req.attr == AttrUncached || req.attr == AttrMmio) begin
+        lock.lclass = ClassUncached;
+      end else begin
+        lock.expect_error = 1'b1;
+      end
     end
     // policy of the requester's own copy, the undefined encoding trapping
     if (!lock.expect_error) begin
@@ -1241,6 +1249,10 @@ class tb_ref;
     if (lock.lost) return;
     if (lock.expect_trap) begin
       env.error($sformatf("trapped request of requester %0d sent LockReq", index));
+      return;
+    end
+    if (lock.expect_error) begin
+      env.error($sformatf("malformed request of requester %0d sent LockReq", index));
       return;
     end
     if (frozen_deny[lock.req.tenant] && frozen_tokens[lock.req.tenant] <= 0)
