@@ -769,10 +769,12 @@ class tb_test;
       "status_late_stop_ack": tb_test_status::run(this);
       "status_stale_stop_ack": tb_test_status::run(this);
       "status_far": tb_test_status::run(this);
+      "status_replay_stuck": tb_test_status::run(this);
       "counter_first_read": regs.counter_first_read();
       "throttle": corner.throttle();
       "deny_fault": corner.deny_fault();
       "stop_snoop": corner.stop_snoop();
+      "lock_bad_attr": corner.bad_attr();
       default: env.error($sformatf("unknown test %s", cfg.test_name));
     endcase
     // Home scrubs are background traffic too. One that starts after the quiet

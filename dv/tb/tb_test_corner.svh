@@ -1,10 +1,13 @@
 // Directed tests of corners that the other tests reach only by chance: a
 // throttled tenant passed over at the grant, a Deny lost or repeated on its
-// link, and a snoop alone in flight at StopReq
+// link, a snoop alone in flight at StopReq, and the undefined attribute code
 class tb_test_corner;
   localparam int unsigned ThrottledTenant = 30;
   localparam int unsigned FreeTenant = 31;
   localparam int unsigned DeniedTenant = 40;
+  localparam int unsigned TrappingTenant = 44;
+  localparam int unsigned CountingTenant = 45;
+  localparam mem_attr_e AttrUndefined = mem_attr_e'(2'd3);
 
   tb_env  env;
   tb_cfg  cfg;
@@ -18,7 +21,7 @@ class tb_test_corner;
 
   function void configure();
     case (cfg.test_name)
-      "throttle", "deny_fault": cfg.max_cycles = 60000;
+      "throttle", "deny_fault", "lock_bad_attr": cfg.max_cycles = 60000;
       "stop_snoop": begin
         cfg.max_cycles = 60000;
         cfg.scrub_permille = 0;
@@ -181,5 +184,124 @@ class tb_test_corner;
       env.wait_quiet(4000);
     end
     if (alone == 0) env.error("no StopReq left with a snoop alone in flight");
+  endtask
+
+  // UNDEFINED ATTRIBUTE
+  function fab_req_t attr_lock(int unsigned socket, lock_class_e lclass, int unsigned line,
+                               mem_attr_e attr, mem_attr_e attr_hi, int unsigned tenant);
+    fab_req_t req;
+    paddr_t   high;
+    case (lclass)
+      ClassUncached:
+      req = base.locked(tb_mem_addr(RegionUncached, socket, line, 8), attr, AmoAdd, Size8, 128'h1,
+                        '0);
+      ClassSplitLine:
+      req = base.locked(tb_mem_addr(RegionUncached, socket, line, 60), attr, AmoAdd, Size8, 128'h1,
+                        '0);
+      default: begin
+        req = base.locked(tb_mem_addr(RegionUncached, socket, 63, 60), attr, AmoAdd, Size8, 128'h1,
+                          '0);
+        high = tb_mem_addr(RegionUncached, socket, 128, 0);
+        req.page_hi = high[PaW-1:PageOffsetW];
+      end
+    endcase
+    req.attr_hi = attr_hi;
+    req.tenant  = tenant_t'(tenant);
+    return req;
+  endfunction
+
+  function int unsigned lockreqs_sent();
+    return env.model.messages_sent.exists(MsgLockReq) ? env.model.messages_sent[MsgLockReq] : 0;
+  endfunction
+
+  task attr_lock_wait(tb_cluster requester, fab_req_t req, rsp_status_e status, string what);
+    int unsigned done;
+    done = requester.locks_done;
+    requester.push_locked(req);
+    base.wait_locks(requester, done + 1, 20000);
+    if (requester.locks_done > done && requester.last_lock_rsp.status != status)
+      env.error($sformatf(
+                "%s, tenant %0d: answered %s, expected %s",
+                what,
+                req.tenant,
+                requester.last_lock_rsp.status.name(),
+                status.name()
+                ));
+  endtask
+
+  // The undefined code in attr of every class and in attr_hi of a page split is
+  // answered RspError before the policy, so each such request is sent for a
+  // trapping, a counting and an allowing tenant. attr_hi outside a page split
+  // is not read, and those locks run as usual.
+  task bad_attr();
+    tb_cluster requester;
+    int unsigned socket;
+    int unsigned tenants[3];
+    int unsigned tenures;
+    int unsigned lockreqs;
+    int unsigned leaks;
+    bit watching;
+    socket = base.non_master(0);
+    requester = env.clusters[socket][9];
+    tenants = '{TrappingTenant, CountingTenant, FreeTenant};
+    env.wait_cycles(1200);
+    base.regs.set_policy(socket, TrappingTenant, PolicyTrap, PolicyTrap, PolicyTrap);
+    base.regs.set_policy(socket, CountingTenant, PolicyCount, PolicyCount, PolicyCount);
+    env.wait_cycles(10);
+
+    // Nothing of a malformed request may leave the socket.
+    tenures = env.model.tenures;
+    lockreqs = lockreqs_sent();
+    leaks = 0;
+    watching = 1'b1;
+    fork
+      while (watching && !env.finished) begin
+        env.wait_cycles(1);
+        for (int s = 0; s < cfg.num_sockets; s++)
+        if (env.vif[s].hs_stop != '0 || env.vif[s].rmw_req_valid != '0) leaks++;
+        if (env.vif[socket].link_tx_valid_q[cfg.master] &&
+            env.vif[socket].link_tx_flit_q[cfg.master].msg_valid &&
+            env.vif[socket].link_tx_flit_q[cfg.master].msg.mtype == MsgLockReq)
+          leaks++;
+      end
+    join_none
+
+    foreach (tenants[t]) begin
+      attr_lock_wait(requester, attr_lock(
+                     socket, ClassUncached, 1, AttrUndefined, AttrWriteBack, tenants[t]), RspError,
+                     "undefined attr, one line");
+      attr_lock_wait(requester, attr_lock(
+                     socket, ClassSplitLine, 2, AttrUndefined, AttrWriteBack, tenants[t]), RspError,
+                     "undefined attr, split line");
+      attr_lock_wait(requester, attr_lock(
+                     socket, ClassSplitPage, 0, AttrUndefined, AttrUncached, tenants[t]), RspError,
+                     "undefined attr, split page");
+      attr_lock_wait(requester, attr_lock(
+                     socket, ClassSplitPage, 0, AttrUncached, AttrUndefined, tenants[t]), RspError,
+                     "undefined attr_hi, split page");
+    end
+    env.wait_cycles(100);
+    watching = 1'b0;
+    if (leaks != 0)
+      env.error(
+          $sformatf(
+          "malformed requests: %0d cycles with a stop, an executor request or a LockReq", leaks));
+    if (env.model.tenures != tenures)
+      env.error($sformatf("malformed requests ran %0d tenures", env.model.tenures - tenures));
+    if (lockreqs_sent() != lockreqs) env.error("a malformed request sent LockReq");
+
+    tenures = env.model.tenures;
+    attr_lock_wait(requester, attr_lock(
+                   socket, ClassUncached, 3, AttrUncached, AttrUndefined, FreeTenant), RspOk,
+                   "undefined attr_hi, one line");
+    attr_lock_wait(requester, attr_lock(
+                   socket, ClassSplitLine, 4, AttrUncached, AttrUndefined, FreeTenant), RspOk,
+                   "undefined attr_hi, split line");
+    attr_lock_wait(requester, attr_lock(
+                   socket, ClassSplitPage, 0, AttrUncached, AttrUncached, FreeTenant), RspOk,
+                   "page split after the malformed requests");
+    if (env.model.tenures != tenures + 3)
+      env.error($sformatf("three well-formed locks ran %0d tenures", env.model.tenures - tenures));
+    base.regs.check_all_tenant_counts("undefined attribute");
   endtask
 endclass
