@@ -39,6 +39,7 @@ class tb_test_status;
       "status_late_stop_ack": test.late_stop_ack();
       "status_stale_stop_ack": test.stale_stop_ack();
       "status_far": test.far_statuses();
+      "status_replay_stuck": test.replay_stuck();
       default: base.env.error($sformatf("unknown status test %s", base.cfg.test_name));
     endcase
   endtask
@@ -585,6 +586,125 @@ class tb_test_status;
     check_all(what, irq_status, irq_mask);
     base.recovery.expect_lock_ok(requester, tb_mem_addr(RegionUncached, requester.socket, 7, 0),
                                  what);
+  endtask
+
+  // The peer's acknowledgements to the master are dropped, so the master
+  // replays its StopReq and that replay aborts the epoch. A home slice of the
+  // peer never acknowledges the stop, so the peer's AbortAck names it. The
+  // master's first entry is its own replay report, not an Abort, so the stuck
+  // agent is only counted there. A second epoch ends in a stop timeout alone,
+  // and the slice is filled into the master's logged Abort.
+  task replay_stuck();
+    string what;
+    tb_cluster requester;
+    tb_lock lock;
+    link_flit_t flit;
+    int unsigned victim;
+    int unsigned waited;
+    int unsigned reports;
+    int epoch;
+    bit replayed;
+    logic [31:0] later;
+    logic [1:0] irq_status[MaxSockets];
+    logic [1:0] irq_mask[MaxSockets];
+    what = "stuck agent after a replay";
+    victim = base.non_master(0);
+    requester = env.clusters[cfg.master][5];
+    prepare();
+
+    env.homes[victim][1].refuse_stop = 1'b1;
+    cfg.ack_drop_source = victim;
+    cfg.ack_drop_destination = cfg.master;
+    cfg.ack_drop = 1'b1;
+    requester.push_locked(
+        base.locked(
+        tb_mem_addr(RegionUncached, cfg.master, 14, 0), AttrUncached, AmoAdd, Size8, 128'h51, '0));
+
+    // Acknowledgements flow again from the replay on, so the Abort behind it is
+    // acknowledged and never replayed.
+    replayed = 1'b0;
+    waited   = 0;
+    while (!replayed && waited < 20000 && !env.finished) begin
+      env.wait_cycles(1);
+      waited++;
+      flit = env.vif[cfg.master].link_tx_flit_q[victim];
+      replayed = env.vif[cfg.master].link_tx_valid_q[victim] && flit.msg_valid && flit.replayed;
+    end
+    cfg.ack_drop = 1'b0;
+    if (!replayed) begin
+      env.error($sformatf("%s: the master replayed nothing to socket %0d", what, victim));
+      return;
+    end
+    if (flit.msg.mtype != MsgStopReq)
+      env.error($sformatf(
+                "%s: the master replayed %s, expected StopReq", what, flit.msg.mtype.name()));
+    epoch = int'(flit.msg.epoch);
+
+    base.wait_locks(requester, 1, 20000);
+    if (requester.last_lock_rsp.status != RspFaultAbort)
+      env.error($sformatf(
+                "%s: the lock was answered %s, expected RspFaultAbort",
+                what,
+                requester.last_lock_rsp.status.name()
+                ));
+    lock = base.recovery.lock_of(requester);
+    if (lock == null || lock.epoch != epoch)
+      env.error($sformatf("%s: the lock was not granted in the replayed epoch %0d", what, epoch));
+    base.recovery.expect_abort(epoch, CauseLinkLoss, what);
+    base.recovery.expect_abort_acks(epoch, victim, AgentHomeBase + 1, what);
+    env.wait_cycles(200);
+    expect_aborts();
+
+    // The master logs its replay rounds, the Abort it takes and the stuck agent.
+    reports = 0;
+    for (int n = 0; n < cfg.num_sockets; n++)
+      if (n != cfg.master) reports += env.model.replay_reports(cfg.master, n);
+    if (env.model.replay_reports(cfg.master, victim) == 0)
+      env.error($sformatf("%s: the model saw no replay report of the master", what));
+    check_log(cfg.master, CauseLinkLoss, epoch, DontCare, NoAgent, victim, 0, int'(reports) + 1,
+              what);
+    reports = env.model.replay_reports(victim, cfg.master);
+    check_log(victim, CauseLinkLoss, epoch, reports == 0 ? holder_of(epoch) : DontCare, NoAgent,
+              cfg.master, 0, int'(reports), what);
+    for (int s = 0; s < cfg.num_sockets; s++) begin
+      irq_status[s] = 2'b01;
+      irq_mask[s]   = 2'b11;
+    end
+    check_all(what, irq_status, irq_mask);
+
+    // The same slice stays stuck through a second epoch with no fault.
+    what = "stuck agent filled into the logged Abort";
+    reports = env.model.replay_reports(victim, cfg.master);
+    requester.push_locked(
+        base.locked(
+        tb_mem_addr(RegionUncached, cfg.master, 15, 0), AttrUncached, AmoAdd, Size8, 128'h53, '0));
+    base.wait_locks(requester, 2, 20000);
+    if (requester.last_lock_rsp.status != RspFaultAbort)
+      env.error($sformatf(
+                "%s: the lock was answered %s, expected RspFaultAbort",
+                what,
+                requester.last_lock_rsp.status.name()
+                ));
+    lock  = base.recovery.lock_of(requester);
+    epoch = lock == null ? -1 : lock.epoch;
+    base.recovery.expect_abort(epoch, CauseStopTimeout, what);
+    if (epoch < 0) return;
+    base.recovery.expect_abort_acks(epoch, victim, AgentHomeBase + 1, what);
+    env.wait_cycles(200);
+    expect_aborts();
+
+    // Whether the filled report also counts is left open, so the count is printed.
+    check_log(cfg.master, CauseStopTimeout, epoch, holder_of(epoch), AgentHomeBase + 1, victim, 0,
+              DontCare, what);
+    read_reg(cfg.master, "ERR_COUNT", later);
+    $display("%s: ERR_COUNT of the master reads %0d with the filled entry", what, later);
+    check_log(victim, CauseStopTimeout, epoch, holder_of(epoch), NoAgent, cfg.master, 0,
+              int'(env.model.replay_reports(victim, cfg.master) - reports), what);
+    check_all(what, irq_status, irq_mask);
+
+    env.homes[victim][1].refuse_stop = 1'b0;
+    env.wait_cycles(500);
+    base.recovery.expect_lock_ok(requester, tb_mem_addr(RegionUncached, cfg.master, 16, 0), what);
   endtask
 
   // A posted write forwarded by the flush never completes
