@@ -198,6 +198,17 @@ regs_refused       Counters, levels, the error log and the interrupt are moved
 policy             Allow, count and trap for each class and the undefined code:
                    the counted lock proceeds and its counter moves, the trapped
                    one gets ``RspFaultTrap`` with no ``LockReq`` and no tenure.
+lock_bad_attr      At two sockets, locked requests of one non-master cluster
+                   with the undefined attribute code (3) in ``attr`` inside one
+                   line, on a split line and on a split page, and in
+                   ``attr_hi`` on a split page. Each is sent for a tenant that
+                   traps every class, one that counts every class and one that
+                   allows, and must get ``RspError`` with no stop, no executor
+                   request and no ``LockReq``. Locks with code 3 in
+                   ``attr_hi`` inside one line and on a split line, where
+                   ``attr_hi`` is not read, then run as usual, as does a page
+                   split after them. The tenant counters must match the model,
+                   which counts no malformed request.
 deny               A tenant with two lock tokens and no refill in deny mode gets
                    two grants and then ``RspFaultDeny``, while another tenant
                    proceeds. The deny and grant counters match.
@@ -487,6 +498,20 @@ status_stale_stop_ack As ``status_late_stop_ack``, but the stuck home slice
                       ``STALE_SEQ`` is the number of such deliveries (1) and
                       ``UNEXPECTED_SEQ`` is 0. A delivery within 16 cycles of
                       the ``Resume`` fails the test as undecided.
+status_replay_stuck   At two sockets, one home slice of the peer never
+                      acknowledges the stop, and the peer's acknowledgements to
+                      the master are dropped until the master replays its
+                      ``StopReq``. The replay aborts the epoch with cause 4, and
+                      the peer's ``AbortAck`` names agent 21. The master's entry
+                      is its replay report (cause 4, the epoch, the peer's
+                      socket, no agent), because a stuck agent is filled only
+                      into a logged ``Abort``. Its ``ERR_COUNT`` is one for the
+                      ``Abort`` it took, one for the stuck agent, and one for
+                      each further replay report the model counts. The peer logs
+                      the ``Abort`` with the master's socket and no agent. After
+                      the clear, a second epoch with the same stuck slice ends
+                      in a stop timeout, and the master's logged ``Abort``
+                      names agent 21 of the peer.
 status_far            At every slice of every copy, adds that succeed, misaligned
                       atomics, an undefined operation and size, 16-byte adds and
                       atomics to a poisoned line, in numbers that differ per
@@ -517,6 +542,9 @@ We read the specification as follows where it leaves a field open:
 * A copy reset during an epoch may take that epoch's ``Abort`` after its reset.
   How it counts that message is not fixed, so its stale and unexpected local
   counts are printed only.
+* A stuck agent that is not filled into the first entry counts as a later
+  error. Whether one that is filled into a logged ``Abort`` also counts is not
+  fixed, so the master's ``ERR_COUNT`` is printed only where an agent is filled.
 
 ``status_far`` also runs on the build without far atomics (list socket token
 ``2:far_off``), where every atomic must count under ``RspUnsupported`` at its
@@ -543,13 +571,15 @@ timers, 0x000 to 0x028  ``CYCLES``, ``COUNT``                      ``regs_reset_
 ``ERR_STATUS``          ``VALID``                                  every status test, ``counters_irq``          the errors of the stimulus, cleared by a one
 ``ERR_INFO``            ``CAUSE``, ``EPOCH``, ``REQUESTER``        every status test, ``counters_irq``          links (cause, epoch and holder)
 ``ERR_INFO``            ``AGENT``, ``AGENT_VALID``, ``SOCKET``     ``status_stop_timeout``,                     the stuck home slice, or no agent
-                                                                   ``status_stale_stop_ack``, the other
+                                                                   ``status_stale_stop_ack``,
+                                                                   ``status_replay_stuck``, the other
                                                                    status tests
 ``ERR_ADDR_LO``         ``ADDR``                                   ``status_access_timeout``, every status test the expired line, else 0
 ``ERR_ADDR_HI``         ``ADDR``                                   ``status_access_timeout``, every status test the expired line (region and socket bits),
                                                                                                                 else 0
 ``ERR_COUNT``           ``COUNT``                                  ``counters_irq``, every status test          1 after the second abort, 0 on copies with
-                                                                                                                one error
+                                                                                                                one error, the later errors of the stimulus
+                                                                                                                in ``status_replay_stuck``
 ``TENANT_INDEX``        ``TENANT``                                 every window read                            the value written
 bucket 0x084 to 0x094   ``RATE``, ``DEPTH``, ``LOCK``, ``QUIESCE`` ``regs_reset_rw``, ``reg_off``               the value written, 0 without the regulator
 ``LOCK_LEVEL``          ``LEVEL``                                  ``deny``, ``regs_refused``                   64 times the tokens the model leaves, or
