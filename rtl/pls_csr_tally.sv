@@ -39,9 +39,13 @@ module pls_csr_tally
   count_t                   update_base;
   count_t                   update_sum;
 
+  // Both copies are forced into the register-file macros although they are
+  // under the wrapper's threshold. In flops they made the unit too large to
+  // lay out.
   pls_ram_1r1w #(
-      .WIDTH(WIDTH),
-      .DEPTH(NumTenants)
+      .WIDTH      (WIDTH),
+      .DEPTH      (NumTenants),
+      .FORCE_MACRO(1'b1)
   ) u_update_copy (
       .clk       (clk),
       .write_en  (update_valid_q),
@@ -94,8 +98,9 @@ module pls_csr_tally
   logic   view_written_q;
 
   pls_ram_1r1w #(
-      .WIDTH(WIDTH),
-      .DEPTH(NumTenants)
+      .WIDTH      (WIDTH),
+      .DEPTH      (NumTenants),
+      .FORCE_MACRO(1'b1)
   ) u_view_copy (
       .clk       (clk),
       .write_en  (update_valid_q),
