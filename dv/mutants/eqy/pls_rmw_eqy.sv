@@ -6,6 +6,7 @@ module pls_rmw_eqy
     input  logic                        rst_n,
     input  socket_t                     socket_id,
     input  socket_t                     master_socket,
+    input  timer_t                      access_timeout,
     input  logic                        start_valid,
     output logic                        start_ready,
     input  lock_op_t                    start_op,
@@ -21,10 +22,13 @@ module pls_rmw_eqy
     output logic                        access_idle,
     output logic                        abort_done,
     output logic                        abort_committed,
+    output logic                        abort_debt,
     output epoch_t                      abort_epoch,
     output logic                        torn_valid,
     output paddr_t                      torn_addr0,
     output paddr_t                      torn_addr1,
+    output logic                        expired_valid,
+    output paddr_t                      expired_addr,
     input  logic                        watchdog_release,
     output logic                        req_valid,
     input  logic                        req_ready,
@@ -34,13 +38,15 @@ module pls_rmw_eqy
     input  fab_rsp_t                    rsp,
     input  logic                        din_valid,
     output logic                        din_ready,
-    input  fab_data_t                   din
+    input  fab_data_t                   din,
+    output logic       [           1:0] rmw_stray
 );
 
   pls_exec_if exec ();
   pls_msg_rx_if msg_rx ();
   pls_chan_if #(.T(msg_tx_t)) msg_tx ();
   pls_holder_if holder ();
+  pls_event_if events ();
   pls_chan_if #(.T(fab_req_t)) fb_req ();
   pls_chan_if #(.T(fab_rsp_t)) fb_rsp ();
   pls_chan_if #(.T(fab_data_t)) fb_din ();
@@ -60,10 +66,13 @@ module pls_rmw_eqy
   assign access_idle = holder.access_idle;
   assign abort_done = holder.abort_done;
   assign abort_committed = holder.abort_committed;
+  assign abort_debt = holder.abort_debt;
   assign abort_epoch = holder.abort_epoch;
   assign torn_valid = holder.torn_valid;
   assign torn_addr0 = holder.torn_addr0;
   assign torn_addr1 = holder.torn_addr1;
+  assign expired_valid = holder.expired_valid;
+  assign expired_addr = holder.expired_addr;
   assign holder.watchdog_release = watchdog_release;
   assign req_valid = fb_req.valid;
   assign req = fb_req.flit;
@@ -74,19 +83,22 @@ module pls_rmw_eqy
   assign fb_din.valid = din_valid;
   assign fb_din.flit = din;
   assign din_ready = fb_din.ready;
+  assign rmw_stray = events.rmw_stray;
 
   pls_rmw u_rmw (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .socket_id    (socket_id),
-      .master_socket(master_socket),
-      .exec         (exec),
-      .msg_rx       (msg_rx),
-      .msg_tx       (msg_tx),
-      .holder       (holder),
-      .fb_req       (fb_req),
-      .fb_rsp       (fb_rsp),
-      .fb_din       (fb_din)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .socket_id     (socket_id),
+      .master_socket (master_socket),
+      .access_timeout(access_timeout),
+      .exec          (exec),
+      .msg_rx        (msg_rx),
+      .msg_tx        (msg_tx),
+      .holder        (holder),
+      .events        (events),
+      .fb_req        (fb_req),
+      .fb_rsp        (fb_rsp),
+      .fb_din        (fb_din)
   );
 
 endmodule
