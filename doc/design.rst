@@ -462,6 +462,15 @@ an event and no event is ever delayed. The arrays are not cleared at reset. A
 64-bit vector per kind marks the tenants written since reset, and an unwritten
 tenant reads as zero.
 
+In synthesis all ten arrays are placed in ``fakeregfile_64x64`` macros, one per
+array, although none is over the wrapper's threshold. In flops they made the
+register file too large to lay out. The 32-bit kinds leave half of each macro's
+width unused. The written-tenant vectors and the forwarded sums stay in flops.
+The tally uses its read data only in the cycle after the read, and a
+same-tenant write in the cycle of the read is covered by the forward, so it
+depends neither on the macro holding its data nor on what a read of a row being
+written returns.
+
 .. list-table:: Port schedule of one per-tenant counter kind
    :header-rows: 1
    :widths: 20 40 40
@@ -531,17 +540,20 @@ layout, because every flop must leave reset in the same cycle.
 With ``PLS_RAM_MACROS`` defined, as the config does, ``pls_ram_1r1w`` places an
 array over 4,096 bits in ``fakeregfile`` macros: the smallest shape that holds
 the depth (32x46, 64x64 or 128x64), tiled across the width and banked past 128
-rows. The macros hold their read data while the read enable is low, which the
-FIFO's read-ahead head relies on. Simulation models of the three shapes are in
-``syn/models``. They share one parameterised body (``pls_regfile_model``) and
-behave as the wrapper's behavioural array does.
+rows. An instance with ``FORCE_MACRO`` set goes to the macros at any size, which
+the register file's tallies use. The macros hold their read data while the read
+enable is low, which the FIFO's read-ahead head relies on. Simulation models of
+the three shapes are in ``syn/models``. They share one parameterised body
+(``pls_regfile_model``) and behave as the wrapper's behavioural array does.
 
 Results
 ~~~~~~~
 
-The ``pls_top`` netlist is of the present RTL, with the executor and intake
-splits and the registered regulator writes. Synthesis of the whole block took
-67 minutes of Yosys, 53 of them in ABC, and the timing 4 minutes.
+The ``pls_top`` netlist is of the RTL with the executor and intake splits and
+the registered regulator writes. It predates the move of the register file's
+tallies into ten more ``fakeregfile_64x64`` macros and was not run again after
+it. Synthesis of the whole block took 67 minutes of Yosys, 53 of them in ABC,
+and the timing 4 minutes.
 
 .. list-table::
    :header-rows: 1
@@ -655,11 +667,11 @@ budgets:
      - +1,663 ps
      - +1,663 ps
    * - ``pls_csr`` (``pls_csr_syn``)
-     - 106,720
-     - 15,027
-     - 13,572 um²
-     - +1,229 ps
-     - +2,040 ps
+     - 15,864
+     - 2,389
+     - 4,468 um²
+     - +1,435 ps
+     - +1,914 ps
    * - ``pls_far`` (``pls_far_syn``)
      - 59,265
      - 9,146
@@ -673,10 +685,13 @@ which also prints the register-to-register figure. Trimming the root-port shim's
 synthesized flop (6,135 before and after), because Yosys had already removed
 the flops of the constant fields. The worst port paths of the intake, the
 messenger and the stop controller start at the straps. The register file's
-worst path is its APB decode from ``paddr`` to the regulator's
-``write_valid`` in the same cycle. A unit alone can map faster than inside the
-whole block. The executor's ALU path (``operand_q`` to ``new_q``) keeps
-+1,147 ps in ``pls_top`` and more than +2,107 ps alone.
+worst path runs from ``paddr`` through the APB decode to the error count, and
+its worst register-to-register path from the quiesced tally's update stage
+through the forward and the 64-bit sum to the macro's write data. Its figures
+are of the RTL with the tallies in ten ``fakeregfile_64x64`` macros. A unit
+alone can map faster than inside the whole block. The executor's ALU path
+(``operand_q`` to ``new_q``) keeps +1,147 ps in ``pls_top`` and more
+than +2,107 ps alone.
 
 The far-atomics engine alone keeps more than half the period as slack on its
 internal paths, so the engine has no extra pipeline stage:
@@ -843,31 +858,21 @@ after reset, with inputs at 0 and at 1: 19 outputs of the cluster shim (1 and
 7 of them unknown before reset) and 64 of the stop controller (42 unknown
 before reset).
 
-The other units have not been laid out yet. The regulator (``pls_reg``, 91,972
-cells) and the register file (``pls_csr``, 106,720 cells) are larger than the
-60,000 cells that take 18 GB of the machine's 24 GB, so they are not run as
-they are. Most of their cells are per-tenant tables kept in flops:
+The other units have not been laid out yet. The register file (``pls_csr``)
+had 106,720 cells with its tallies in flops. With the tallies in macros it has
+15,864 (``make synth``, in the unit table above), which the machine can lay
+out, but the layout has not been run. The regulator (``pls_reg``, 91,972 cells)
+is larger than the 60,000 cells that take 18 GB of the machine's 24 GB, so it
+is not run as it is. Most of its cells are per-tenant tables kept in flops:
 
 - ``pls_reg`` holds the bucket settings (2 buckets x 64 tenants x 42 bits) and
   levels (2 x 64 x 32 bits), 9,472 of its 10,130 flops. Their read ports (the
   sweep, each bucket's charge and the register view) and the level write
   select are most of the rest, 49,256 of the 88,036 cells of a generic Yosys
   synthesis are 2:1 multiplexers.
-- ``pls_csr`` holds five event tallies (four 64 x 32 and one 64 x 64), each
-  with an update copy and a register copy in ``pls_ram_1r1w``. At 2,048 and
-  4,096 bits every copy is at or under the wrapper's macro threshold, so
-  every copy stays in flops. In a generic Yosys synthesis the tallies are
-  40,491 of the unit's 49,807 cells and all of its 12,672 flops with an
-  enable.
 
 Moving these tables into register-file macros would take:
 
-- For the tallies, only a way past the threshold. They already go through
-  ``pls_ram_1r1w``, so a wrapper parameter that forces the macro would put
-  each copy in one ``fakeregfile_64x64`` (10 macros, half the width unused in
-  the 32-bit tallies). The ``written_q`` flags and the forward of the last sum
-  stay in flops. This removes about 12,300 flops and most of the tallies'
-  cells.
 - For the regulator's rates and depths (80 bits per tenant), one 64 x 80 table
   in two ``fakeregfile_64x64`` macros. The sweep reads one tenant per cycle,
   which a registered read port serves, but the register view needs a second
