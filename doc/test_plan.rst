@@ -17,21 +17,24 @@ watchdog. ``make test`` runs them all and prints the count.
 Unit tests
 ----------
 
-=========== ===================================================================
-unit        tests
-=========== ===================================================================
-pls_alu     every operation at every size, directed corners and 20,000 random
-            vectors against an integer model
-pls_ioshim  order, drain_hold, drain_push, hold_debt, link_order, mmio,
-            reset_settle
-pls_arb     order, same_cycle, deny, eligible, drop_init, fairness,
-            non_master, back_to_back
-pls_xmsg    deliver, loss, dup, replay, credits, broadcast, idle_ack,
-            link_down, per_source, init_wait
-pls_reg     refill, debit, charge, eligibility, collide, reprogram, share
-pls_far     ops, errors, random, backpressure, rate, chain, close,
-            same_cycle, reset
-=========== ===================================================================
+============= =================================================================
+unit          tests
+============= =================================================================
+pls_alu       every operation at every size, directed corners and 20,000 random
+              vectors against an integer model
+pls_ioshim    order, drain_hold, drain_push, hold_debt, link_order, mmio,
+              reset_settle
+pls_arb       order, same_cycle, deny, eligible, drop_init, fairness,
+              non_master, back_to_back
+pls_xmsg      deliver, loss, dup, replay, credits, broadcast, idle_ack,
+              link_down, per_source, init_wait
+pls_reg       refill, debit, charge, eligibility, collide, reprogram, share
+pls_far       ops, errors, random, backpressure, rate, chain, close,
+              same_cycle, reset
+pls_csr_tally 200,000 random cycles of events and register reads on a 64-bit
+              and a 32-bit tally against a model of the counts, with resets,
+              once on the behavioural array and once on the macro models
+============= =================================================================
 
 The root-port shim testbench models the device, the fabric and the MMIO
 requesters and checks every transfer against stamp order. Fabric read data is

@@ -37,6 +37,7 @@ cores=$(nproc)
 jobs=${JOBS:-$(build_jobs)}
 (
   run alu bash dv/unit/alu/run.sh "$build/unit/alu"
+  run tally env JOBS="$jobs" bash dv/unit/tally/run.sh "$build/unit/tally"
   for unit in ioshim arb xmsg far reg; do
     run "unit_$unit" env JOBS="$jobs" bash dv/unit/run_unit.sh "$unit" "$build/unit/$unit"
   done
