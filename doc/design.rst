@@ -466,10 +466,12 @@ In synthesis all ten arrays are placed in ``fakeregfile_64x64`` macros, one per
 array, although none is over the wrapper's threshold. In flops they made the
 register file too large to lay out. The 32-bit kinds leave half of each macro's
 width unused. The written-tenant vectors and the forwarded sums stay in flops.
-The tally uses its read data only in the cycle after the read, and a
-same-tenant write in the cycle of the read is covered by the forward, so it
-depends neither on the macro holding its data nor on what a read of a row being
-written returns.
+The tally uses its read data only in the cycle after the read, so it does not
+need the macro to hold its read data. The update copy's forward covers a read
+of the row being written, whatever that read returns. The register copy needs
+such a read to return the old contents, as the behavioural array and the macro
+models do. A macro that returned the new contents would make a register read
+show one more event.
 
 .. list-table:: Port schedule of one per-tenant counter kind
    :header-rows: 1
