@@ -95,6 +95,18 @@ class tb_env;
   longint ready_rise[MaxSockets][NumClusters];
   longint rmw_busy_cycles = 0;
 
+  // PORT AND LINK EVENTS FOR DIRECTED TESTS
+  // Cycles count as the cycle in which the copy sees an input or shows an
+  // output, so an offer and a stop of one cycle carry the same number.
+  longint lock_offered[MaxSockets][NumClusters];  // first offer of the last locked request taken
+  longint lock_taken[MaxSockets][NumClusters];
+  longint init_left[MaxSockets][MaxSockets];  // last Init, by sender, then peer
+  longint stop_rose[MaxSockets];  // last rise of the home-slice stops
+  bit stop_before[MaxSockets];
+  bit keep_rx[MaxSockets];  // log the lock messages delivered to the socket
+  link_flit_t rx_log[MaxSockets][$];
+  longint rx_log_cycle[MaxSockets][$];
+
   // faults injected by directed tests
   bit fc_req_hold[MaxSockets][NumClusters];  // fabric holds the request channel
   bit line_stalled[line_addr_t];  // home never completes accesses to the line
@@ -122,6 +134,8 @@ class tb_env;
         ready_seen_low[s][c] = 1'b0;
         ready_rise[s][c] = 0;
         fc_req_hold[s][c] = 1'b0;
+        lock_offered[s][c] = -1;
+        lock_taken[s][c] = -1;
       end
       for (int r = 0; r < NumRootPorts; r++) begin
         devices[s][r]  = new(this, s, r);
@@ -135,7 +149,13 @@ class tb_env;
       end
       rmw_rsp_q[s] = new();
       rmw_din_q[s] = new();
-      for (int d = 0; d < MaxSockets; d++) links[s][d] = new(cfg, s, d);
+      for (int d = 0; d < MaxSockets; d++) begin
+        links[s][d] = new(cfg, s, d);
+        init_left[s][d] = -1;
+      end
+      stop_rose[s] = -1;
+      stop_before[s] = 1'b0;
+      keep_rx[s] = 1'b0;
     end
   endfunction
 
@@ -299,7 +319,11 @@ class tb_env;
       if (v.cl_req_fire_q[c]) begin
         v.cl_req_valid[c] = 1'b0;
         model.check_accept(s, req_offer_cycle[s][c]);
-        if (cl.req_q[0].op == OpLocked) fcov.lock_accepted(s, c, cl.req_q[0]);
+        if (cl.req_q[0].op == OpLocked) begin
+          fcov.lock_accepted(s, c, cl.req_q[0]);
+          lock_offered[s][c] = req_offer_cycle[s][c];
+          lock_taken[s][c]   = cycle - 1;
+        end
         if (cl.req_q[0].op != OpLocked) expect_fc_req[s][c].push(cl.req_q[0]);
         cl.on_req_fire();
       end
@@ -729,6 +753,8 @@ class tb_env;
       if (s == d) continue;
       if (!in_reset[s] && vif[s].link_tx_valid_q[d]) begin
         model.on_tx(s, d, vif[s].link_tx_flit_q[d]);
+        if (vif[s].link_tx_flit_q[d].msg_valid && vif[s].link_tx_flit_q[d].msg.mtype == MsgInit)
+          init_left[s][d] = cycle - 1;
         fcov.link_sent(s, d, vif[s].link_tx_flit_q[d]);
         links[s][d].send(vif[s].link_tx_flit_q[d], cycle);
       end
@@ -745,11 +771,19 @@ class tb_env;
           fcov.link_received(s, d, flit);
           model.on_rx(s, d, flit);
         end
+        if (keep_rx[d] && flit.msg_valid) begin
+          rx_log[d].push_back(flit);
+          rx_log_cycle[d].push_back(cycle);
+        end
       end
     end
   endfunction
 
   function void track_release();
+    for (int s = 0; s < cfg.num_sockets; s++) begin
+      if (!in_reset[s] && vif[s].hs_stop != '0 && !stop_before[s]) stop_rose[s] = cycle;
+      stop_before[s] = in_reset[s] || vif[s].hs_stop != '0;
+    end
     for (int s = 0; s < cfg.num_sockets; s++)
     for (int c = 0; c < NumClusters; c++) begin
       if (!vif[s].cl_req_ready[c]) ready_seen_low[s][c] = 1'b1;
