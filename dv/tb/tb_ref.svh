@@ -782,6 +782,9 @@ class tb_ref;
   function void on_tx(int unsigned source, int unsigned destination, link_flit_t flit);
     if (!flit.msg_valid) return;
     count_sent(source, destination, flit);
+    // An end that sends Init has its receiver down until the peer's InitAck or
+    // Init, and the peer may have numbered messages that it then dropped.
+    if (flit.msg.mtype == MsgInit) rx_synced[destination][source] = 1'b0;
     if (flit.msg.src != socket_t'(source))
       env.error($sformatf("message from socket %0d names source %0d", source, flit.msg.src));
     // A session starts at Init or InitAck, and an Init is taken whatever its number.
