@@ -1014,6 +1014,8 @@ class tb_test_status;
   // intake has answered its request. The odd clusters use a tenant in deny mode
   // with an empty bucket, so the master answers such a LockReq with Deny, and
   // the others with a stop and a Grant. Each of those finds no entry.
+  // A request first offered once the socket has stopped its agents waits at its
+  // port and is served after the Resume, so its answer is Deny or Ok.
   task stale_intake();
     localparam int unsigned DenyTenant = 9;
     localparam int unsigned Spread = 7;
@@ -1027,6 +1029,10 @@ class tb_test_status;
     longint drop_at;
     longint init_at;
     longint replayed_at[$];
+    longint stop_at;
+    longint link_back_at;
+    longint resume_at;
+    int unsigned served;
     bit watching;
     logic [1:0] irq_status[MaxSockets];
     logic [1:0] irq_mask[MaxSockets];
@@ -1079,6 +1085,9 @@ class tb_test_status;
     env.model.stale_allowed[socket] = 1'b1;
     cfg.link_cut[socket][cfg.master] = 1'b1;
     cfg.link_cut[cfg.master][socket] = 1'b1;
+    env.rx_log[socket].delete();
+    env.rx_log_cycle[socket].delete();
+    env.keep_rx[socket] = 1'b1;
     pushed_at = env.cycle;
     env.clusters[socket][0].push_locked(stale_lock(socket, 0, 1));
     waited = 0;
@@ -1119,18 +1128,81 @@ class tb_test_status;
       return;
     end
 
-    for (int c = 0; c < NumClusters; c++) begin
-      base.wait_locks(env.clusters[socket][c], 1, 20000);
-      if (env.clusters[socket][c].last_lock_rsp.status != RspFaultAbort)
-        env.error($sformatf(
-                  "%s: cluster %0d was answered %s, expected RspFaultAbort",
-                  what,
-                  c,
-                  env.clusters[socket][c].last_lock_rsp.status.name()
-                  ));
+    // The socket's Init leaves in the cycle after its agents stop.
+    stop_at = env.init_left[socket][cfg.master] - 1;
+    $display("%s: socket %0d stopped its agents at %0d, home-slice stop rose at %0d", what, socket,
+             stop_at, env.stop_rose[socket]);
+    if (env.init_left[socket][cfg.master] < pushed_at) begin
+      env.error($sformatf("%s: no Init of socket %0d seen at its port", what, socket));
+      watching = 1'b0;
+      return;
     end
+    if (env.stop_rose[socket] != stop_at)
+      env.error($sformatf(
+                "%s: the home-slice stop of socket %0d rose at %0d, expected %0d with its agents",
+                what,
+                socket,
+                env.stop_rose[socket],
+                stop_at
+                ));
+
+    for (int c = 0; c < NumClusters; c++) base.wait_locks(env.clusters[socket][c], 1, 20000);
     env.wait_cycles(6000);
     watching = 1'b0;
+    env.keep_rx[socket] = 1'b0;
+
+    // First message and first Resume that reached the socket after the stop
+    link_back_at = -1;
+    resume_at = -1;
+    foreach (env.rx_log[socket][i]) begin
+      if (env.rx_log_cycle[socket][i] <= stop_at) continue;
+      if (link_back_at < 0) link_back_at = env.rx_log_cycle[socket][i];
+      if (resume_at < 0 && env.rx_log[socket][i].msg.mtype == MsgResume)
+        resume_at = env.rx_log_cycle[socket][i];
+    end
+
+    // Expected answers from the offer cycle at each port
+    served = 0;
+    for (int c = 0; c < NumClusters; c++) begin
+      rsp_status_e expected_status;
+      longint offered;
+      longint taken;
+      string seen;
+      offered = env.lock_offered[socket][c];
+      taken = env.lock_taken[socket][c];
+      seen = env.clusters[socket][c].last_lock_rsp.status.name();
+      if (offered < stop_at) begin
+        expected_status = RspFaultAbort;
+        if (link_back_at >= 0 && taken >= link_back_at)
+          env.error($sformatf(
+                    "%s: cluster %0d, offered before the stop, was taken at %0d after the link could be back (%0d), so its answer is not fixed",
+                    what,
+                    c,
+                    taken,
+                    link_back_at
+                    ));
+      end else begin
+        expected_status = c % 2 ? RspFaultDeny : RspOk;
+        served++;
+        if (resume_at < 0 || taken < resume_at)
+          env.error($sformatf(
+                    "%s: cluster %0d, offered at the stop or later, was taken at %0d before any Resume reached the socket (%0d)",
+                    what,
+                    c,
+                    taken,
+                    resume_at
+                    ));
+      end
+      $display("%s: cluster %0d offered at stop%s%0d, taken at %0d, answered %s, expected %s",
+               what, c, offered < stop_at ? "" : "+", offered - stop_at, taken, seen,
+               expected_status.name());
+      if (env.clusters[socket][c].last_lock_rsp.status != expected_status)
+        env.error(
+            $sformatf(
+            "%s: cluster %0d was answered %s, expected %s", what, c, seen, expected_status.name()));
+    end
+    $display("%s: %0d requests waited at their ports, link back at %0d, first Resume at %0d", what,
+             served, link_back_at, resume_at);
     env.model.stale_allowed[socket] = 1'b0;
     answered = env.model.stale_grant.num() + env.model.stale_denies;
     $display("%s: %0d LockReqs of answered requests reached the master, %0d granted, %0d denied",
