@@ -764,6 +764,7 @@ class tb_test;
       "status_link_down": tb_test_status::run(this);
       "status_stale": tb_test_status::run(this);
       "status_stale_intake": tb_test_status::run(this);
+      "status_down_abort": tb_test_status::run(this);
       "status_local_watchdog": tb_test_status::run(this);
       "status_late_resume": tb_test_status::run(this);
       "status_late_stop_ack": tb_test_status::run(this);

@@ -34,6 +34,7 @@ class tb_test_status;
       "status_link_down": test.link_down();
       "status_stale": test.stale();
       "status_stale_intake": test.stale_intake();
+      "status_down_abort": test.down_abort();
       "status_local_watchdog": test.local_watchdog(1'b0);
       "status_late_resume": test.local_watchdog(1'b1);
       "status_late_stop_ack": test.late_stop_ack();
@@ -1243,6 +1244,206 @@ class tb_test_status;
     base.recovery.expect_lock_ok(env.clusters[socket][3], tb_mem_addr(RegionUncached, socket, 31, 0
                                  ), what);
   endtask
+
+  // The socket's link to the master is cut both ways while one of its
+  // LockReqs waits, and its end goes down. The master's own cluster then asks,
+  // so the StopReq of that epoch is lost in the cut. The master takes the
+  // socket's Init as a restart, aborts the epoch and sends the socket its Abort
+  // after the InitAck. The socket never took that epoch, and its STALE_LOCAL is
+  // compared with what the lock messages delivered to it predict.
+  task down_abort();
+    string what;
+    int unsigned socket;
+    int unsigned waited;
+    int epoch;
+    longint cut_at;
+    longint stop_at;
+    tb_cluster waiting;
+    tb_cluster holder;
+    tb_lock lock;
+    logic [1:0] irq_status[MaxSockets];
+    logic [1:0] irq_mask[MaxSockets];
+    what = "Abort after a link drop";
+    socket = base.non_master(0);
+    waiting = env.clusters[socket][4];
+    holder = env.clusters[cfg.master][7];
+    prepare();
+
+    // The master's link timeout is raised so that its end replays nothing
+    // before the socket's Init reaches it.
+    write_reg(cfg.master, "TIMER_LINK", 4096);
+    env.rx_log[socket].delete();
+    env.rx_log_cycle[socket].delete();
+    env.keep_rx[socket] = 1'b1;
+    base.recovery.expect_lock_ok(env.clusters[socket][2], tb_mem_addr(RegionUncached, socket, 40, 0
+                                 ), {what, ", first lock"});
+    waited = 0;
+    while (env.vif[socket].hs_stop != '0 && waited < 2000 && !env.finished) begin
+      env.wait_cycles(1);
+      waited++;
+    end
+    env.wait_cycles(200);
+
+    // Cut until the socket's end goes down
+    env.model.link_lossy[socket] = 1'b1;
+    env.model.stale_allowed[socket] = 1'b1;
+    cfg.link_cut[socket][cfg.master] = 1'b1;
+    cfg.link_cut[cfg.master][socket] = 1'b1;
+    cut_at = env.cycle;
+    waiting.push_locked(
+        base.locked(
+        tb_mem_addr(RegionUncached, socket, 41, 0), AttrUncached, AmoAdd, Size8, 128'h5, '0));
+    waited = 0;
+    while (env.init_left[socket][cfg.master] < cut_at && waited < 30000 && !env.finished) begin
+      env.wait_cycles(1);
+      waited++;
+    end
+    if (env.init_left[socket][cfg.master] < cut_at) begin
+      env.error($sformatf("%s: socket %0d sent no Init within 30000 cycles of the cut", what, socket
+                ));
+      return;
+    end
+    stop_at = env.init_left[socket][cfg.master] - 1;
+
+    // A lock of the master's own cluster, whose StopReq to the socket is lost
+    holder.push_locked(
+        base.locked(
+        tb_mem_addr(RegionUncached, cfg.master, 42, 0), AttrUncached, AmoAdd, Size8, 128'h6, '0));
+    epoch  = -1;
+    waited = 0;
+    while (epoch < 0 && waited < 2000 && !env.finished) begin
+      env.wait_cycles(1);
+      waited++;
+      lock = base.recovery.lock_of(holder);
+      if (lock != null && lock.accept_cycle > cut_at && lock.epoch >= 0 &&
+          env.model.stop_sent.exists(
+              lock.epoch
+          ) && env.model.stop_sent[lock.epoch][socket])
+        epoch = lock.epoch;
+    end
+    if (epoch < 0) begin
+      env.error($sformatf("%s: the master sent no StopReq within 2000 cycles", what));
+      return;
+    end
+    env.wait_cycles(20);
+    cfg.link_cut[socket][cfg.master] = 1'b0;
+    cfg.link_cut[cfg.master][socket] = 1'b0;
+    env.model.link_lossy[socket] = 1'b0;
+    $display("%s: socket %0d stopped at %0d, StopReq %0d sent during the cut, cut ended at %0d",
+             what, socket, stop_at, epoch, env.cycle);
+
+    base.wait_locks(waiting, 1, 20000);
+    base.wait_locks(holder, 1, 20000);
+    if (waiting.last_lock_rsp.status != RspFaultAbort)
+      env.error($sformatf(
+                "%s: the lock of socket %0d was answered %s, expected RspFaultAbort",
+                what,
+                socket,
+                waiting.last_lock_rsp.status.name()
+                ));
+    if (holder.last_lock_rsp.status != RspFaultAbort)
+      env.error($sformatf(
+                "%s: the master's lock was answered %s, expected RspFaultAbort",
+                what,
+                holder.last_lock_rsp.status.name()
+                ));
+    base.recovery.wait_resume(epoch);
+    base.recovery.expect_abort(epoch, CausePeerRestart, what);
+    env.wait_cycles(2000);
+    env.keep_rx[socket] = 1'b0;
+    env.model.stale_allowed[socket] = 1'b0;
+
+    // The master sends the restarted socket the Abort again and waits for its answer.
+    if (!(env.model.abort_acked.exists(epoch) && env.model.abort_acked[epoch][socket]))
+      env.error($sformatf("%s: socket %0d never answered Abort %0d", what, socket, epoch));
+    expect_aborts();
+    expected[socket]["STALE_LOCAL"] = stale_local_count(socket, stop_at, what);
+    expected[socket]["STALE_INTAKE"] = env.model.stale_intake_count();
+    expected[socket][$sformatf("LINK_DOWN_COUNT[%0d]", cfg.master)] = 1;
+
+    for (int s = 0; s < cfg.num_sockets; s++) begin
+      irq_mask[s]   = 2'b11;
+      irq_status[s] = 2'b00;
+      if (s == socket) begin
+        check_log(s, CauseLinkLoss, DontCare, DontCare, NoAgent, DontCare, DontCare, DontCare,
+                  what);
+        irq_status[s] = 2'b11;
+      end else if (s == cfg.master) begin
+        check_log(s, CausePeerRestart, epoch, holder_of(epoch), DontCare, DontCare, 0, DontCare,
+                  what);
+        irq_status[s] = 2'b01;
+      end else begin
+        check_log_empty(s, what);
+      end
+    end
+    check_all(what, irq_status, irq_mask);
+    base.recovery.expect_lock_ok(env.clusters[socket][6], tb_mem_addr(RegionUncached, socket, 43, 0
+                                 ), what);
+  endtask
+
+  // Messages to the socket's stop controller whose epoch is not the socket's
+  // own, from the lock messages delivered to it. Its epoch is that of the last
+  // StopReq it took. From its link drop, or a delivered Init of the master, it
+  // takes StopReq, Resume and Abort of any epoch. While its end is down it
+  // takes nothing until the master's InitAck or Init, and then only messages in
+  // sequence.
+  function int unsigned stale_local_count(int unsigned socket, longint down_at, string what);
+    int unsigned stale;
+    int current;
+    int next_seq;
+    bit any_epoch;
+    bit receiver_down;
+    bit dropped;
+    stale = 0;
+    current = -1;
+    next_seq = -1;
+    any_epoch = 1'b0;
+    receiver_down = 1'b0;
+    dropped = 1'b0;
+    foreach (env.rx_log[socket][i]) begin
+      link_flit_t flit;
+      lock_msg_t msg;
+      int epoch;
+      flit  = env.rx_log[socket][i];
+      msg   = flit.msg;
+      epoch = int'(msg.epoch);
+      if (msg.src != socket_t'(cfg.master)) continue;
+      if (!dropped && env.rx_log_cycle[socket][i] > down_at) begin
+        dropped = 1'b1;
+        receiver_down = 1'b1;
+        any_epoch = 1'b1;
+      end
+
+      // Link restart
+      if (msg.mtype inside {MsgInit, MsgInitAck}) begin
+        if (msg.mtype == MsgInit) any_epoch = 1'b1;
+        receiver_down = 1'b0;
+        next_seq = (int'(flit.seq) + 1) % 256;
+        continue;
+      end
+      if (receiver_down) continue;
+      if (next_seq >= 0 && int'(flit.seq) != next_seq) continue;
+      next_seq = (int'(flit.seq) + 1) % 256;
+
+      // Stop controller
+      case (msg.mtype)
+        MsgStopReq: begin
+          current   = epoch;
+          any_epoch = 1'b0;
+        end
+        MsgResume: begin
+          if (!any_epoch && epoch != current) stale++;
+          any_epoch = 1'b0;
+        end
+        MsgAbort: if (!any_epoch && epoch != current) stale++;
+        MsgFlush: if (epoch != current) stale++;
+        default:  ;
+      endcase
+      $display("%s: socket %0d took %s %0d at %0d, its epoch %0d, %0d stale", what, socket,
+               msg.mtype.name(), epoch, env.rx_log_cycle[socket][i], current, stale);
+    end
+    return stale;
+  endfunction
 
   function fab_req_t stale_lock(int unsigned socket, int unsigned cluster, int unsigned tenant);
     fab_req_t req;
