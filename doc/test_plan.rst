@@ -385,7 +385,8 @@ Status tests
 
 These tests drive one fault or event and then read the error log, the interrupt
 registers and the event counters of every copy through the testbench's APB
-master. Each runs at two and four sockets.
+master. Each runs at two and four sockets, except ``status_down_abort``, which
+runs at two.
 
 The counters below are compared exactly on every copy. A counter that the
 stimulus does not move must read zero, and each counter is read twice, so a read
@@ -475,11 +476,18 @@ status_stale_intake   One cluster's ``LockReq`` waits while its socket's link to
                       the link is back, although its request was answered.
                       ``STALE_INTAKE`` must equal the ``StopReq``, ``Grant``
                       and ``Deny`` messages that the model saw delivered for
-                      them (at least one ``Grant`` or ``Deny``), every request
-                      must be answered ``RspFaultAbort``,
-                      and ``LINK_DOWN_COUNT`` is 1. It prints what
-                      ``STALE_INTAKE`` reads right after each stale
-                      ``StopReq``.
+                      them (at least one ``Grant`` or ``Deny``), and
+                      ``LINK_DOWN_COUNT`` is 1. The socket stops its agents in
+                      the cycle before its ``Init`` leaves, and its home-slice
+                      stop must rise in that cycle. A request first offered at
+                      its port before the stop must be taken before any
+                      message of the master reaches the socket again, and is
+                      answered ``RspFaultAbort``. A request first offered in
+                      the cycle of the stop or later must be taken only after a
+                      ``Resume`` has reached the socket, and is answered
+                      ``RspFaultDeny`` in the deny tenant and ``RspOk``
+                      otherwise. It prints what ``STALE_INTAKE`` reads right
+                      after each stale ``StopReq``.
 status_stale_stop_ack As ``status_late_stop_ack``, but the stuck home slice
                       acknowledges 40 cycles after the socket's ``AbortAck``
                       has left. The ``StopAck`` follows the ``AbortAck`` and
@@ -487,6 +495,18 @@ status_stale_stop_ack As ``status_late_stop_ack``, but the stuck home slice
                       ``STALE_SEQ`` is the number of such deliveries (1) and
                       ``UNEXPECTED_SEQ`` is 0. A delivery within 16 cycles of
                       the ``Resume`` fails the test as undecided.
+status_down_abort     As ``status_link_down``, after one completed lock of the
+                      socket and with the master's link timeout at 4,096
+                      cycles. Once the socket's end has gone down, a cluster
+                      of the master asks, so the ``StopReq`` of that epoch is
+                      lost in the cut. The master takes the socket's ``Init``
+                      as a restart, aborts the epoch with
+                      ``CausePeerRestart`` and logs it, and sends the socket
+                      the ``Abort`` of an epoch that the socket never took.
+                      The socket must answer it with ``AbortAck``, both locks
+                      are answered ``RspFaultAbort``, and ``STALE_LOCAL``
+                      must equal the count that the messages delivered to the
+                      socket give under the reading below (0 here).
 status_far            At every slice of every copy, adds that succeed, misaligned
                       atomics, an undefined operation and size, 16-byte adds and
                       atomics to a poisoned line, in numbers that differ per
@@ -511,9 +531,17 @@ We read the specification as follows where it leaves a field open:
   answered ``RspFaultAbort`` and sends no ``LockReq``, including one that the
   intake takes after the drop. A request first offered once the socket has
   stopped its agents waits at its port and is served after the master's
-  ``Resume``. ``status_stale_intake`` still expects ``RspFaultAbort`` for every
-  cluster, so it fails on the clusters whose requests reach the port from that
-  cycle on (13 to 15 at 2 and 4 sockets).
+  ``Resume``. The testbench compares the cycle in which each request was first
+  offered with the stop cycle, which it takes from the socket's ``Init`` on the
+  link. In ``status_stale_intake`` the requests of clusters 13 to 15 are the
+  ones first offered from the stop on, at 2 and 4 sockets.
+* ``STALE_LOCAL`` counts an ``Abort``, ``Flush`` or ``Resume`` whose epoch is
+  not that of the last ``StopReq`` the socket took. A socket stopped since the
+  master's ``Init``, its own link drop included, takes ``StopReq`` and
+  ``Resume`` of any epoch as the specification says, and also ``Abort``,
+  because the master sends a restarted socket the ``Abort`` of the open epoch
+  again after ``InitAck`` and waits for its answer (lock protocol model notes,
+  Decisions).
 * A copy reset during an epoch may take that epoch's ``Abort`` after its reset.
   How it counts that message is not fixed, so its stale and unexpected local
   counts are printed only.
@@ -569,14 +597,16 @@ bucket 0x084 to 0x094   ``RATE``, ``DEPTH``, ``LOCK``, ``QUIESCE`` ``regs_reset_
 ``ABORT_*``             ``COUNT``                                  every status test, ``counters_irq``          links (``Abort`` messages by cause)
 ``REPLAY_COUNT[n]``     ``COUNT``                                  every status test, ``counters_irq``          model (replay rounds and replayed
                                                                                                                 deliveries)
-``LINK_DOWN_COUNT[n]``  ``COUNT``                                  every status test                            1 in ``status_link_down`` and
+``LINK_DOWN_COUNT[n]``  ``COUNT``                                  every status test                            1 in ``status_link_down``,
+                                                                                                                ``status_down_abort`` and
                                                                                                                 ``status_stale_intake``, printed only in
                                                                                                                 ``status_stale`` and
                                                                                                                 ``status_local_watchdog``, else 0
 ``STALE_INTAKE``        ``COUNT``                                  ``status_stale_intake``, ``status_stale``,   model (``StopReq``, ``Grant`` and ``Deny``
                                                                    ``status_link_down``                         of answered requests)
 ``STALE_SEQ``           ``COUNT``                                  ``status_stale_stop_ack``, every status test model (sequencer messages after the close)
-``STALE_LOCAL``         ``COUNT``                                  every status test                            0
+``STALE_LOCAL``         ``COUNT``                                  ``status_down_abort``, every status test     links (``Abort``, ``Flush`` and ``Resume``
+                                                                                                                of another epoch), else 0
 ``UNEXPECTED_SEQ``      ``COUNT``                                  ``status_late_stop_ack``, every status test  links (``StopAck`` between ``Abort`` and
                                                                                                                 ``Resume``)
 ``UNEXPECTED_LOCAL``    ``COUNT``                                  ``status_late_resume``, every status test    1 for the replayed ``Resume``, else 0
@@ -597,12 +627,17 @@ Some rules cannot be reached in simulation, and we do not check them:
 * The latch of ``TENANT_QUIESCED_HI`` by a read of ``TENANT_QUIESCED_LO`` is
   seen only with a high half of zero, because a tenant would need 2\ :sup:`32`
   quiesced cycles to move it.
-* ``STALE_LOCAL`` is read only at zero. A socket takes lock messages in order
-  and accepts ``StopReq`` and ``Resume`` of any epoch while it is stopped since
-  a restart, so we found no stimulus within the specification that delivers a
-  message of another epoch to its stop controller. The ``Abort`` that a copy may
-  take after its own reset is the one candidate, and the specification does not
-  say how that is counted.
+* ``STALE_LOCAL`` is read only at zero. Each link delivers in order, so a
+  message of an epoch reaches a socket after that epoch's ``StopReq`` unless a
+  restart of the link dropped the ``StopReq``. After such a restart the socket
+  takes ``StopReq``, ``Resume`` and the repeated ``Abort`` of any epoch, and
+  ``status_down_abort`` shows the ``Abort`` taken and answered. A ``Flush``
+  needs a granted epoch, whose ``StopReq`` every socket took before the
+  ``Grant``, and a socket reset since then takes it. The one path left is the
+  second ``Resume`` after a doubled ``Init``, which reaches a running socket.
+  The specification does not say whether the first ``Resume``, taken while the
+  socket accepts any epoch, makes that epoch the socket's own, so the second
+  one may count as stale or as unexpected, and no test aims at it.
 
 The register tests take expected values from the generated register table of
 the register description, and the lock-path expectations from the reference
