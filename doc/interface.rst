@@ -443,8 +443,8 @@ Uncached       ``attr`` is ``AttrUncached`` or ``AttrMmio``.
 
 A request with an ``amo`` code above ``AmoCas``, a size above ``Size16``, or an
 attribute encoding other than the three defined in ``attr`` or, for SplitPage,
-in ``attr_hi`` is answered ``RspError``. A
-policy entry with the undefined encoding traps. The tenant's policy for the class (``PolicyAllow``,
+in ``attr_hi`` is answered ``RspError``. A policy entry with the undefined
+encoding traps. The tenant's policy for the class (``PolicyAllow``,
 ``PolicyCount``, ``PolicyTrap``) is applied next. Trap answers ``RspFaultTrap``
 at once and nothing leaves the socket. Count increments the tenant's counter and
 proceeds. The policies are set in the register file and are Allow after reset.
@@ -847,14 +847,21 @@ release                                        lowest unacknowledged agent
 replay                ``CauseLinkLoss``        sending and receiving socket
 MMIO access expired   ``CauseAccessTimeout``   holder's socket, with the address
                                                of the line
-``AbortAck`` naming a none, with the agent     master, which fills the agent into
-stuck agent                                    the logged ``Abort`` of that epoch
-                                               if it has none
+``AbortAck`` naming a none, with the agent     master
+stuck agent
 ===================== ======================== ====================================
 
 Several errors detected in one cycle are reported as the first of them in the
 order of the table and a count of the others. A stuck agent that is reported
 together with another error is therefore only counted.
+
+A stuck agent that is the first error of its cycle fills in the first entry if
+that entry is an ``Abort`` received in the same epoch and names no agent yet.
+The fill sets the agent and puts the sender of the ``AbortAck`` in the entry's
+socket, and it is not counted. Otherwise the report is handled like any other
+error. It becomes the first entry of an empty log (cause ``CauseNone``) and is
+counted in every other case, also when the first entry is a replay or a torn
+write of the same epoch.
 
 Far atomics
 -----------

@@ -86,17 +86,19 @@ Error log and interrupt
 -----------------------
 
 The error log keeps the first error reported by the recovery unit in full and
-counts the later ones in ``ERR_COUNT``, which saturates. Writing one to
-``ERR_STATUS.VALID`` clears the entry and the count. An error reported in the
-same cycle as that write becomes the new first entry. The cause codes are those
-of ``abort_cause_e`` (Pereira-SLU port-level specification, Flit layouts and
-codes) and the agent is a local agent number of the socket in
-``ERR_INFO.SOCKET``. That socket is the sender for a received ``Abort`` or
-``AbortAck``, the far end of the link for a replay, and the logging copy for
-every other error.
+counts the later ones in ``ERR_COUNT``, which saturates. A stuck agent that
+fills in a logged ``Abort`` on the master sets ``AGENT``, ``AGENT_VALID`` and
+``SOCKET`` of the entry and is not counted (Pereira-SLU port-level
+specification, Errors). Writing one to ``ERR_STATUS.VALID`` clears the entry and
+the count. An error reported in the same cycle as that write becomes the new
+first entry. The cause codes are those of ``abort_cause_e`` (Pereira-SLU
+port-level specification, Flit layouts and codes) and the agent is a local agent
+number of the socket in ``ERR_INFO.SOCKET``. That socket is the sender for a
+received ``Abort`` or ``AbortAck``, the far end of the link for a replay, and
+the logging copy for every other error.
 
 ``IRQ_STATUS`` records each interrupt source: ``ERROR`` on every error reported
-to the log, first or later, and ``LINK_DOWN`` when a link goes down.
+to the log, first, later or filled in, and ``LINK_DOWN`` when a link goes down.
 ``IRQ_PENDING`` is ``IRQ_STATUS`` and ``IRQ_ENABLE``, and ``irq_o`` is high while
 any bit of it is set.
 

@@ -574,8 +574,9 @@ We read the specification as follows where it leaves a field open:
   How it counts that message is not fixed, so its stale and unexpected local
   counts are printed only.
 * A stuck agent that is not filled into the first entry counts as a later
-  error. Whether one that is filled into a logged ``Abort`` also counts is not
-  fixed, so the master's ``ERR_COUNT`` is printed only where an agent is filled.
+  error. The specification says that one filled into a logged ``Abort`` is not
+  counted, but no test checks it. The master's ``ERR_COUNT`` is printed only
+  where an agent is filled.
 
 ``status_far`` also runs on the build without far atomics (list socket token
 ``2:far_off``), where every atomic must count under ``RspUnsupported`` at its
