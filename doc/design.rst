@@ -389,7 +389,7 @@ releases the agents once the socket has been stopped for the local limit and the
 executor has no access outstanding. The
 error log keeps the first error in full and counts the rest. When several errors
 arrive in one cycle the first is chosen in this order: abort, torn write, local
-watchdog, replay, stuck agent.
+watchdog, replay, expired MMIO access, stuck agent.
 The recovery unit marks a report that is a received ``Abort``, and the register
 file keeps that mark beside the logged entry, because cause and socket do not
 tell an abort from a replay or a torn write of the same epoch. A stuck agent
