@@ -5,12 +5,12 @@ The plan was reviewed before any design work by reviewers who had only the
 requirements and the plan. They worked concrete cases through it and reported
 faults they could show. A second reading of the plan later added the cases
 marked R, and a review of the later units and of the rules changed after the
-code review added DR12 to DR16. DR17 to DR19 were found later, DR17 by a
-failing random seed and DR18 and DR19 by reading the recovery rules against the
-code, and DR20 by failing seeds of the reset tests. Each row gives the failing case against the plan, its severity, the
-fix now in the design, and the test or run that covers it. A covering test
-marked as a known failure fails today and is listed in the README's known
-issues.
+code review added DR12 to DR16. DR17 was found in testing the landed design, by
+failing seeds of the reset tests. DR18 to DR20 were found outside the reviews.
+DR18 was found by a failing random seed, and DR19 and DR20 by reading the
+recovery rules against the code. Each row gives the failing case against the
+plan, its severity, the fix now in the design, and the test or run that covers
+it.
 
 .. list-table::
    :header-rows: 1
@@ -72,7 +72,11 @@ issues.
      - high
      - Links replay unacknowledged messages. A replay aborts only the epoch of the
        lost message, if still open.
-     - ``link_fault`` (each message type, dropped and duplicated), ``link_loss_stale``, ``fault_flush_abort``
+     - ``link_fault`` (``LockReq``, ``StopReq``, ``StopAck``, ``Grant``,
+       ``Unlock`` and ``Resume``), ``fault_flush_abort`` (``Flush``,
+       ``FlushAck``, ``Abort`` and ``AbortAck``) and ``deny_fault``
+       (``Deny``), each message dropped and duplicated, and
+       ``link_loss_stale``
    * - DR8
      - A socket reset during another's hold leaves reset with its agents running
        and writes the locked line. Its shims' counters restart while old requests
@@ -96,7 +100,8 @@ issues.
      - medium
      - Fairness and weighted shares are tested in separate runs, the weighted run
        with a few tenants of at least 5% share each.
-     - ``contention`` and ``fairness`` (all tenants eligible), ``weighted_share`` (in ``make long``, a known failure: shares up to 6.93% off)
+     - ``contention`` and ``fairness`` (all tenants eligible), and
+       ``weighted_share``, the last two in ``make long``
    * - DR11
      - The latency budget left out broadcast serialization and the split lock's
        second write.
@@ -168,7 +173,7 @@ issues.
      - Issuing the MMIO read is the commit point. The executor finishes the lock
        under an abort, each MMIO access has its own timeout with an error status
        and a log entry, and the master's abort-ack limit is at least six access
-       timeouts plus the link timeout (DR19).
+       timeouts plus the link timeout (DR20).
      - ``mmio_commit``, ``mmio_dead``
    * - DR14
      - A committed MMIO lock whose completion passed a held posted write meets
@@ -196,34 +201,6 @@ issues.
        that and its own register.
      - ``hold_limit_reset``
    * - DR17
-     - A locked MMIO read expires at the executor while its completion is held
-       behind posted writes. The completion returns in a later epoch, passes
-       held writes with order debt that no ``Unlock`` reports, and that epoch
-       resumes without a flush.
-     - high
-     - An executor read still held or outstanding at a root port in a cycle
-       with stop low has expired. The port drops its completion without debt.
-     - ``traffic_quiesce 4 41``, the root-port shim unit test ``hold_debt``
-   * - DR18
-     - An abort cuts a flush phase short while flushed writes are still in the
-       fabric. The flush counted as done, so ``Resume`` and the core's result
-       passed posted writes that were not yet visible.
-     - high
-     - A flush cut by an abort counts as not run. The master sends ``Flush``
-       again after the last ``AbortAck``, and that flush is never aborted. It
-       ends on every ``FlushAck`` or on the flush watchdog.
-     - ``flush_abort``, ``flush_abort +flush_timeout``
-   * - DR19
-     - A split lock over two MMIO lines has six timed accesses after its commit
-       point. The abort-ack limit at reset (4,096 cycles) is shorter than that
-       tail (6,544 cycles), so the master resumes while the executor still
-       accesses the device.
-     - high
-     - The master latches the larger of ``TIMER_ABORT_ACK`` and six access
-       timeouts plus the link timeout, and the local limit carried in
-       ``StopReq`` adds that floor.
-     - ``abort_tail``
-   * - DR20
      - A cluster of socket 0 has an MMIO read outstanding at a root port of
        socket 1, and socket 1 resets. The root port's copy drops the read, no
        completion ever comes, socket 0's cluster port never drains, and every
@@ -236,3 +213,31 @@ issues.
      - ``reset_mmio_target``, ``reset_mmio_master``, and the seeds 104673 and
        596242 of ``reset_other`` at 2 sockets and 464370 of ``reset_holder``
        at 4 sockets
+   * - DR18
+     - A locked MMIO read expires at the executor while its completion is held
+       behind posted writes. The completion returns in a later epoch, passes
+       held writes with order debt that no ``Unlock`` reports, and that epoch
+       resumes without a flush.
+     - high
+     - An executor read still held or outstanding at a root port in a cycle
+       with stop low has expired. The port drops its completion without debt.
+     - ``traffic_quiesce 4 41``, the root-port shim unit test ``hold_debt``
+   * - DR19
+     - An abort cuts a flush phase short while flushed writes are still in the
+       fabric. The flush counted as done, so ``Resume`` and the core's result
+       passed posted writes that were not yet visible.
+     - high
+     - A flush cut by an abort counts as not run. The master sends ``Flush``
+       again after the last ``AbortAck``, and that flush is never aborted. It
+       ends on every ``FlushAck`` or on the flush watchdog.
+     - ``flush_abort``, ``flush_abort +flush_timeout``
+   * - DR20
+     - A split lock over two MMIO lines has six timed accesses after its commit
+       point. The abort-ack limit at reset (4,096 cycles) is shorter than that
+       tail (6,544 cycles), so the master resumes while the executor still
+       accesses the device.
+     - high
+     - The master latches the larger of ``TIMER_ABORT_ACK`` and six access
+       timeouts plus the link timeout, and the local limit carried in
+       ``StopReq`` adds that floor.
+     - ``abort_tail``

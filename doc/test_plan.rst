@@ -164,8 +164,10 @@ locked_mmio_flush  A locked MMIO read behind a held posted write, with the flush
                    (DR4).
 full_wb_stop       A full writeback buffer at ``StopReq`` (DR5).
 abort_unlock       ``Abort`` crossing ``Unlock`` with exactly one response (DR6).
-link_fault         Drop and duplicate one message of each type. A lost ``StopReq``,
-                   ``StopAck`` or ``Grant`` aborts its epoch with
+link_fault         Drop and duplicate one ``LockReq``, ``StopReq``, ``StopAck``,
+                   ``Grant``, ``Unlock`` or ``Resume`` (``fault_flush_abort`` and
+                   ``deny_fault`` cover the other lock messages). A lost
+                   ``StopReq``, ``StopAck`` or ``Grant`` aborts its epoch with
                    ``CauseLinkLoss``. A lost ``LockReq``, ``Unlock`` or ``Resume``
                    and every repeated message abort only an open epoch of which a
                    message was replayed behind the lost one. Every stop ends in
@@ -367,14 +369,14 @@ reset_mmio_target    Cluster 2 has an MMIO read taken by root port 2 of another
                      master's error log name agent 2. The fabric's
                      ``RspError`` reaches the cluster after that ``Resume`` and
                      within the completion timeout of the read, and the next
-                     lock succeeds with no abort (DR20). At two sockets the
+                     lock succeeds with no abort (DR17). At two sockets the
                      reader is on the master, so only the master's error log
                      names it.
 reset_mmio_master    As ``reset_mmio_target``, with the read of cluster 2 of
                      socket 3 (socket 1 at two sockets) at a root port of the
                      master. The master is reset while its own cluster's lock
                      is stopping the system, and that lock is lost with it.
-                     Every later epoch must still end in ``Resume`` (DR20).
+                     Every later epoch must still end in ``Resume`` (DR17).
 ==================== ============================================================
 
 After ``Resume`` every agent must open again within 2,000 cycles. A home slice
