@@ -102,18 +102,44 @@ def switch_literal(old, variants):
 FORMS = (switch_condition, switch_continuous, switch_procedural, switch_literal)
 
 
+def switch_assign(first, last, body, number, variants):
+    # A continuous assignment over several lines selects the changed expression
+    # on its first line and closes the old one on its last line.
+    match = CONTINUOUS.match(" ".join(body))
+    head = re.match(r"^assign (.+?) = (.+)$", body[0])
+    if not match or not head or head.group(1) != match.group(1):
+        return None
+    target = match.group(1)
+    prefix = ""
+    for row_id, new in variants:
+        changed = list(body)
+        changed[number - 1 - first] = new
+        new_match = CONTINUOUS.match(" ".join(changed))
+        if not new_match or new_match.group(1) != target:
+            return None
+        prefix += f"{flag(row_id)} ? ({new_match.group(2)}) : "
+    edits = {first: f"assign {target} = {prefix}({head.group(2)}"}
+    end = edits.get(last, body[-1])
+    edits[last] = f"{end[:-1]});"
+    return edits
+
+
 def switch_statement(lines, number, old, variants):
     # A procedural assignment over several lines is written out again, with the
     # row's line replaced, ahead of the old one. Line numbers stay the same.
     first = number - 1
     while first > 0 and not re.search(r"(;|\bbegin|\bend|\belse)$", trimmed(lines[first - 1])):
         first -= 1
+    while first < number - 1 and not trimmed(lines[first]):
+        first += 1
     last = number - 1
     while last < len(lines) and not trimmed(lines[last]).endswith(";"):
         last += 1
     if last == len(lines):
         return None
     body = [trimmed(text) for text in lines[first : last + 1]]
+    if body[0].startswith("assign "):
+        return switch_assign(first, last, body, number, variants)
     if not PROCEDURAL.match(" ".join(body)) or body[0].startswith(("assign ", "if ", "else ", "end ")):
         return None
     prefix = ""
