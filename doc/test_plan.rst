@@ -1112,7 +1112,9 @@ shows since the given commit. When each unit draws a single row, the units
 whose changed lines hold the largest share of control candidates draw the
 control rows, so that half the rows of the draw stay on control lines. The
 commit that adds the rows gives the draw commands, and a draw only adds rows.
-A row whose line moved keeps its text and takes the new line number.
+A row whose line moved keeps its text and takes the new line number. A row
+whose line is gone, or whose mutant does not build, is dropped with its id, and
+its unit draws a replacement.
 
 The rows drawn on changed lines, with the test that killed each on a 2-socket
 build:
@@ -1167,6 +1169,49 @@ nonzero ``UNEXPECTED_SEQ``. M44 is caught only by the recovery unit's checker,
 which compares the ``local_limit`` of every ``StopReq`` with the sum of the
 latched timers. Without that check it survived all four tests of its list,
 because the local release is otherwise bounded only from below.
+
+The draw after the regulator's rates, depths and levels moved into RAMs took
+the lines changed since ``4e96452`` with ``--seed pls-release``. The changed
+candidate lines (reg 70, csr 6, intake 2, ras 5) give one row to each unit. The
+other changed files (``pls_event_if``, ``pls_ram_1r1w``, ``pls_csr_map_pkg``)
+hold only declarations and parameters, which are not candidates. The move also
+took the lines of M28 and M30, so the regulator drew two more rows in their
+place, one on a control line and one on a data line. Only the regulator's
+changed lines hold control candidates, so two of the six rows are on control
+lines. M55 (``view_mode_q[b] <= '0``) did not build, because ``'0`` does not
+convert to the mode enumeration, and M59 was drawn in its place with a second
+seed. The draw commands were::
+
+   python3 scripts/mutant_draw.py --changed-since 4e96452 --seed pls-release --control 2 reg 3 unit:reg rtl/pls_reg.sv
+   python3 scripts/mutant_draw.py --changed-since 4e96452 --seed pls-release --control 0 csr 1 system:regs.list rtl/pls_csr.sv rtl/pls_csr_tally.sv
+   python3 scripts/mutant_draw.py --changed-since 4e96452 --seed pls-release --control 0 intake 1 system:mutant_attr.list rtl/pls_intake.sv rtl/pls_intake_front.sv rtl/pls_intake_pkg.sv
+   python3 scripts/mutant_draw.py --changed-since 4e96452 --seed pls-release --control 0 ras 1 system:mutant_fill.list rtl/pls_ras.sv
+   python3 scripts/mutant_draw.py --changed-since 4e96452 --seed pls-release-2 --control 0 reg 1 unit:reg rtl/pls_reg.sv
+
+=== ======= ============================================================ ==========================
+id  unit    fault                                                        caught by
+=== ======= ============================================================ ==========================
+M53 reg     a bucket's mode applies while its level is positive          reg refill (reg checker)
+M54 reg     a level written in the cycle before a charge is never        reg debit (reg checker)
+            forwarded to it
+M56 csr     the tally's view copy is not forced into the macros          equivalent
+M57 intake  ``attr_hi`` is checked inside one page, and every page split  lock_bad_attr
+            is malformed
+M58 ras     no logged entry is marked as an ``Abort`` received, so no    status_stop_timeout
+            stuck agent is filled
+M59 reg     the window view reads every level as zero                    reg refill (reg checker)
+=== ======= ============================================================ ==========================
+
+M56 only moves the view copy of a tally out of the register-file macros. It is
+recorded as equivalent: without ``PLS_RAM_MACROS`` both values elaborate the
+same array, and eqy on ``pls_csr_tally`` proved it there. With the define, the
+mutant passed the tally unit test on the array and on the macro models, but
+that case was not proved. No row of this draw mutates the error-log fill rule
+in ``pls_csr`` itself. M58 covers the mark that the rule reads. M57 runs
+``lock_bad_attr`` alone, in which locks with an undefined ``attr_hi`` inside one
+page and a page split after them must run as usual. M58 runs
+``status_stop_timeout`` alone, in which the master fills the stuck agent into
+its logged ``Abort``. All five rows that ran were killed on a 2-socket build.
 
 ``dv/mutants/planted.tsv`` has the same format and holds faults placed by hand to
 show that a named unit test catches them. It is run with ``MUTANT_TABLE`` set to
