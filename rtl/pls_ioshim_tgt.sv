@@ -27,6 +27,8 @@ module pls_ioshim_tgt
 
   localparam int unsigned DeviceTags = 32;
   localparam int unsigned SlotW = $clog2(DeviceTags);
+  localparam int unsigned QueueDepth = 2;
+  localparam int unsigned CountW = $clog2(QueueDepth + 1);
 
   typedef logic [SlotW-1:0] slot_t;
 
@@ -48,11 +50,11 @@ module pls_ioshim_tgt
   } write_rsp_t;
 
   // REQUEST QUEUE
-  mmio_req_t                 arriving;
-  mmio_req_t                 head;
-  logic                      head_valid;
-  logic                      head_pop;
-  logic      [$clog2(3)-1:0] queue_count;
+  mmio_req_t              arriving;
+  mmio_req_t              head;
+  logic                   head_valid;
+  logic                   head_pop;
+  logic      [CountW-1:0] queue_count;
 
   assign arriving.op      = fb_tgt.flit.op;
   assign arriving.addr    = fb_tgt.flit.addr;
@@ -64,7 +66,7 @@ module pls_ioshim_tgt
 
   pls_fifo #(
       .T    (mmio_req_t),
-      .DEPTH(2)
+      .DEPTH(QueueDepth)
   ) u_queue (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -85,16 +87,16 @@ module pls_ioshim_tgt
   assign head_read  = head.op inside {OpReadNoSnoop, OpReadShared};
 
   // WRITE COMPLETIONS
-  write_rsp_t                 rsp_in;
-  write_rsp_t                 rsp_head;
-  fab_rsp_t                   rsp;
-  logic                       rsp_push;
-  logic                       rsp_space;
-  logic       [$clog2(3)-1:0] rsp_count;
+  write_rsp_t              rsp_in;
+  write_rsp_t              rsp_head;
+  fab_rsp_t                rsp;
+  logic                    rsp_push;
+  logic                    rsp_space;
+  logic       [CountW-1:0] rsp_count;
 
   pls_fifo #(
       .T    (write_rsp_t),
-      .DEPTH(2)
+      .DEPTH(QueueDepth)
   ) u_rsp (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -222,8 +224,8 @@ module pls_ioshim_tgt
   // expired there. Its late completion must not pass held writes with debt in
   // a later stop, where no Unlock reports that debt. The queue keeps its
   // order, so the number of stale entries at its head is enough.
-  logic [$clog2(3)-1:0] stale_queued_q;
-  logic                 head_stale;
+  logic [CountW-1:0] stale_queued_q;
+  logic              head_stale;
 
   assign head_stale = stale_queued_q != '0;
 
@@ -231,7 +233,7 @@ module pls_ioshim_tgt
     if (!rst_n) begin
       stale_queued_q <= '0;
     end else if (!stopped) begin
-      stale_queued_q <= queue_count + 2'(fb_tgt.valid && fb_tgt.ready) - 2'(head_pop);
+      stale_queued_q <= queue_count + CountW'(fb_tgt.valid && fb_tgt.ready) - CountW'(head_pop);
     end else if (head_pop && head_stale) begin
       stale_queued_q <= stale_queued_q - 1'b1;
     end
@@ -254,9 +256,9 @@ module pls_ioshim_tgt
   // QUEUED AND OUTSTANDING READS
   // A read taken from the fabric counts from then on, because its requester is
   // already waiting on it.
-  logic [1:0] queued_reads_q;
-  logic       arriving_read;
-  logic       leaving_read;
+  logic [CountW-1:0] queued_reads_q;
+  logic              arriving_read;
+  logic              leaving_read;
 
   assign arriving_read = fb_tgt.valid && fb_tgt.ready && !is_rmw_node(
       fb_tgt.flit.src
@@ -267,7 +269,7 @@ module pls_ioshim_tgt
     if (!rst_n) begin
       queued_reads_q <= '0;
     end else begin
-      queued_reads_q <= queued_reads_q + 2'(arriving_read) - 2'(leaving_read);
+      queued_reads_q <= queued_reads_q + CountW'(arriving_read) - CountW'(leaving_read);
     end
   end
 
