@@ -1055,14 +1055,16 @@ class tb_ref;
   endfunction
 
   // Only peers are checked because the master's own AbortAck stays in its loopback.
-  // A peer that restarted during the abort may leave its AbortAck out. The
-  // abort-ack timeout is no excuse here, because no model in this testbench holds
-  // an executor access anywhere near that long, so a timeout means a lost answer.
+  // A peer that restarted during the abort may leave its AbortAck out, and so
+  // may one whose link to the master a test has cut. Otherwise the abort-ack
+  // timeout is no excuse, because no model in this testbench holds an executor
+  // access anywhere near that long, so a timeout means a lost answer.
   function void check_abort_acked(int epoch, int unsigned destination);
     for (int d = 0; d < cfg.num_sockets; d++) begin
       if (d == master()) continue;
       if (abort_acked.exists(epoch) && abort_acked[epoch][d]) continue;
       if (restart_cycle[d] >= abort_time[epoch]) continue;
+      if (link_lossy[d]) continue;
       env.error(
           $sformatf(
           "Resume %0d to socket %0d before AbortAck %0d of socket %0d", epoch, destination, epoch, d
