@@ -765,6 +765,7 @@ class tb_test;
       "status_stale": tb_test_status::run(this);
       "status_stale_intake": tb_test_status::run(this);
       "status_down_abort": tb_test_status::run(this);
+      "status_stale_resume": tb_test_status::run(this);
       "status_local_watchdog": tb_test_status::run(this);
       "status_late_resume": tb_test_status::run(this);
       "status_late_stop_ack": tb_test_status::run(this);
@@ -822,6 +823,9 @@ class tb_test;
       end
       "flush_restart": begin
         cfg.max_cycles = 80000;
+      end
+      "status_stale_resume": begin
+        cfg.max_cycles = 120000;
       end
       "resume_credits": begin
         cfg.link_latency_min = 8;

@@ -35,6 +35,7 @@ class tb_test_status;
       "status_stale": test.stale();
       "status_stale_intake": test.stale_intake();
       "status_down_abort": test.down_abort();
+      "status_stale_resume": test.stale_resume();
       "status_local_watchdog": test.local_watchdog(1'b0);
       "status_late_resume": test.local_watchdog(1'b1);
       "status_late_stop_ack": test.late_stop_ack();
@@ -1474,7 +1475,7 @@ class tb_test_status;
     if (!(env.model.abort_acked.exists(epoch) && env.model.abort_acked[epoch][socket]))
       env.error($sformatf("%s: socket %0d never answered Abort %0d", what, socket, epoch));
     expect_aborts();
-    expected[socket]["STALE_LOCAL"] = stale_local_count(socket, stop_at, what);
+    expected[socket]["STALE_LOCAL"] = stale_local_count(socket, stop_at, -1, what);
     expected[socket]["STALE_INTAKE"] = env.model.stale_intake_count();
     expected[socket][$sformatf("LINK_DOWN_COUNT[%0d]", cfg.master)] = 1;
 
@@ -1498,25 +1499,232 @@ class tb_test_status;
                                  ), what);
   endtask
 
+  // The socket's link to the master is cut both ways while one of its
+  // LockReqs waits, and its end goes down, which stops its agents as the
+  // master's Init would. The cut outlasts the socket's local limit, so its
+  // watchdog releases it, and meanwhile the master opens and aborts an epoch
+  // whose StopReq never reaches the socket. Once the link is back, the master
+  // takes the socket's Init as a restart with no epoch open and sends it
+  // Resume at once. That Resume reaches a running socket whose own epoch is
+  // that of its earlier lock.
+  task stale_resume();
+    localparam int unsigned ReleaseSlack = 64;
+    string what;
+    int unsigned socket;
+    int unsigned waited;
+    int unsigned limit;
+    int unsigned stale;
+    int first_epoch;
+    int epoch;
+    longint cut_at;
+    longint stop_at;
+    longint released_at;
+    longint restored_at;
+    tb_cluster waiting;
+    tb_cluster holder;
+    tb_lock lock;
+    logic [1:0] irq_status[MaxSockets];
+    logic [1:0] irq_mask[MaxSockets];
+    what = "Resume after a release during a link drop";
+    socket = base.non_master(0);
+    waiting = env.clusters[socket][4];
+    holder = env.clusters[cfg.master][7];
+    prepare();
+    env.rx_log[socket].delete();
+    env.rx_log_cycle[socket].delete();
+    env.keep_rx[socket] = 1'b1;
+
+    // First lock of the socket, whose StopReq gives it its own epoch
+    base.recovery.expect_lock_ok(env.clusters[socket][2], tb_mem_addr(RegionUncached, socket, 44, 0
+                                 ), {what, ", first lock"});
+    lock = base.recovery.lock_of(env.clusters[socket][2]);
+    first_epoch = (lock == null) ? -1 : lock.epoch;
+    waited = 0;
+    while (env.vif[socket].hs_stop != '0 && waited < 2000 && !env.finished) begin
+      env.wait_cycles(1);
+      waited++;
+    end
+    env.wait_cycles(200);
+
+    // The socket's watchdog uses the larger of its own limit and the one its
+    // last StopReq carried, which was sent with every timer at its reset value.
+    limit = reg_reset("TIMER_STOP") + reg_reset("TIMER_HOLD") + reg_reset("TIMER_ABORT_ACK") +
+        2 * reg_reset("TIMER_FLUSH") + 6 * reg_reset("TIMER_ACCESS") + 4 * reg_reset("TIMER_LINK");
+    if (reg_reset("TIMER_LOCAL") > limit) limit = reg_reset("TIMER_LOCAL");
+
+    // Fifteen replays of 4,096 cycles keep the master's end up through the
+    // cut. The stop limit is raised above that link timeout, so the replay of
+    // the lost StopReq aborts the epoch.
+    write_reg(cfg.master, "TIMER_LINK", 4096);
+    write_reg(cfg.master, "LINK_DOWN_REPLAYS", 15);
+    write_reg(cfg.master, "TIMER_STOP", 8192);
+
+    // Cut until the socket's end goes down
+    env.model.link_lossy[socket] = 1'b1;
+    env.model.stale_allowed[socket] = 1'b1;
+    cfg.link_cut[socket][cfg.master] = 1'b1;
+    cfg.link_cut[cfg.master][socket] = 1'b1;
+    cut_at = env.cycle;
+    waiting.push_locked(
+        base.locked(
+        tb_mem_addr(RegionUncached, socket, 45, 0), AttrUncached, AmoAdd, Size8, 128'h7, '0));
+    waited = 0;
+    while (env.init_left[socket][cfg.master] < cut_at && waited < 30000 && !env.finished) begin
+      env.wait_cycles(1);
+      waited++;
+    end
+    if (env.init_left[socket][cfg.master] < cut_at) begin
+      env.error($sformatf("%s: socket %0d sent no Init within 30000 cycles of the cut", what, socket
+                ));
+      return;
+    end
+    stop_at = env.init_left[socket][cfg.master] - 1;
+
+    // The socket's Init is replayed slowly, so that its end stays in this
+    // drop until the watchdog has released it. A second drop would stop the
+    // agents again.
+    write_reg(socket, "TIMER_LINK", 8192);
+
+    // A lock of the master's own cluster, whose StopReq to the socket is lost
+    holder.push_locked(
+        base.locked(
+        tb_mem_addr(RegionUncached, cfg.master, 46, 0), AttrUncached, AmoAdd, Size8, 128'h8, '0));
+    epoch  = -1;
+    waited = 0;
+    while (epoch < 0 && waited < 2000 && !env.finished) begin
+      env.wait_cycles(1);
+      waited++;
+      lock = base.recovery.lock_of(holder);
+      if (lock != null && lock.accept_cycle > cut_at && lock.epoch >= 0 &&
+          env.model.stop_sent.exists(
+              lock.epoch
+          ) && env.model.stop_sent[lock.epoch][socket])
+        epoch = lock.epoch;
+    end
+    if (epoch < 0) begin
+      env.error($sformatf("%s: the master sent no StopReq within 2000 cycles", what));
+      return;
+    end
+    base.wait_locks(waiting, 1, 20000);
+    base.wait_locks(holder, 1, 20000);
+    if (waiting.last_lock_rsp.status != RspFaultAbort)
+      env.error($sformatf(
+                "%s: the lock of socket %0d was answered %s, expected RspFaultAbort",
+                what,
+                socket,
+                waiting.last_lock_rsp.status.name()
+                ));
+    if (holder.last_lock_rsp.status != RspFaultAbort)
+      env.error($sformatf(
+                "%s: the master's lock was answered %s, expected RspFaultAbort",
+                what,
+                holder.last_lock_rsp.status.name()
+                ));
+    base.recovery.wait_resume(epoch);
+    if (!env.model.resume_time.exists(epoch)) begin
+      env.error($sformatf("%s: epoch %0d did not end in Resume during the cut", what, epoch));
+      return;
+    end
+    base.recovery.expect_abort(epoch, CauseLinkLoss, what);
+
+    // Released by the local watchdog while the link is still cut
+    while (env.vif[socket].hs_stop != '0 && env.cycle < stop_at + 2 * limit && !env.finished)
+      env.wait_cycles(1);
+    released_at = env.cycle;
+    $display("%s: socket %0d stopped at %0d, released at %0d, local limit %0d, epoch %0d aborted",
+             what, socket, stop_at, released_at, limit, epoch);
+    if (env.vif[socket].hs_stop != '0) begin
+      env.error($sformatf("%s: socket %0d was never released", what, socket));
+      return;
+    end
+    if (released_at + StopSlack < stop_at + limit || released_at > stop_at + limit + ReleaseSlack)
+      env.error($sformatf(
+                "%s: socket %0d released %0d cycles after its stop, limit %0d",
+                what,
+                socket,
+                released_at - stop_at,
+                limit
+                ));
+
+    // The link is restored, and the socket's next Init reaches the master.
+    env.wait_cycles(50);
+    cfg.link_cut[socket][cfg.master] = 1'b0;
+    cfg.link_cut[cfg.master][socket] = 1'b0;
+    env.model.link_lossy[socket] = 1'b0;
+    restored_at = env.cycle;
+    write_reg(socket, "TIMER_LINK", reg_reset("TIMER_LINK"));
+    waited = 0;
+    while (env.model.restart_cycle[socket] < restored_at && waited < 20000 && !env.finished) begin
+      env.wait_cycles(8);
+      waited += 8;
+    end
+    if (env.model.restart_cycle[socket] < restored_at) begin
+      env.error(
+          $sformatf(
+          "%s: the Init of socket %0d did not reach the master within 20000 cycles", what, socket));
+      return;
+    end
+    $display("%s: cut ended at %0d, the master took the Init of socket %0d at %0d", what,
+             restored_at, socket, env.model.restart_cycle[socket]);
+    env.wait_cycles(2000);
+    env.keep_rx[socket] = 1'b0;
+    env.model.stale_allowed[socket] = 1'b0;
+
+    stale = stale_local_count(socket, stop_at, released_at, what);
+    if (stale == 0)
+      env.error($sformatf(
+                "%s: no message of another epoch than %0d reached the running socket %0d",
+                what,
+                first_epoch,
+                socket
+                ));
+    expect_aborts();
+    expected[socket]["STALE_LOCAL"] = stale;
+    expected[socket]["STALE_INTAKE"] = env.model.stale_intake_count();
+    expected[socket][$sformatf("LINK_DOWN_COUNT[%0d]", cfg.master)] = 1;
+
+    // The socket's first entry is its own replay, and its release is a later error.
+    for (int s = 0; s < cfg.num_sockets; s++) begin
+      irq_mask[s]   = 2'b11;
+      irq_status[s] = 2'b01;
+      if (s == socket) begin
+        check_log(s, CauseLinkLoss, DontCare, DontCare, NoAgent, DontCare, DontCare, DontCare,
+                  what);
+        irq_status[s] = 2'b11;
+      end else if (s == cfg.master) begin
+        check_log(s, CauseLinkLoss, epoch, DontCare, NoAgent, DontCare, 0, DontCare, what);
+      end else begin
+        check_log(s, CauseLinkLoss, epoch, holder_of(epoch), NoAgent, DontCare, 0, 0, what);
+      end
+    end
+    check_all(what, irq_status, irq_mask);
+    base.recovery.expect_lock_ok(env.clusters[socket][6], tb_mem_addr(RegionUncached, socket, 47, 0
+                                 ), what);
+  endtask
+
   // Messages to the socket's stop controller whose epoch is not the socket's
   // own, from the lock messages delivered to it. Its epoch is that of the last
   // StopReq it took. From its link drop, or a delivered Init of the master, it
-  // takes StopReq, Resume and Abort of any epoch. While its end is down it
-  // takes nothing until the master's InitAck or Init, and then only messages in
-  // sequence.
-  function int unsigned stale_local_count(int unsigned socket, longint down_at, string what);
+  // takes StopReq, Resume and Abort of any epoch until a StopReq or Resume
+  // reaches it or its local watchdog releases it (released_at, -1 for none).
+  // While its end is down it takes nothing until the master's InitAck or Init,
+  // and then only messages in sequence.
+  function int unsigned stale_local_count(int unsigned socket, longint down_at, longint released_at,
+                                          string what);
     int unsigned stale;
     int current;
     int next_seq;
     bit any_epoch;
     bit receiver_down;
     bit dropped;
+    bit released;
     stale = 0;
     current = -1;
     next_seq = -1;
     any_epoch = 1'b0;
     receiver_down = 1'b0;
     dropped = 1'b0;
+    released = 1'b0;
     foreach (env.rx_log[socket][i]) begin
       link_flit_t flit;
       lock_msg_t msg;
@@ -1529,6 +1737,11 @@ class tb_test_status;
         dropped = 1'b1;
         receiver_down = 1'b1;
         any_epoch = 1'b1;
+      end
+      if (dropped && !released && released_at > down_at &&
+          env.rx_log_cycle[socket][i] > released_at) begin
+        released  = 1'b1;
+        any_epoch = 1'b0;
       end
 
       // Link restart
