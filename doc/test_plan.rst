@@ -399,8 +399,8 @@ Status tests
 
 These tests drive one fault or event and then read the error log, the interrupt
 registers and the event counters of every copy through the testbench's APB
-master. Each runs at two and four sockets, except ``status_down_abort``, which
-runs at two.
+master. Each runs at two and four sockets, except ``status_down_abort`` and
+``status_stale_resume``, which run at two.
 
 The counters below are compared exactly on every copy. A counter that the
 stimulus does not move must read zero, and each counter is read twice, so a read
@@ -535,6 +535,22 @@ status_down_abort     As ``status_link_down``, after one completed lock of the
                       are answered ``RspFaultAbort``, and ``STALE_LOCAL``
                       must equal the count that the messages delivered to the
                       socket give under the reading below (0 here).
+status_stale_resume   As ``status_down_abort``, with the master's stop limit at
+                      8,192 cycles and 15 replays before its end goes down. Once
+                      the socket's end has gone down, its own link timeout is
+                      raised to 8,192 cycles so that it goes down only once, and
+                      the cut lasts until the socket's local watchdog has
+                      released it, within 64 cycles after the 32,768 cycles of
+                      its own limit. The master's lock in the cut is aborted
+                      with ``CauseLinkLoss`` by the replay of its ``StopReq``
+                      and ends in ``Resume`` at the abort-ack timeout. When the
+                      cut ends, the master takes the socket's ``Init`` as a
+                      restart with no epoch open and sends it ``Resume`` at
+                      once. That ``Resume`` reaches a running socket whose epoch
+                      is that of its first lock, so ``STALE_LOCAL`` must equal
+                      the count under the reading below (1 here),
+                      ``UNEXPECTED_LOCAL`` must read zero, and a count of zero
+                      fails the test.
 status_far            At every slice of every copy, adds that succeed, misaligned
                       atomics, an undefined operation and size, 16-byte adds and
                       atomics to a poisoned line, in numbers that differ per
@@ -569,7 +585,8 @@ We read the specification as follows where it leaves a field open:
   ``Resume`` of any epoch as the specification says, and also ``Abort``,
   because the master sends a restarted socket the ``Abort`` of the open epoch
   again after ``InitAck`` and waits for its answer (lock protocol model notes,
-  Decisions).
+  Decisions). A local watchdog release ends this, because the socket is then
+  running and no longer stopped since that ``Init``.
 * A copy reset during an epoch may take that epoch's ``Abort`` after its reset.
   How it counts that message is not fixed, so its stale and unexpected local
   counts are printed only.
@@ -631,15 +648,16 @@ bucket 0x084 to 0x094   ``RATE``, ``DEPTH``, ``LOCK``, ``QUIESCE`` ``regs_reset_
 ``REPLAY_COUNT[n]``     ``COUNT``                                  every status test, ``counters_irq``          model (replay rounds and replayed
                                                                                                                 deliveries)
 ``LINK_DOWN_COUNT[n]``  ``COUNT``                                  every status test                            1 in ``status_link_down``,
-                                                                                                                ``status_down_abort`` and
+                                                                                                                ``status_down_abort``,
+                                                                                                                ``status_stale_resume`` and
                                                                                                                 ``status_stale_intake``, printed only in
                                                                                                                 ``status_stale`` and
                                                                                                                 ``status_local_watchdog``, else 0
 ``STALE_INTAKE``        ``COUNT``                                  ``status_stale_intake``, ``status_stale``,   model (``StopReq``, ``Grant`` and ``Deny``
                                                                    ``status_link_down``                         of answered requests)
 ``STALE_SEQ``           ``COUNT``                                  ``status_stale_stop_ack``, every status test model (sequencer messages after the close)
-``STALE_LOCAL``         ``COUNT``                                  ``status_down_abort``, every status test     links (``Abort``, ``Flush`` and ``Resume``
-                                                                                                                of another epoch), else 0
+``STALE_LOCAL``         ``COUNT``                                  ``status_stale_resume``,                     links (``Abort``, ``Flush`` and ``Resume``
+                                                                   ``status_down_abort``, every status test     of another epoch), else 0
 ``UNEXPECTED_SEQ``      ``COUNT``                                  ``status_late_stop_ack``, every status test  links (``StopAck`` between ``Abort`` and
                                                                                                                 ``Resume``)
 ``UNEXPECTED_LOCAL``    ``COUNT``                                  ``status_late_resume``, every status test    1 for the replayed ``Resume``, else 0
@@ -660,17 +678,21 @@ Some rules cannot be reached in simulation, and we do not check them:
 * The latch of ``TENANT_QUIESCED_HI`` by a read of ``TENANT_QUIESCED_LO`` is
   seen only with a high half of zero, because a tenant would need 2\ :sup:`32`
   quiesced cycles to move it.
-* ``STALE_LOCAL`` is read only at zero. Each link delivers in order, so a
-  message of an epoch reaches a socket after that epoch's ``StopReq`` unless a
-  restart of the link dropped the ``StopReq``. After such a restart the socket
-  takes ``StopReq``, ``Resume`` and the repeated ``Abort`` of any epoch, and
-  ``status_down_abort`` shows the ``Abort`` taken and answered. A ``Flush``
-  needs a granted epoch, whose ``StopReq`` every socket took before the
-  ``Grant``, and a socket reset since then takes it. The one path left is the
-  second ``Resume`` after a doubled ``Init``, which reaches a running socket.
-  The specification does not say whether the first ``Resume``, taken while the
-  socket accepts any epoch, makes that epoch the socket's own, so the second
-  one may count as stale or as unexpected, and no test aims at it.
+* ``STALE_LOCAL`` is expected nonzero in ``status_stale_resume`` only. Each
+  link delivers in order, so a message of an epoch reaches a socket after that
+  epoch's ``StopReq`` unless a restart of the link dropped the ``StopReq``.
+  After such a restart the socket takes ``StopReq``, ``Resume`` and the
+  repeated ``Abort`` of any epoch while it stays stopped, and
+  ``status_down_abort`` shows the ``Abort`` taken and answered. A local
+  watchdog release during the drop leaves the socket running with its old
+  epoch, and the ``Resume`` that the master sends on the restored link is
+  then stale, which ``status_stale_resume`` drives. A ``Flush`` needs a
+  granted epoch, whose ``StopReq`` every socket took before the ``Grant``,
+  and a socket reset since then takes it. The second ``Resume`` after a
+  doubled ``Init`` also reaches a running socket, but the specification does
+  not say whether the first ``Resume``, taken while the socket accepts any
+  epoch, makes that epoch the socket's own. That one may count as stale or as
+  unexpected, and no test aims at it.
 
 The register tests take expected values from the generated register table of
 the register description, and the lock-path expectations from the reference
@@ -1192,13 +1214,15 @@ Not yet covered
 
 * Far atomics beyond the unsupported-operation answer, because the engine is not
   yet built.
-* ``STALE_LOCAL`` is checked only at zero (see Register coverage). The
-  ``STALE_INTAKE`` count of ``status_stale`` depends on a race and can be zero
-  on a given seed, and ``status_stale_intake`` moves it on purpose. The address
-  logged for a torn split write is not read, because the holder's ``Abort``
-  entry comes first. The register file's bound checker compares every read of
-  the stale, stray, abort, replay and far slice counters with its own count of
-  the events.
+* ``STALE_LOCAL`` is expected nonzero only in ``status_stale_resume``, which
+  fails on the present RTL and is listed as a known failure. A stale ``Flush``
+  and a second ``Resume`` after a doubled ``Init`` are not aimed at (see
+  Register coverage). The ``STALE_INTAKE`` count of ``status_stale`` depends on
+  a race and can be zero on a given seed, and ``status_stale_intake`` moves it
+  on purpose. The address logged for a torn split write is not read, because the
+  holder's ``Abort`` entry comes first. The register file's bound checker
+  compares every read of the stale, stray, abort, replay and far slice counters
+  with its own count of the events.
 * The use case 2 and 3 tests run at four sockets outside CI (``make long``),
   with a time limit of an hour each. Each prints its figures on lines that
   begin with ``FIGURE``.

@@ -239,6 +239,11 @@ Failing tests, listed in `dv/tests/cases/known_failures.txt`, which do not fail 
   at the port and serves them after the master's `Resume`, which the design
   does. The test's expectation must follow that rule, and it has not been
   changed yet. Its `STALE_INTAKE` reading matches the model.
+- `status_stale_resume` at 2 sockets (seed 125). A socket released by its
+  local watchdog while its link to the master is down later takes the master's
+  `Resume` of an epoch it never took. The register table makes that a stale
+  message, but the design counts it in `UNEXPECTED_LOCAL` and leaves
+  `STALE_LOCAL` at zero.
 
 Weaknesses found by probes and reasoning:
 
