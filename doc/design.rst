@@ -356,7 +356,10 @@ messages. ``pls_quiesce_local`` raises all 24 stops in one cycle and collects
 the acknowledgements through a two-stage AND tree. An acknowledgement counts only
 if stop was high in its cycle and the one before, so a stop that falls for one
 cycle cannot read a stale one. StopAck also waits for an idle executor, and
-AbortAck for the executor's answer to that ``Abort``.
+AbortAck for the executor's answer to that ``Abort``. The epoch of the last
+``StopReq`` a socket took stays its own after a release, so a ``Flush``,
+``Abort`` or ``Resume`` of that epoch that reaches a released socket counts as
+unexpected, and one of another epoch as stale.
 
 An abort can cut a flush phase short while some of the flushed writes are still
 in the fabric, so the sequencer does not count a flush as run until every

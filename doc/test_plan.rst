@@ -1260,12 +1260,9 @@ link's own ``InitAck``.
 Not yet covered
 ---------------
 
-* Far atomics beyond the unsupported-operation answer, because the engine is not
-  yet built.
-* ``STALE_LOCAL`` is expected nonzero only in ``status_stale_resume``, which
-  fails on the present RTL and is listed as a known failure. A stale ``Flush``
-  and a second ``Resume`` after a doubled ``Init`` are not aimed at (see
-  Register coverage). The ``STALE_INTAKE`` count of ``status_stale`` depends on
+* ``STALE_LOCAL`` is expected nonzero only in ``status_stale_resume``. A stale
+  ``Flush`` and a second ``Resume`` after a doubled ``Init`` are not aimed at
+  (see Register coverage). The ``STALE_INTAKE`` count of ``status_stale`` depends on
   a race and can be zero on a given seed, and ``status_stale_intake`` moves it
   on purpose. The address logged for a torn split write is not read, because the
   holder's ``Abort`` entry comes first. The register file's bound checker

@@ -65,6 +65,7 @@ module pls_quiesce_local
   /* verilator lint_on UNUSEDSIGNAL */
   logic      valid;
   logic      in_epoch;
+  logic      last_epoch;
   logic      stop_in;
   logic      flush_in;
   logic      abort_in;
@@ -79,7 +80,8 @@ module pls_quiesce_local
 
   assign msg = rx_msg[master_socket];
   assign valid = rx_valid[master_socket];
-  assign in_epoch = since_reset_q || (stop_q && msg.epoch == stop_epoch_q);
+  assign last_epoch = msg.epoch == stop_epoch_q;
+  assign in_epoch = since_reset_q || (stop_q && last_epoch);
 
   assign stop_in = valid && msg.mtype == MsgStopReq;
   assign flush_in = valid && msg.mtype == MsgFlush;
@@ -93,12 +95,15 @@ module pls_quiesce_local
   assign abort_take = abort_in && in_epoch;
   assign resume_take = resume_in && in_epoch;
 
-  assign stale = (flush_in || abort_in || resume_in) && stop_q && !in_epoch;
-  assign unexpected = (stop_in && !stop_take) || ((flush_in || abort_in || resume_in) && !stop_q);
+  // The epoch of the last StopReq taken stays current after a release, so a
+  // released socket counts a message of that epoch as unexpected and one of
+  // any other epoch as stale.
+  assign stale = (flush_in || abort_in || resume_in) && !since_reset_q && !last_epoch;
+  assign unexpected = (stop_in && !stop_take) || ((flush_in || abort_in || resume_in) && !stop_q && last_epoch);
 
   // Resume after the local watchdog has released the agents is the only
   // legal drop.
-  assign rx_illegal = stale || (unexpected && !resume_in);
+  assign rx_illegal = (stale || unexpected) && !(resume_in && !stop_q);
 
   // STOP
   logic release_now;

@@ -11,6 +11,11 @@ memory without stopping anything, and the master's regulator budgets each
 tenant's locks and quiesced cycles. The block runs on one 333 MHz fabric clock
 and is written in SystemVerilog for the open ASAP7 flow.
 
+This is release 1.0. Every feature below is in the RTL of `rtl/`, wired into
+`pls_top` and tested at the top level. The measured results name the make
+target that measured each figure, and the figures that miss their target are
+listed under known issues.
+
 ```
              cluster ports (16)        root ports (4)        home slices (4)
                   |    |                  |    |                 |    |
@@ -185,8 +190,8 @@ Units synthesized alone at 3.0 ns, slow corner, each with no negative slack
 | stop controller (`pls_quiesce`) | +1,362 ps | +2,393 ps | 2,221 | 371 | 309 |
 | recovery (`pls_ras`) | +929 ps | +2,092 ps | 3,847 | 408 | 503 |
 | executor (`pls_rmw`) | +1,569 ps | +2,107 ps | 18,238 | 1,646 | 2,174 |
-| regulator (`pls_reg`) | +1,663 ps | +1,663 ps | 91,972 | 10,130 | 11,166 |
-| register file (`pls_csr`) | +1,229 ps | +2,040 ps | 106,720 | 15,027 | 13,572 |
+| regulator (`pls_reg`) | +1,488 ps | +1,488 ps | 12,638 | 1,352 | 6,148 with 20 macros |
+| register file (`pls_csr`) | +1,435 ps | +1,914 ps | 15,864 | 2,389 | 4,468 with 10 macros |
 | far-atomics engine (`pls_far`) | +1,690 ps | +1,984 ps | 59,265 | 9,146 | 9,328 with 5 macros |
 
 The unit synthesis figures are of earlier RTL. The executor and intake figures
@@ -239,11 +244,6 @@ Failing tests, listed in `dv/tests/cases/known_failures.txt`, which do not fail 
   at the port and serves them after the master's `Resume`, which the design
   does. The test's expectation must follow that rule, and it has not been
   changed yet. Its `STALE_INTAKE` reading matches the model.
-- `status_stale_resume` at 2 sockets (seed 125). A socket released by its
-  local watchdog while its link to the master is down later takes the master's
-  `Resume` of an epoch it never took. The register table makes that a stale
-  message, but the design counts it in `UNEXPECTED_LOCAL` and leaves
-  `STALE_LOCAL` at zero.
 
 Weaknesses found by probes and reasoning:
 
