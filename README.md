@@ -235,15 +235,8 @@ Targets missed or not yet measured:
   rounds asked for, and a second round on fresh seeds of the present RTL was not
   run (see the results table).
 
-Failing tests, listed in `dv/tests/cases/known_failures.txt`, which do not fail CI:
-
-- `status_stale_intake` at 2 sockets (seed 123) and 4 sockets (seed 133). The
-  test expects `RspFaultAbort` for all 16 clusters, but the requests of clusters
-  13 to 15 reach their ports after the socket has stopped its agents on the link
-  drop. The interface specification (Restart of one socket) holds such requests
-  at the port and serves them after the master's `Resume`, which the design
-  does. The test's expectation must follow that rule, and it has not been
-  changed yet. Its `STALE_INTAKE` reading matches the model.
+Failing tests: `dv/tests/cases/known_failures.txt` is empty, and no test of
+`make test` is listed as a known failure.
 
 Weaknesses found by probes and reasoning:
 
