@@ -260,12 +260,14 @@ Weaknesses found by probes and reasoning:
   entry is still busy stays offered. If the link is back when the intake takes
   it, it is served, not aborted. The specification allows this, and no test
   covers it.
-- `STALE_LOCAL` is read only at zero, because no stimulus within the
-  specification delivers a message of another epoch to a socket's stop
-  controller. `status_stale_stop_ack` moves `STALE_SEQ` and
-  `status_stale_intake` moves `STALE_INTAKE`. A `Resume` that reaches a socket
-  after its local watchdog release counts in `UNEXPECTED_LOCAL`, a reading of
-  the specification's current-epoch rule that was settled after a run showed it.
+- `STALE_LOCAL` is moved only by `status_stale_resume`, a `Resume` of another
+  epoch reaching a socket that its local watchdog released during a link drop.
+  A stale `Flush` and the second `Resume` after a doubled `Init` are not aimed
+  at; the specification does not say whether the first of those `Resume`s makes
+  its epoch the socket's own. A `Resume` of the socket's own epoch that reaches
+  it after its local watchdog release counts in `UNEXPECTED_LOCAL`.
+- The reference model excuses a missing `AbortAck` from a socket whose link a
+  test has cut at any time in that test, not only during the cut.
 - The 32-bit counter wrap, the saturation of `ERR_COUNT` and the
   `TENANT_QUIESCED_HI` latch with a non-zero high half are not checked, because
   no simulation reaches 2^32 events. `TENANT_QUIESCED` is compared within 8
@@ -283,9 +285,11 @@ Weaknesses found by probes and reasoning:
   recovery checker's local-limit assertion; the tests bound the local release
   only from below otherwise.
 - The mutants M13 and M51 are waived, each with its reason in the table. Neither
-  was proved equivalent. The eqy wrapper of `pls_rmw`
-  (`dv/mutants/eqy/pls_rmw_eqy.sv`) is out of date with its ports, so
-  `scripts/mutant_eqy.sh` cannot elaborate the executor.
+  was proved equivalent. M56 only clears one tally copy's `FORCE_MACRO`; it is
+  recorded as equivalent, but eqy proved that only with macros off, and with
+  macros on it passed the tally unit test, which is no proof. Only 2 of the 6
+  rows of the last draw are on control lines, because only the regulator's
+  changed lines had control candidates.
 - The mutant draws never covered `pls_far_reject`, `pls_alu`, `pls_fifo`,
   `pls_ram_1r1w`, `pls_top`, the packages and the interfaces. The package lines
   changed by the format pass got no rows, because they are enumeration values
