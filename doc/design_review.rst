@@ -96,7 +96,7 @@ issues.
      - medium
      - Fairness and weighted shares are tested in separate runs, the weighted run
        with a few tenants of at least 5% share each.
-     - ``contention`` and ``fairness`` (all tenants eligible), ``weighted_share`` (in ``make long``, a known failure: shares up to 6.93% off)
+     - ``contention`` and ``fairness`` (all tenants eligible), ``weighted_share`` (in ``make long``, every share within 2.83% of its programmed share)
    * - DR11
      - The latency budget left out broadcast serialization and the split lock's
        second write.
