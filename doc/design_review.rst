@@ -101,7 +101,8 @@ it.
      - Fairness and weighted shares are tested in separate runs, the weighted run
        with a few tenants of at least 5% share each.
      - ``contention`` and ``fairness`` (all tenants eligible), and
-       ``weighted_share``, the last two in ``make long``
+       ``weighted_share`` (every share within 2.83% of its programmed share),
+       the last two in ``make long``
    * - DR11
      - The latency budget left out broadcast serialization and the split lock's
        second write.

@@ -91,7 +91,7 @@ The test command is `make ci` (CI runs it through `.ci/run`). It runs:
 Outside CI:
 
 - `make long` runs `dv/tests/cases/long.list`: the use case 2 and 3 tests at
-  four sockets (`fairness`, `weighted_share`, `isolation`, about 5 to 11 minutes
+  four sockets (`fairness`, `weighted_share`, `isolation`, about 3 to 6 minutes
   of processor time each) and the four-socket twins of the rules that CI checks
   at two sockets.
 - `make seeds` runs the fixed `dv/tests/cases/seeds.list` (earlier fresh seeds),
@@ -138,11 +138,11 @@ only), and ccache from Debian to cache the testbench builds.
 |---|---|---|---|
 | use case 1, uncacheable single-line lock, link 100 cycles, home 16 cycles | 686 cycles | 720 cycles | `make test` (`latency` at 4 sockets) |
 | use case 1, uncacheable split-line lock | 710 cycles | 720 cycles | `make test` (`latency` at 4 sockets) |
-| use case 2, worst wait with all 64 requesters saturating and all tenants eligible | 63 tenures (512 grants, 109,569 cycles), on the RTL before the registered regulator setting writes; not rerun since | 64 tenures | `make long` (`fairness`) |
-| use case 2, each tenant's share of quiesced cycles over 200,000 cycles, every requester asking for one fixed tenant | 39.94, 25.11, 20.39 and 14.56% against 40.06, 24.92, 20.03 and 14.98% programmed (worst error -2.83%), budgets summing to 16% of the cycles, 15.8% quiesced; on the RTL before the registered regulator setting writes, not rerun since | within 5% of the programmed share | `make long` (`weighted_share`) |
+| use case 2, worst wait with all 64 requesters saturating and all tenants eligible | 63 tenures (512 grants, 108,160 cycles, 58.1 requests waiting at a grant on average), at 4 sockets on commit `501a51c` | 64 tenures | `make long` (`fairness`) |
+| use case 2, each tenant's share of quiesced cycles over 200,000 cycles, every requester asking for one fixed tenant | 39.94, 25.11, 20.39 and 14.56% against 40.06, 24.92, 20.03 and 14.98% programmed (worst error -2.83%), budgets summing to 16% of the cycles, 15.8% quiesced, at 4 sockets on commit `501a51c` | within 5% of the programmed share | `make long` (`weighted_share`) |
 | use case 2, the regulator alone with the same rates and tenure-shaped charges | worst error 0.85% (seed 1) and 2.13% (seed 2), the same at bucket depths 128 and 4,096 | within 5% | `bash dv/unit/run_unit.sh reg build/unit/reg share` |
-| use case 3, victim throughput beside back-to-back split locks on a 1% quiesce budget, the same victim requests in every window | 99.01% of its throughput alone (25.86% with no budget), at 4 sockets | within 3% | `make long` (`isolation 4 65`) |
-| use case 3, the same split locks under trap policy | 101.22% of its throughput alone, no tenure, at 4 sockets | no quiesce | as above |
+| use case 3, victim throughput beside back-to-back split locks on a 1% quiesce budget, the same victim requests in every window | 99.01% of its throughput alone (25.86% with no budget), at 4 sockets on commit `501a51c` | within 3% | `make long` (`isolation 4 65`) |
+| use case 3, the same split locks under trap policy | 101.22% of its throughput alone, no tenure, at 4 sockets on commit `501a51c` | no quiesce | as above |
 | use case 5, far atomics on distinct lines, one slice, home latency 16 | 1.000 per cycle (2,000 in 2,000 cycles) | 1 per cycle | `make test` (far unit test `rate`) |
 | use case 5, back-to-back same-line adds | 2.000 cycles each at the response, 1.992 at acceptance | 2 cycles | `make test` (far unit test `chain`) |
 | use case 5 at the top, distinct lines and same-line adds | 1.000 per cycle on each slice, 1.992 cycles per add | 1 per cycle, 2 cycles | `make test` (`far_rate`, `far_chain` at 2 sockets); `make long` at 4 sockets |
@@ -229,8 +229,6 @@ Targets missed or not yet measured:
   that forces the macro would move them into ten `fakeregfile_64x64`.
 - `make pnr` stops detailed routing after 16 iterations, and a unit whose last
   violations take longer ends with them in its DRC column.
-- The use case 2 figures (`fairness`, `weighted_share`) are of the RTL before
-  the registered regulator setting writes and were not rerun.
 - `make seeds` ran one round on the RTL before this release's fixes, not the two
   rounds asked for, and a second round on fresh seeds of the present RTL was not
   run (see the results table).
