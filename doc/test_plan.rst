@@ -1275,4 +1275,3 @@ Not yet covered
   takes such a charge from the refilled level, and the model follows it, but no
   test aims at the cap. The unit test ``charge`` covers the same rule at the
   32-bit minimum.
-* Coverage collection and the formal run are not yet part of ``make test``.
