@@ -28,7 +28,8 @@ pls_arb       order, same_cycle, deny, eligible, drop_init, fairness,
               non_master, back_to_back
 pls_xmsg      deliver, loss, dup, replay, credits, broadcast, idle_ack,
               link_down, per_source, init_wait
-pls_reg       refill, debit, charge, eligibility, collide, reprogram, share
+pls_reg       refill, debit, charge, eligibility, collide, reprogram, share,
+              once on the behavioural array and once on the macro models
 pls_far       ops, errors, random, backpressure, rate, chain, close,
               same_cycle, reset
 pls_csr_tally 200,000 random cycles of events and register reads on a 64-bit

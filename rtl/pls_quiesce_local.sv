@@ -99,7 +99,8 @@ module pls_quiesce_local
   // released socket counts a message of that epoch as unexpected and one of
   // any other epoch as stale.
   assign stale = (flush_in || abort_in || resume_in) && !since_reset_q && !last_epoch;
-  assign unexpected = (stop_in && !stop_take) || ((flush_in || abort_in || resume_in) && !stop_q && last_epoch);
+  assign unexpected = (stop_in && !stop_take) ||
+      ((flush_in || abort_in || resume_in) && !stop_q && last_epoch);
 
   // Resume after the local watchdog has released the agents is the only
   // legal drop.

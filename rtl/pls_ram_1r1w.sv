@@ -2,7 +2,7 @@
 module pls_ram_1r1w #(
     parameter  int unsigned WIDTH       = 32,
     parameter  int unsigned DEPTH       = 16,
-    parameter  bit          FORCE_MACRO = 1'b0,          // macro at any size
+    parameter  bit          FORCE_MACRO = 1'b0,          // macro at any size when macros are on
     localparam int unsigned AddrW       = $clog2(DEPTH)
 ) (
     input logic clk,
@@ -16,7 +16,8 @@ module pls_ram_1r1w #(
     output logic [WIDTH-1:0] read_data
 );
 
-  // Arrays over 4,096 bits go to the platform's register-file macros
+  // With macros on, arrays over 4,096 bits and FORCE_MACRO instances go to the
+  // platform's register-file macros
 `ifdef PLS_RAM_MACROS
   localparam bit MacrosOn = 1'b1;
 `else

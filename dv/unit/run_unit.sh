@@ -2,7 +2,8 @@
 # Build one unit testbench with Verilator and run its tests on fixed seeds.
 # Usage: dv/unit/run_unit.sh UNIT [BUILD_DIR] [TEST]
 # PLS_RTL names another RTL folder, such as a mutated copy, and OPT_FAST the
-# compiler's optimization of the hot code (default -Os). TB_DIR names the
+# compiler's optimization of the hot code (default -Os). UNIT_MACROS=1 builds
+# the RAM wrapper on the register-file macro models instead of its array. TB_DIR names the
 # BUILD_DIR of an earlier build whose testbench runs instead of a new build, and
 # PLUSARGS is added to every test.
 set -u
@@ -63,6 +64,11 @@ sources=("$rtl/pls_pkg.sv")
 for f in "$rtl"/pls_*_pkg.sv; do [ -f "$f" ] && sources+=("$f"); done
 for f in "$rtl"/pls_*_if.sv; do sources+=("$f"); done
 sources+=("$unit_file")
+defines=()
+if [ "${UNIT_MACROS:-0}" = 1 ]; then
+  defines=(+define+PLS_RAM_MACROS)
+  sources+=("$root"/syn/models/*.sv)
+fi
 checker=$root/dv/chk/pls_${unit}_chk.sv
 [ -f "$checker" ] && sources+=("$checker")
 sources+=("$tb_dir/tb_pls_$unit.sv")
@@ -75,12 +81,16 @@ else
   rm -rf "$work/obj"
   if ! verilator --binary --timing --assert --timescale 1ns/1ps -Wno-fatal -Werror-PINMISSING -O2 -j "${JOBS:-4}" \
     -MAKEFLAGS "OPT_FAST=$opt_fast" --top-module "tb_pls_$unit" --Mdir "$work/obj" -o "tb_pls_$unit" \
-    -I"$rtl" -I"$tb_dir" -y "$rtl" +libext+.sv \
+    -I"$rtl" -I"$tb_dir" -y "$rtl" +libext+.sv "${defines[@]}" \
     "${sources[@]}" >"$work/build.log" 2>&1; then
     tail -n 20 "$work/build.log"
     fail_all "build failed, see $work/build.log"
   fi
   binary=$work/obj/tb_pls_$unit
+  # A macro build without a macro model would test the array twice
+  if [ "${UNIT_MACROS:-0}" = 1 ] && ! grep -q "u_macro" "$work"/obj/*.h; then
+    fail_all "no register-file macro in the build"
+  fi
 fi
 
 # RUN

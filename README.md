@@ -159,9 +159,15 @@ only), and ccache from Debian to cache the testbench builds.
 | whole `pls_top` synthesized in ASAP7, 4 sockets | 743,721 cells, 101,118 flops, 105,536 um2, 65 fakeregfile_32x46 and 20 fakeregfile_64x64 macros from the RAM wrapper; 67 minutes of Yosys, 53 of them in ABC | none | `make synth` |
 | whole `pls_top` at 3.0 ns, slow corner | +342 ps worst slack, TNS 0 (input to output +342 ps, input to register +473 ps, register to output +715 ps, register to register +999 ps). The worst paths run from a root port's completion input to its ready output, then from the `socket_id_i` strap into the messenger's replay buffers | positive slack | `make synth`, then `make sta` |
 
-The whole-block netlist is of the RTL with the executor and intake splits and
-the registered regulator setting writes (commit `063900d`). No RTL file has
-changed since.
+The whole-block netlist is of commit `063900d`, and the whole block was not
+synthesized again in this release, because whole-block runs and layouts share
+the machine one at a time and the layouts took its time. Since that commit the
+regulator moved its tables and the register file its tallies into 30
+`fakeregfile_64x64` macros, and smaller changes reached `pls_intake_front`,
+`pls_ras`, `pls_event_if`, `pls_quiesce_local`, `pls_ioshim_tgt` and
+`pls_ram_1r1w`. The regulator and the register file were synthesized and timed
+alone after their changes (the unit table below), but the new macros have no
+whole-block timing.
 
 Units laid out alone at 3.0 ns (`make pnr DESIGN=pls_<unit>`): setup at the
 slow corner and hold at the fast corner after routing, power at the slow corner.
@@ -218,15 +224,10 @@ Targets missed or not yet measured:
   and not finished in this release, and the messenger, root-port shim,
   far-atomics engine, executor and intake were not run. The intake has 19,672
   port bits, which gives a die of about 271 um and a long detailed route.
-- `pls_reg` (91,972 cells) and `pls_csr` (106,720 cells) are too large to lay
-  out on this machine as they are, and no restructuring was built. In the
-  regulator the bucket settings and levels are 9,472 of its 10,130 flops, and
-  the multiplexers of their read ports most of its cells. Rates and depths could
-  move into register-file macros; levels are read three times and written twice
-  per cycle, so moving them needs the charges folded into the sweep. In the
-  register file five event tallies keep an update copy and a view copy of at
-  most 4,096 bits each, which stay in flops (12,672 flops); a wrapper parameter
-  that forces the macro would move them into ten `fakeregfile_64x64`.
+- The regulator's 20 macros hold 16 to 32 bits of their 64 per entry, and the
+  register file's eight macros of 32-bit tallies use half of theirs, so at
+  least 40% of the 30 macros' bits are unused. The platform's other shapes
+  are 32 x 46 and 128 x 64, and pairs of 32 x 46 macros were not tried.
 - `make pnr` stops detailed routing after 16 iterations, and a unit whose last
   violations take longer ends with them in its DRC column.
 - `make seeds` ran one round on the RTL before this release's fixes, not the two
@@ -301,6 +302,14 @@ Weaknesses found by probes and reasoning:
   check only, so that the old check would have missed it rests on reasoning.
 - Two restarts of one copy combined with a duplicated `InitAck` are not
   model-checked.
+- The regulator's charge read addresses its level and flag tables straight
+  from the grant and tenure tenants of the sequencer, without a register of its
+  own. Those are flops in `pls_top`, and the regulator alone keeps +1,488 ps,
+  but the path has no whole-block timing.
+- A socket released by a `Resume` taken while it accepts any epoch (after a
+  reset or the master's `Init`) keeps the epoch of its last `StopReq`, so a
+  later message of the releasing epoch counts as stale, not unexpected. The
+  specification leaves this open, and no test aims at it.
 - The straps `socket_id_i` and `master_socket_i` are timed as data inputs, and
   they are among the worst paths of the whole-block timing.
 - The root-port shim's count of stale queued executor reads takes its width
