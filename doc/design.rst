@@ -657,11 +657,11 @@ budgets:
      - +1,438 ps
      - +2,330 ps
    * - ``pls_intake`` (``pls_intake_syn``)
-     - 19,680
+     - 19,634
      - 3,206
-     - 3,494 um²
-     - +1,426 ps
-     - +1,966 ps
+     - 3,502 um², of which 742 in 9 macros
+     - +1,560 ps
+     - +2,051 ps
    * - ``pls_xmsg`` (``pls_xmsg_syn``)
      - 27,083
      - 3,927
@@ -675,23 +675,23 @@ budgets:
      - +1,722 ps
      - +1,903 ps
    * - ``pls_quiesce`` (``pls_quiesce_syn``)
-     - 2,221
+     - 2,198
      - 371
-     - 309 um²
-     - +1,362 ps
-     - +2,393 ps
+     - 304 um²
+     - +1,354 ps
+     - +2,387 ps
    * - ``pls_ras`` (none)
-     - 3,847
-     - 408
-     - 503 um²
-     - +929 ps
-     - +2,092 ps
+     - 3,838
+     - 409
+     - 501 um²
+     - +949 ps
+     - +2,124 ps
    * - ``pls_rmw`` (``pls_rmw_syn``)
-     - 18,238
+     - 18,618
      - 1,646
-     - 2,174 um²
-     - +1,569 ps
-     - +2,107 ps
+     - 2,219 um²
+     - +1,536 ps
+     - +2,078 ps
    * - ``pls_reg`` (``pls_reg_syn``)
      - 12,638
      - 1,352
@@ -722,8 +722,18 @@ its worst register-to-register path from the quiesced tally's update stage
 through the forward and the 64-bit sum to the macro's write data. Its figures
 are of the RTL with the tallies in ten ``fakeregfile_64x64`` macros. A unit
 alone can map faster than inside the whole block. The executor's ALU path
-(``operand_q`` to ``new_q``) keeps +1,147 ps in ``pls_top`` and more
-than +2,107 ps alone.
+(``operand_q`` to ``new_q``) keeps +1,147 ps in ``pls_top`` and +2,078 ps
+alone, where it is the unit's worst register-to-register path. The recovery
+unit's worst path runs from the sequencer's phase (``watch.phase``) through the
+phase limit select and the elapsed-time compare to ``watch.abort_cause``, so it
+spends both port budgets in one cycle.
+
+The stop controller, recovery, intake and executor rows were taken again on the
+RTL of commit ``4dc0e46``, after the changes to the stop controller's local
+half, the recovery unit and its event interface, the intake front and the
+executor split. The other rows are of earlier RTL and were not run again. The
+register file shares the event interface, and its row predates the error log's
+Abort-received flag (one more flop).
 
 The far-atomics engine alone keeps more than half the period as slack on its
 internal paths, so the engine has no extra pipeline stage:
