@@ -645,11 +645,11 @@ budgets:
      - worst slack
      - register to register
    * - ``pls_ioshim`` (``pls_ioshim_syn``)
-     - 39,019
-     - 6,167
-     - 6,447 um²
-     - +567 ps
-     - +1,176 ps
+     - 40,487
+     - 6,169
+     - 6,566 um², of which 1,154 in 14 macros
+     - +546 ps
+     - +1,061 ps
    * - ``pls_cshim`` (``pls_cshim_syn``)
      - 5,650
      - 155
@@ -726,14 +726,17 @@ alone can map faster than inside the whole block. The executor's ALU path
 alone, where it is the unit's worst register-to-register path. The recovery
 unit's worst path runs from the sequencer's phase (``watch.phase``) through the
 phase limit select and the elapsed-time compare to ``watch.abort_cause``, so it
-spends both port budgets in one cycle.
+spends both port budgets in one cycle. The root-port shim's worst path runs
+from a posted flit input (``rp_in_p_flit``) to the entry count of the hold
+buffer.
 
-The stop controller, recovery, intake and executor rows were taken again on the
-RTL of commit ``4dc0e46``, after the changes to the stop controller's local
-half, the recovery unit and its event interface, the intake front and the
-executor split. The other rows are of earlier RTL and were not run again. The
-register file shares the event interface, and its row predates the error log's
-Abort-received flag (one more flop).
+The root-port shim, stop controller, recovery, intake and executor rows were
+taken again on the RTL of commit ``4dc0e46``, after the changes to the
+root-port target's count widths, the stop controller's local half, the recovery
+unit and its event interface, the intake front and the executor split. The
+other rows are of earlier RTL and were not run again. The register file shares
+the event interface, and its row predates the error log's Abort-received flag
+(one more flop).
 
 The far-atomics engine alone keeps more than half the period as slack on its
 internal paths, so the engine has no extra pipeline stage:
