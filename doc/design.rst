@@ -699,11 +699,11 @@ budgets:
      - +1,488 ps
      - +1,488 ps
    * - ``pls_csr`` (``pls_csr_syn``)
-     - 15,864
-     - 2,389
-     - 4,468 um²
-     - +1,435 ps
-     - +1,914 ps
+     - 15,793
+     - 2,390
+     - 4,462 um², of which 2,293 in 10 macros
+     - +1,479 ps
+     - +1,802 ps
    * - ``pls_far`` (``pls_far_syn``)
      - 59,265
      - 9,146
@@ -717,10 +717,12 @@ which also prints the register-to-register figure. Trimming the root-port shim's
 synthesized flop (6,135 before and after), because Yosys had already removed
 the flops of the constant fields. The worst port paths of the intake, the
 messenger and the stop controller start at the straps. The register file's
-worst path runs from ``paddr`` through the APB decode to the error count, and
-its worst register-to-register path from the quiesced tally's update stage
-through the forward and the 64-bit sum to the macro's write data. Its figures
-are of the RTL with the tallies in ten ``fakeregfile_64x64`` macros. A unit
+worst path runs from a far-atomics response status (``far_rsp_status``) through
+the status decode to its 32-bit event counter, and its worst
+register-to-register path from the denied tally's update stage through the
+forward compare and the 32-bit sum to the forwarded sum (``last_sum_q``). It
+has no path from an input port to an output port. Its figures are of the RTL
+with the tallies in ten ``fakeregfile_64x64`` macros. A unit
 alone can map faster than inside the whole block. The executor's ALU path
 (``operand_q`` to ``new_q``) keeps +1,147 ps in ``pls_top`` and +2,078 ps
 alone, where it is the unit's worst register-to-register path. The recovery
@@ -730,13 +732,12 @@ spends both port budgets in one cycle. The root-port shim's worst path runs
 from a posted flit input (``rp_in_p_flit``) to the entry count of the hold
 buffer.
 
-The root-port shim, stop controller, recovery, intake and executor rows were
-taken again on the RTL of commit ``4dc0e46``, after the changes to the
-root-port target's count widths, the stop controller's local half, the recovery
-unit and its event interface, the intake front and the executor split. The
-other rows are of earlier RTL and were not run again. The register file shares
-the event interface, and its row predates the error log's Abort-received flag
-(one more flop).
+The root-port shim, stop controller, recovery, intake, executor and register
+file rows were taken again on the RTL of commit ``4dc0e46``, after the changes
+to the root-port target's count widths, the stop controller's local half, the
+recovery unit and the event interface it shares with the register file, the
+register file's error log, the intake front and the executor split. The other
+rows are of earlier RTL and were not run again.
 
 The far-atomics engine alone keeps more than half the period as slack on its
 internal paths, so the engine has no extra pipeline stage:
@@ -909,7 +910,7 @@ its rates, depths and levels in 20 ``fakeregfile_64x64`` macros, as described
 under Regulator, and the register file places its tally copies in
 ``fakeregfile_64x64`` macros through the wrapper's ``FORCE_MACRO`` parameter
 (its ``written_q`` flags and the forward of the last sum stay in flops). Alone
-they synthesize to 12,638 and 15,864 cells (the unit table above), so both fit
+they synthesize to 12,638 and 15,793 cells (the unit table above), so both fit
 the machine.
 
 The whole ``pls_top`` is synthesized and timed but not laid out. At 743,721
