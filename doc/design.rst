@@ -645,11 +645,11 @@ budgets:
      - worst slack
      - register to register
    * - ``pls_ioshim`` (``pls_ioshim_syn``)
-     - 39,019
-     - 6,167
-     - 6,447 um²
-     - +567 ps
-     - +1,176 ps
+     - 40,487
+     - 6,169
+     - 6,566 um², of which 1,154 in 14 macros
+     - +546 ps
+     - +1,061 ps
    * - ``pls_cshim`` (``pls_cshim_syn``)
      - 5,650
      - 155
@@ -657,11 +657,11 @@ budgets:
      - +1,438 ps
      - +2,330 ps
    * - ``pls_intake`` (``pls_intake_syn``)
-     - 19,680
+     - 19,634
      - 3,206
-     - 3,494 um²
-     - +1,426 ps
-     - +1,966 ps
+     - 3,502 um², of which 742 in 9 macros
+     - +1,560 ps
+     - +2,051 ps
    * - ``pls_xmsg`` (``pls_xmsg_syn``)
      - 27,083
      - 3,927
@@ -675,23 +675,23 @@ budgets:
      - +1,722 ps
      - +1,903 ps
    * - ``pls_quiesce`` (``pls_quiesce_syn``)
-     - 2,221
+     - 2,198
      - 371
-     - 309 um²
-     - +1,362 ps
-     - +2,393 ps
+     - 304 um²
+     - +1,354 ps
+     - +2,387 ps
    * - ``pls_ras`` (none)
-     - 3,847
-     - 408
-     - 503 um²
-     - +929 ps
-     - +2,092 ps
+     - 3,838
+     - 409
+     - 501 um²
+     - +949 ps
+     - +2,124 ps
    * - ``pls_rmw`` (``pls_rmw_syn``)
-     - 18,238
+     - 18,618
      - 1,646
-     - 2,174 um²
-     - +1,569 ps
-     - +2,107 ps
+     - 2,219 um²
+     - +1,536 ps
+     - +2,078 ps
    * - ``pls_reg`` (``pls_reg_syn``)
      - 12,638
      - 1,352
@@ -699,11 +699,11 @@ budgets:
      - +1,488 ps
      - +1,488 ps
    * - ``pls_csr`` (``pls_csr_syn``)
-     - 15,864
-     - 2,389
-     - 4,468 um²
-     - +1,435 ps
-     - +1,914 ps
+     - 15,793
+     - 2,390
+     - 4,462 um², of which 2,293 in 10 macros
+     - +1,479 ps
+     - +1,802 ps
    * - ``pls_far`` (``pls_far_syn``)
      - 59,265
      - 9,146
@@ -717,13 +717,27 @@ which also prints the register-to-register figure. Trimming the root-port shim's
 synthesized flop (6,135 before and after), because Yosys had already removed
 the flops of the constant fields. The worst port paths of the intake, the
 messenger and the stop controller start at the straps. The register file's
-worst path runs from ``paddr`` through the APB decode to the error count, and
-its worst register-to-register path from the quiesced tally's update stage
-through the forward and the 64-bit sum to the macro's write data. Its figures
-are of the RTL with the tallies in ten ``fakeregfile_64x64`` macros. A unit
+worst path runs from a far-atomics response status (``far_rsp_status``) through
+the status decode to its 32-bit event counter, and its worst
+register-to-register path from the denied tally's update stage through the
+forward compare and the 32-bit sum to the forwarded sum (``last_sum_q``). It
+has no path from an input port to an output port. Its figures are of the RTL
+with the tallies in ten ``fakeregfile_64x64`` macros. A unit
 alone can map faster than inside the whole block. The executor's ALU path
-(``operand_q`` to ``new_q``) keeps +1,147 ps in ``pls_top`` and more
-than +2,107 ps alone.
+(``operand_q`` to ``new_q``) keeps +1,147 ps in ``pls_top`` and +2,078 ps
+alone, where it is the unit's worst register-to-register path. The recovery
+unit's worst path runs from the sequencer's phase (``watch.phase``) through the
+phase limit select and the elapsed-time compare to ``watch.abort_cause``, so it
+spends both port budgets in one cycle. The root-port shim's worst path runs
+from a posted flit input (``rp_in_p_flit``) to the entry count of the hold
+buffer.
+
+The root-port shim, stop controller, recovery, intake, executor and register
+file rows were taken again on the RTL of commit ``4dc0e46``, after the changes
+to the root-port target's count widths, the stop controller's local half, the
+recovery unit and the event interface it shares with the register file, the
+register file's error log, the intake front and the executor split. The other
+rows are of earlier RTL and were not run again.
 
 The far-atomics engine alone keeps more than half the period as slack on its
 internal paths, so the engine has no extra pipeline stage:
@@ -896,7 +910,7 @@ its rates, depths and levels in 20 ``fakeregfile_64x64`` macros, as described
 under Regulator, and the register file places its tally copies in
 ``fakeregfile_64x64`` macros through the wrapper's ``FORCE_MACRO`` parameter
 (its ``written_q`` flags and the forward of the last sum stay in flops). Alone
-they synthesize to 12,638 and 15,864 cells (the unit table above), so both fit
+they synthesize to 12,638 and 15,793 cells (the unit table above), so both fit
 the machine.
 
 The whole ``pls_top`` is synthesized and timed but not laid out. At 743,721
