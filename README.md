@@ -188,22 +188,22 @@ Units synthesized alone at 3.0 ns, slow corner, each with no negative slack
 
 | unit | worst slack | register to register | cells | flops | area (um2) |
 |---|---|---|---|---|---|
-| root-port shim (`pls_ioshim`) | +567 ps | +1,176 ps | 39,019 | 6,167 | 6,447 with 14 macros |
+| root-port shim (`pls_ioshim`) | +546 ps | +1,061 ps | 40,487 | 6,169 | 6,566 with 14 macros |
 | cluster shim (`pls_cshim`) | +1,438 ps | +2,330 ps | 5,650 | 155 | 480 |
-| intake (`pls_intake`) | +1,426 ps | +1,966 ps | 19,680 | 3,206 | 3,494 with 9 macros |
+| intake (`pls_intake`) | +1,560 ps | +2,051 ps | 19,634 | 3,206 | 3,502 with 9 macros |
 | messenger (`pls_xmsg`) | +1,003 ps | +1,536 ps | 27,083 | 3,927 | 3,579 |
 | arbiter (`pls_arb`) | +1,722 ps | +1,903 ps | 22,783 | 2,762 | 2,970 |
-| stop controller (`pls_quiesce`) | +1,362 ps | +2,393 ps | 2,221 | 371 | 309 |
-| recovery (`pls_ras`) | +929 ps | +2,092 ps | 3,847 | 408 | 503 |
-| executor (`pls_rmw`) | +1,569 ps | +2,107 ps | 18,238 | 1,646 | 2,174 |
+| stop controller (`pls_quiesce`) | +1,354 ps | +2,387 ps | 2,198 | 371 | 304 |
+| recovery (`pls_ras`) | +949 ps | +2,124 ps | 3,838 | 409 | 501 |
+| executor (`pls_rmw`) | +1,536 ps | +2,078 ps | 18,618 | 1,646 | 2,219 |
 | regulator (`pls_reg`) | +1,488 ps | +1,488 ps | 12,638 | 1,352 | 6,148 with 20 macros |
-| register file (`pls_csr`) | +1,435 ps | +1,914 ps | 15,864 | 2,389 | 4,468 with 10 macros |
+| register file (`pls_csr`) | +1,479 ps | +1,802 ps | 15,793 | 2,390 | 4,462 with 10 macros |
 | far-atomics engine (`pls_far`) | +1,690 ps | +1,984 ps | 59,265 | 9,146 | 9,328 with 5 macros |
 
-The unit synthesis figures are of earlier RTL. The executor and intake figures
-predate their split into `pls_rmw_access` and `pls_intake_front`, which a Yosys
-equivalence check showed changes no logic, and the register file's predate its
-registered regulator writes (34 flops).
+The root-port shim, intake, stop controller, recovery, executor and register
+file rows are of commit `4dc0e46` and the regulator's of commit `ca5680e`. The
+cluster shim, messenger, arbiter and far-atomics rows are of earlier commits
+and were not taken again in this release.
 
 ## Known issues
 
