@@ -196,9 +196,14 @@ class tb_device;
     consumed++;
   endfunction
 
-  // A completion taken by the shim and not yet delivered may push older posted writes
+  // The completion offered to the shim, if it is for anyone but an executor,
+  // pushes the posted writes older than it, also after the socket's StopAck.
+  // It stays at the head of the queue until those writes have completed.
   function bit push_pending();
-    foreach (targets[i]) if (targets[i].completion_accepted) return 1'b1;
+    if (cpl_q.size() == 0) return 1'b0;
+    foreach (targets[i])
+    if (targets[i].completion_created && targets[i].cpl_seq == cpl_seq[0])
+      return !is_rmw_node(targets[i].req.src) && older_posted_held(cpl_seq[0]);
     return 1'b0;
   endfunction
 

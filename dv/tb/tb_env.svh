@@ -290,11 +290,14 @@ class tb_env;
   endfunction
 
   // PASS-THROUGH MATCHING
-  // Requests entering the fabric while the executor holds the lock
-  function void check_hold(int unsigned socket, string channel);
+  // Requests entering the fabric while the executor holds the lock. A DMA
+  // write pushed by a completion may still enter after the StopAck, because
+  // the completion's requester can be on a socket that is still draining.
+  function void check_hold(int unsigned socket, string channel, bit pushed = 1'b0);
     if (model.hold_open)
       error($sformatf("%s of socket %0d entered the fabric during the hold", channel, socket));
-    if (model.socket_drained[socket] && !(channel == "DMA request" && model.socket_flushing[socket]))
+    if (model.socket_drained[socket] && !pushed &&
+        !(channel == "DMA request" && model.socket_flushing[socket]))
       error($sformatf("%s of socket %0d entered the fabric after its StopAck", channel, socket));
   endfunction
 
@@ -520,8 +523,8 @@ class tb_env;
       tb_device dev;
       dev = devices[s][r];
       if (v.fr_req_fire_q[r]) begin
-        if (!(v.fr_req_flit_q[r].op == OpWriteUnique && dev.push_pending()))
-          check_hold(s, "DMA request");
+        check_hold(s, "DMA request",
+                   v.fr_req_flit_q[r].op == OpWriteUnique && dev.push_pending());
         check_dma_tag(s, r, int'(v.fr_req_flit_q[r].tag));
         dev.on_fabric_request(v.fr_req_flit_q[r]);
         route_request(s, v.fr_req_flit_q[r]);
