@@ -155,6 +155,7 @@ class tb_ref;
   bit socket_stopped[MaxSockets];
   longint socket_stop_start[MaxSockets];
   bit socket_fresh[MaxSockets];  // stopped since reset, accepts any epoch
+  int socket_stop_epoch[MaxSockets];  // epoch of the last StopReq delivered
 
   bit socket_drained[MaxSockets];  // StopAck sent, Resume not yet delivered
   int unsigned stop_acks_after_resume = 0;
@@ -182,6 +183,7 @@ class tb_ref;
       socket_stopped[i] = 1'b1;
       socket_stop_start[i] = 0;
       socket_fresh[i] = 1'b1;
+      socket_stop_epoch[i] = -1;
       rmw_open[i] = 0;
       socket_drained[i] = 1'b0;
       socket_flushing[i] = 1'b0;
@@ -958,8 +960,11 @@ class tb_ref;
             "StopAck %0d of socket %0d left before its StopReq %0d came in", epoch, source, epoch));
 
       // A StopAck can wait for link credits until after its Resume came in, and
-      // then the ports may already be open, so only the sending is counted.
-      if (msg.mtype == MsgStopAck && socket_stopped[source]) begin
+      // then the ports may already be open, so only the sending is counted. The
+      // next StopReq can have come in behind that Resume, and its stop is not the
+      // one that the StopAck answers.
+      if (msg.mtype == MsgStopAck && socket_stopped[source] && socket_stop_epoch[source] == epoch)
+      begin
         env.check_socket_stopped(source);
         socket_drained[source] = 1'b1;
       end else if (msg.mtype == MsgStopAck) begin
@@ -1038,6 +1043,7 @@ class tb_ref;
         MsgStopReq: begin
           stop_delivery[epoch][destination] = env.cycle;
           socket_stopped[destination] = 1'b1;
+          socket_stop_epoch[destination] = epoch;
           socket_stop_start[destination] = env.cycle + StopSlack;
           socket_fresh[destination] = 1'b0;
         end
@@ -1395,6 +1401,7 @@ class tb_ref;
     socket_stopped[socket] = 1'b1;
     socket_stop_start[socket] = env.cycle;
     socket_fresh[socket] = 1'b1;
+    socket_stop_epoch[socket] = -1;
     socket_drained[socket] = 1'b0;
     socket_flushing[socket] = 1'b0;
     rmw_open[socket] = 0;
