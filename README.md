@@ -271,8 +271,9 @@ Weaknesses found by probes and reasoning:
   no simulation reaches 2^32 events. `TENANT_QUIESCED` is compared within 8
   cycles per tenure, not exactly.
 - The reference model does not check a peer's ports at a `StopAck` that leaves
-  after its `Resume` reached the socket; such `StopAck`s are counted and
-  printed. Nothing counts how often a request with no `LockReq` sent is faulted
+  after its `Resume` reached the socket, also when the next `StopReq` has
+  reached the socket since. Such `StopAck`s are counted and printed. Nothing
+  counts how often a request with no `LockReq` sent is faulted
   across the master's `Init`, so whether a test reaches that branch is not shown.
 - `posted_behind_np 4 10` does not reach its own corner, because the posted
   writes have completed when the stop reaches the device's socket. The
