@@ -523,8 +523,7 @@ class tb_env;
       tb_device dev;
       dev = devices[s][r];
       if (v.fr_req_fire_q[r]) begin
-        check_hold(s, "DMA request",
-                   v.fr_req_flit_q[r].op == OpWriteUnique && dev.push_pending());
+        check_hold(s, "DMA request", v.fr_req_flit_q[r].op == OpWriteUnique && dev.push_pending());
         check_dma_tag(s, r, int'(v.fr_req_flit_q[r].tag));
         dev.on_fabric_request(v.fr_req_flit_q[r]);
         route_request(s, v.fr_req_flit_q[r]);
