@@ -153,7 +153,7 @@ only), and ccache from Debian to cache the testbench builds.
 | planted faults (root-port shim order, messenger acknowledgement) | 4 of 4 killed (P01 to P03 by the root-port shim unit tests, P04 by the messenger unit test) | every one killed | `make mutants` |
 | whole CI run, all 8 cores | 43.3 minutes (2,598 s) and 11,140 s of processor time on the final commit: lint 79 s, elaboration 117 s and the proofs 147 s beside the test stage, test 2,240 s (8,452 s of processor time, of which about 2,160 s are the system tests and most of the rest the four system and five unit testbench builds), mutants 996 s (2,437 s). It printed 247 passed, 0 failed. A second CI run and a layout shared the machine | 30 minutes | `.ci/run` |
 | whole CI run pinned to 2 cores | not measured to the end. A run of commit `c677a2e` (the CI rework, before the last merges) from a clean clone with `taskset -c 0,1` had run 83 of its 100 system test lines and not yet started its mutants after 95 minutes. The final 8-core run shared cores 0 and 1 with it for 43 minutes, so its wall time is an upper bound, and its processor time was not read | 60 minutes and 6,000 s of processor time | `taskset -c 0,1 .ci/run` |
-| fresh seeds of the stop, contention, reset and link-fault tests | One round, drawn and run on the RTL and testbench before this release's fixes: 174 of the 240 lines ran (all 120 at two sockets, 54 at four), 169 passed and 5 failed. `reset_other 2 985496` was the lost MMIO completion that the fabric model now answers, and `reset_other 4` 228080, 576291, 290648 and 840892 were the model's check of a `StopAck`'s ports at delivery. All five are in the fixed seed list and pass on the present RTL (`dv/run_tests.sh` and the testbench binary). A second round was not run | no new failure | `make seeds` |
+| fresh seeds of the stop, contention, reset and link-fault tests | Two full rounds, each of the 16 lines of the fixed seed list and 240 fresh lines (20 seeds each of `traffic_quiesce`, `contention`, `reset_other`, `reset_holder`, `link_fault` and `lock_mid_quiesce` at 2 and 4 sockets), no fresh seed in both rounds. Round one on commit `ca5680e`: 255 passed, 1 failed (`traffic_quiesce 4 421630`), 2 hours and 12,381 s of processor time. Round two on commit `501a51c`: 252 passed, 4 failed (`traffic_quiesce 4` 209433 and 896084, `reset_other 4` 346091 and 682381), 2 hours and 11,574 s. The `traffic_quiesce` failures were the testbench's check of DMA writes after a `StopAck`: it missed the older writes that a waiting completion pushes into the fabric, which the interface specification allows. The `reset_other` failures were the model's check of a socket's ports at a `StopAck` that had waited past its `Resume` and left after the next `StopReq` reached the socket. Both checks were fixed in the testbench, no RTL changed for them, and the five seeds are in the fixed list and pass (`dv/run_tests.sh`) | no new failure | `make seeds` |
 | arbiter grant bound and single holder | 3 proofs, unbounded (abc pdr) | proved | `make formal` |
 | messenger models with the shared replay buffer and the InitAck wait | 3 configurations: 9,014, 480,583 and 100,616 states in 1, 29 and 5 s (not rerun in this release) | pass, each under 5 minutes | `make model` |
 | whole `pls_top` synthesized in ASAP7, 4 sockets | 743,721 cells, 101,118 flops, 105,536 um2, 65 fakeregfile_32x46 and 20 fakeregfile_64x64 macros from the RAM wrapper; 67 minutes of Yosys, 53 of them in ABC | none | `make synth` |
@@ -230,9 +230,10 @@ Targets missed or not yet measured:
   are 32 x 46 and 128 x 64, and pairs of 32 x 46 macros were not tried.
 - `make pnr` stops detailed routing after 16 iterations, and a unit whose last
   violations take longer ends with them in its DRC column.
-- `make seeds` ran one round on the RTL before this release's fixes, not the two
-  rounds asked for, and a second round on fresh seeds of the present RTL was not
-  run (see the results table).
+- Both `make seeds` rounds found new failures (one and four lines), so the
+  target of no new failure is missed. All five were testbench checks, and each
+  passes since its fix, but no third round was run on the release RTL to show a
+  round without a new failure.
 
 Failing tests: `dv/tests/cases/known_failures.txt` is empty, and no test of
 `make test` is listed as a known failure.
