@@ -177,9 +177,14 @@ slow corner and hold at the fast corner after routing, power at the slow corner.
 | cluster shim (`pls_cshim`) | +1,057 ps | 0 | +28 ps | 11,664 | 2.3% | 1,934 | 155 | 0 | 0 | 0.179 mW |
 | stop controller (`pls_quiesce`) | +1,263 ps | 0 | +31 ps | 773 | 45.5% | 2,652 | 371 | 0 | 0 | 0.257 mW |
 | recovery (`pls_ras`) | +745 ps | 0 | +31 ps | 1,270 | 46.5% | 4,802 | 408 | 0 | 0 | 0.577 mW |
+| arbiter (`pls_arb`) | +1,209 ps | 0 | +30 ps | 7,465 | 41.0% | 22,304 | 2,762 | 0 | 0 | 2.020 mW |
 
 The cluster shim's die is set by its 8,134 port bits, not by its cells, and its
-detailed routing took 67 minutes and 9.4 GB. The reset check of the routed
+detailed routing took 67 minutes and 9.4 GB. The arbiter (commit `ca5680e`,
+whose arbiter RTL is that of the release) took 2 hours 59 minutes and 20,093 s
+of processor time on a machine shared with the seed rounds, with a peak of
+12.0 GB, of which 2 hours 7 minutes were detailed routing (10,953 violations
+after the first pass, none after the last). The reset check of the routed
 netlist (`make pnr_gate`) passed on the cluster shim and the stop controller.
 
 Units synthesized alone at 3.0 ns, slow corner, each with no negative slack
@@ -219,10 +224,13 @@ Targets missed or not yet measured:
   four-socket build, the two variant builds, the mutant copy and ten unit
   builds. Cutting the system testbench's generated C++ and the number of
   builds are the next steps; neither is built.
-- Layout (`make pnr`) has run on three of the eleven units: the cluster shim,
-  the stop controller and the recovery unit. The arbiter's layout was started
-  and not finished in this release, and the messenger, root-port shim,
-  far-atomics engine, executor and intake were not run. The intake has 19,672
+- Layout (`make pnr`) has run on four of the eleven units: the cluster shim,
+  the stop controller, the recovery unit and the arbiter, each with positive
+  setup and hold slack and no DRC violation. The messenger, root-port shim,
+  far-atomics engine, executor, intake, regulator and register file were not
+  laid out in this release. Layouts run one at a time, and the arbiter's alone
+  took three hours of the machine. The regulator (12,638 cells) and the register
+  file (15,793) now fit the machine but were not run. The intake has 19,672
   port bits, which gives a die of about 271 um and a long detailed route.
 - The regulator's 20 macros hold 16 to 32 bits of their 64 per entry, and the
   register file's eight macros of 32-bit tallies use half of theirs, so at
