@@ -889,6 +889,28 @@ the tool's default switching activity. Cells exclude tap and filler cells.
      - 0
      - 0
      - 0.257 mW
+   * - ``pls_ras``
+     - +745 ps
+     - 0 ps
+     - +31 ps
+     - 1,270 um²
+     - 46.5%
+     - 4,802
+     - 408
+     - 0
+     - 0
+     - 0.577 mW
+   * - ``pls_arb``
+     - +1,209 ps
+     - 0 ps
+     - +30 ps
+     - 7,465 um²
+     - 41.0%
+     - 22,304
+     - 2,762
+     - 0
+     - 0
+     - 2.020 mW
 
 Each row was measured with ``make pnr DESIGN=pls_<unit>``, which ends in
 ``make pnr_report``. The cluster shim took 87 minutes, 67 of them in detailed
@@ -897,7 +919,9 @@ for 1,934 cells). Synthesis counts 5,650 cells because 4,378 of them are
 buffers between ports, which the floorplan step removes. Its worst hold slack over both corners is +19 ps, at the slow
 corner. The stop controller took 20 minutes on a 32.13 um die and was routed
 without violations by the 3rd iteration. Its worst hold slack over both
-corners is +9 ps, also at the slow corner.
+corners is +9 ps, also at the slow corner. The arbiter took 2 hours 59 minutes
+on a machine shared with other runs, 2 hours 7 minutes of them in detailed
+routing, which went from 10,953 violations after its first pass to none.
 
 The reset check (``make pnr_gate``) finds every checked output known in and
 after reset, with inputs at 0 and at 1: 19 outputs of the cluster shim (1 and
