@@ -925,8 +925,8 @@ routing, which went from 10,953 violations after its first pass to none.
 
 The reset check (``make pnr_gate``) finds every checked output known in and
 after reset, with inputs at 0 and at 1: 19 outputs of the cluster shim (1 and
-7 of them unknown before reset) and 64 of the stop controller (42 unknown
-before reset).
+7 of them unknown before reset), 64 of the stop controller (42 unknown
+before reset) and 5 of the arbiter (all 5 unknown before reset).
 
 The regulator and the register file were too large to lay out with their
 per-tenant tables in flops (91,972 and 106,720 cells). The regulator now keeps

@@ -185,7 +185,8 @@ whose arbiter RTL is that of the release) took 2 hours 59 minutes and 20,093 s
 of processor time on a machine shared with the seed rounds, with a peak of
 12.0 GB, of which 2 hours 7 minutes were detailed routing (10,953 violations
 after the first pass, none after the last). The reset check of the routed
-netlist (`make pnr_gate`) passed on the cluster shim and the stop controller.
+netlist (`make pnr_gate`) passed on the cluster shim, the stop controller and
+the arbiter, and was not run on the recovery unit.
 
 Units synthesized alone at 3.0 ns, slow corner, each with no negative slack
 (`make synth DESIGN=pls_<unit>_syn PLS_FILES=$PWD/syn/pls_<unit>_syn.f`, and
