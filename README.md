@@ -146,13 +146,13 @@ only), and ccache from Debian to cache the testbench builds.
 | use case 5, far atomics on distinct lines, one slice, home latency 16 | 1.000 per cycle (2,000 in 2,000 cycles) | 1 per cycle | `make test` (far unit test `rate`) |
 | use case 5, back-to-back same-line adds | 2.000 cycles each at the response, 1.992 at acceptance | 2 cycles | `make test` (far unit test `chain`) |
 | use case 5 at the top, distinct lines and same-line adds | 1.000 per cycle on each slice, 1.992 cycles per add | 1 per cycle, 2 cycles | `make test` (`far_rate`, `far_chain` at 2 sockets); `make long` at 4 sockets |
-| unit and system tests | 188 passed, 0 failed, and 1 listed known failure (`status_stale_intake` at 2 sockets) in the final CI run: 104 system test lines (58 at two sockets, 43 at four, 3 in the builds without far atomics and without the regulator) and 85 unit tests | all pass | `make test` |
-| RTL line and branch coverage | 98.9% of lines (2,423 of 2,449) and 97.0% of branches (896 of 924) of the two-socket build. `pls_far_reject` (used only without far atomics) and the files that hold only packages or wiring (`pls_far`, `pls_quiesce`, four packages) have no coverage points | 90% | `make coverage` |
-| functional coverage | 103 of 103 bins hit over the 104 system test logs (corner cases, traffic open at `StopReq`, class by policy, bucket modes, abort causes, stuck-agent kinds, lost and duplicated link messages, restarts, far operations by size, compare-and-swap hit and miss, poison and chain lengths) | every bin hit | `make coverage` |
-| mutants | 49 drawn rows (M00 to M52, less four whose lines are gone): 47 killed, M13 and M51 waived. Far, root-port shim, messenger, arbiter and regulator rows are killed by their unit tests, the others by short two-socket test lists | every one killed or proved equivalent, at most two waived | `make mutants` |
+| unit and system tests | 211 passed, 0 failed and no listed known failure in the final CI run: 108 system test lines (62 at two sockets, 43 at four, 3 in the builds without far atomics and without the regulator) and 103 unit tests, the regulator's run on both the behavioural array and the macro models | all pass | `make test` |
+| RTL line and branch coverage | 99.0% of lines (2,480 of 2,504) and 97.1% of branches (937 of 965) of the two-socket build. `pls_far_reject` (used only without far atomics) and the files that hold only packages or wiring (`pls_far`, `pls_quiesce`, four packages) have no coverage points | 90% | `make coverage` |
+| functional coverage | 103 of 103 bins hit over the 108 system test logs (corner cases, traffic open at `StopReq`, class by policy, bucket modes, abort causes, stuck-agent kinds, lost and duplicated link messages, restarts, far operations by size, compare-and-swap hit and miss, poison and chain lengths) | every bin hit | `make coverage` |
+| mutants | 53 drawn rows (M00 to M59, less six whose lines are gone and M55, which did not build): 50 killed, M13 and M51 waived, and M56 recorded as equivalent, which eqy proved only with the macros off, so the target is not shown for it. Far, root-port shim, messenger, arbiter and regulator rows are killed by their unit tests, the others by short two-socket test lists | every one killed or proved equivalent, at most two waived | `make mutants` |
 | planted faults (root-port shim order, messenger acknowledgement) | 4 of 4 killed (P01 to P03 by the root-port shim unit tests, P04 by the messenger unit test) | every one killed | `make mutants` |
-| whole CI run, all 8 cores | 43.3 minutes (2,598 s) and 11,140 s of processor time on the final commit: lint 79 s, elaboration 117 s and the proofs 147 s beside the test stage, test 2,240 s (8,452 s of processor time, of which about 2,160 s are the system tests and most of the rest the four system and five unit testbench builds), mutants 996 s (2,437 s). It printed 247 passed, 0 failed. A second CI run and a layout shared the machine | 30 minutes | `.ci/run` |
-| whole CI run pinned to 2 cores | not measured to the end. A run of commit `c677a2e` (the CI rework, before the last merges) from a clean clone with `taskset -c 0,1` had run 83 of its 100 system test lines and not yet started its mutants after 95 minutes. The final 8-core run shared cores 0 and 1 with it for 43 minutes, so its wall time is an upper bound, and its processor time was not read | 60 minutes and 6,000 s of processor time | `taskset -c 0,1 .ci/run` |
+| whole CI run, all 8 cores | 41.3 minutes (2,478 s) and 9,722 s of processor time on commit `3d624cc` from a clean clone with an empty HOME: lint 161 s, elaboration 177 s and the proofs 277 s beside the test stage, test 2,207 s (7,592 s of processor time), mutants 575 s (1,972 s). It printed 273 passed, 0 failed. The arbiter's layout shared the machine for the first 23 minutes | 30 minutes | `.ci/run` |
+| whole CI run pinned to 2 cores | not measured in this release. The last attempt, on an earlier commit, had not finished its system tests after 95 minutes on a shared machine | 60 minutes and 6,000 s of processor time | `taskset -c 0,1 .ci/run` |
 | fresh seeds of the stop, contention, reset and link-fault tests | Two full rounds, each of the 16 lines of the fixed seed list and 240 fresh lines (20 seeds each of `traffic_quiesce`, `contention`, `reset_other`, `reset_holder`, `link_fault` and `lock_mid_quiesce` at 2 and 4 sockets), no fresh seed in both rounds. Round one on commit `ca5680e`: 255 passed, 1 failed (`traffic_quiesce 4 421630`), 2 hours and 12,381 s of processor time. Round two on commit `501a51c`: 252 passed, 4 failed (`traffic_quiesce 4` 209433 and 896084, `reset_other 4` 346091 and 682381), 2 hours and 11,574 s. The `traffic_quiesce` failures were the testbench's check of DMA writes after a `StopAck`: it missed the older writes that a waiting completion pushes into the fabric, which the interface specification allows. The `reset_other` failures were the model's check of a socket's ports at a `StopAck` that had waited past its `Resume` and left after the next `StopReq` reached the socket. Both checks were fixed in the testbench, no RTL changed for them, and the five seeds are in the fixed list and pass (`dv/run_tests.sh`) | no new failure | `make seeds` |
 | arbiter grant bound and single holder | 3 proofs, unbounded (abc pdr) | proved | `make formal` |
 | messenger models with the shared replay buffer and the InitAck wait | 3 configurations: 9,014, 480,583 and 100,616 states in 1, 29 and 5 s (not rerun in this release) | pass, each under 5 minutes | `make model` |
@@ -215,16 +215,17 @@ and were not taken again in this release.
 
 Targets missed or not yet measured:
 
-- CI's processor time misses its 6,000 s target after two attempts. The first
-  moved 42 four-socket twins to `make long` and the repeated seeds to the fixed
-  seed list, and put every system mutant behind a plusarg in one build, which
-  took the mutants from 7,690 s to 2,437 s. The final run still used 11,140 s
-  on 8 cores (16,800 s before), so a 2-core machine would need about 93 minutes,
-  inside the runner's 120 minutes but over the 60-minute aim. Most of what
-  remains is the testbench builds: the two-socket build with RTL coverage, the
-  four-socket build, the two variant builds, the mutant copy and ten unit
-  builds. Cutting the system testbench's generated C++ and the number of
-  builds are the next steps; neither is built.
+- CI misses its 6,000 s processor-time target after two attempts, and its
+  30-minute wall time. The first attempt moved 42 four-socket twins to
+  `make long` and the repeated seeds to the fixed seed list, and the second put
+  every system mutant behind a plusarg in one build. The final run used 9,722 s
+  on 8 cores in 41 minutes, so a 2-core machine would need about 81 minutes,
+  inside the runner's 120 minutes but over the 60-minute aim, and the run
+  pinned to 2 cores was not measured to the end. Most of the time is the
+  testbench builds: the two-socket build with RTL coverage, the four-socket
+  build, the two variant builds, the mutant copy and the unit builds. Cutting
+  the system testbench's generated C++ and the number of builds are the next
+  steps; neither is built.
 - Layout (`make pnr`) has run on four of the eleven units: the cluster shim,
   the stop controller, the recovery unit and the arbiter, each with positive
   setup and hold slack and no DRC violation. The messenger, root-port shim,
