@@ -42,7 +42,6 @@ jobs=${JOBS:-$(build_jobs)}
     run "unit_$unit" env JOBS="$jobs" bash dv/unit/run_unit.sh "$unit" "$build/unit/$unit"
   done
   run unit_reg_macro env JOBS="$jobs" UNIT_MACROS=1 bash dv/unit/run_unit.sh reg "$build/unit/reg_macro"
-
 ) &
 units=$!
 run system env BUILD_DIR="$build/tb" JOBS="$jobs" TEST_JOBS="${TEST_JOBS:-$cores}" bash dv/run_tests.sh

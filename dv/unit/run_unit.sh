@@ -3,9 +3,9 @@
 # Usage: dv/unit/run_unit.sh UNIT [BUILD_DIR] [TEST]
 # PLS_RTL names another RTL folder, such as a mutated copy, and OPT_FAST the
 # compiler's optimization of the hot code (default -Os). UNIT_MACROS=1 builds
-# the RAM wrapper on the register-file macro models instead of its array. TB_DIR names the
-# BUILD_DIR of an earlier build whose testbench runs instead of a new build, and
-# PLUSARGS is added to every test.
+# the RAM wrapper on the register-file macro models instead of its array.
+# TB_DIR names the BUILD_DIR of an earlier build whose testbench runs instead of
+# a new build, and PLUSARGS is added to every test.
 set -u
 
 unit=${1:?usage: run_unit.sh UNIT [BUILD_DIR]}
