@@ -324,5 +324,3 @@ Weaknesses found by probes and reasoning:
   specification leaves this open, and no test aims at it.
 - The straps `socket_id_i` and `master_socket_i` are timed as data inputs, and
   they are among the worst paths of the whole-block timing.
-- The root-port shim's count of stale queued executor reads takes its width
-  and casts from a literal queue depth of two, not from the queue's parameter.
