@@ -785,6 +785,23 @@ specification's Abort section:
   root port took ahead of its last completion with debt has completed. This is
   not checked after the flush watchdog, after an abort with an ``AbortAck``
   missing, or for a socket restarted during the epoch.
+* After an abort, ``Resume`` leaves before a peer's ``AbortAck`` only if that
+  peer restarted during the abort, or if the abort-ack limit in use has passed
+  and a cut of that peer's link to the master kept the answer back. The limit
+  is the larger of ``abort_ack_timeout`` and six access timeouts plus
+  ``link_timeout`` of the master, which the model follows from the APB writes
+  and takes as latched at ``StopReq``. It is counted from the first ``Abort``
+  on a link, with 8 cycles of slack. A cut keeps the answer back if it began
+  before the answer could have returned on a working link (two link latencies
+  and 128 cycles after the ``Abort``) and either lasts until the ``Resume`` or
+  ended less than both ends' link timeouts, two link latencies and 128 cycles
+  before it. After a cut the master replays the ``Abort`` within its link
+  timeout and the peer replays an ``AbortAck`` lost in the cut within its own,
+  so an answer that has not come by then is lost. The 128 cycles assume that a
+  peer's executor settles at once, as every model in this testbench does. Of
+  the link-fault, link-down and reset lines, only ``status_stale_resume``
+  reaches this excuse. On a copy of the testbench that ignores the cut, or that
+  adds 100,000 cycles to the limit, that test fails on the matching rule.
 
 An MMIO access of the executor (read, write or confirming read) with no
 completion within the access timeout (1,024 cycles after reset) must end in

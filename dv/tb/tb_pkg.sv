@@ -14,6 +14,7 @@ package tb_pkg;
   `include "tb_cluster.svh"
   `include "tb_device.svh"
   `include "tb_home.svh"
+  `include "tb_regs.svh"
   `include "tb_ref.svh"
   `include "tb_fcov.svh"
   `include "tb_env.svh"

@@ -10,6 +10,12 @@ localparam int unsigned AccessSlack = 2;
 // The flush watchdog starts when the master queues Flush, a few cycles before
 // the link carries it.
 localparam int unsigned FlushSlack = 8;
+// The abort-ack timer starts when the master queues Abort, a few cycles before
+// the link carries it.
+localparam int unsigned AbortSlack = 8;
+// An AbortAck's way back beyond the link latencies: the peer's stop controller,
+// an acknowledgement interval and a message queued behind others
+localparam int unsigned AbortAckSlack = 128;
 
 class tb_lock;
   int unsigned socket;
@@ -151,6 +157,21 @@ class tb_ref;
   int unsigned stale_lockreqs = 0;
   bit stale_grant[int];
 
+  // LINK CUTS
+  // Cycles in which a test cut either direction of a socket's link to the master
+  longint cut_start[MaxSockets][$];
+  longint cut_end[MaxSockets][$];  // -1 while the cut lasts
+  bit cut_now[MaxSockets];
+
+  // TIMERS AS WRITTEN OVER APB
+  int unsigned timer_link[MaxSockets];
+  int unsigned timer_abort_ack[MaxSockets];
+  int unsigned timer_access[MaxSockets];
+  longint limit_changed = -1;  // last change of the master's abort-ack limit
+  int unsigned limit_before;
+  int unsigned abort_ack_limit[int];  // by epoch, latched at StopReq
+  int unsigned abort_link_timeout[MaxSockets];  // largest link timeout since the open abort began
+
   // SOCKET STOP WINDOWS
   bit socket_stopped[MaxSockets];
   longint socket_stop_start[MaxSockets];
@@ -192,7 +213,10 @@ class tb_ref;
       old_session[i] = 1'b0;
       link_lossy[i] = 1'b0;
       stale_allowed[i] = 1'b0;
+      cut_now[i] = 1'b0;
+      reset_timers(i);
     end
+    limit_before = abort_ack_limit_of_master();
     foreach (policy[s, t, k]) policy[s][t][k] = PolicyAllow;
     foreach (frozen_deny[t]) begin
       frozen_deny[t] = 1'b0;
@@ -210,6 +234,68 @@ class tb_ref;
 
   function int master();
     return int'(cfg.master);
+  endfunction
+
+  // TIMERS
+  function int unsigned reset_value(string name);
+    for (int i = 0; i < TbNumRegs; i++) if (TbRegName[i] == name) return int'(TbRegReset[i]);
+    env.error($sformatf("register %s is not in the register table", name));
+    return 0;
+  endfunction
+
+  function void reset_timers(int unsigned socket);
+    timer_link[socket] = reset_value("TIMER_LINK");
+    timer_abort_ack[socket] = reset_value("TIMER_ABORT_ACK");
+    timer_access[socket] = reset_value("TIMER_ACCESS");
+  endfunction
+
+  function int unsigned abort_ack_limit_of_master();
+    int unsigned floor;
+    floor = 6 * timer_access[master()] + timer_link[master()];
+    return timer_abort_ack[master()] > floor ? timer_abort_ack[master()] : floor;
+  endfunction
+
+  // A write that completed without PSLVERR, seen at the clock edge
+  function void apb_write(int unsigned socket, int unsigned addr, logic [31:0] data,
+                          logic [3:0] strb);
+    logic [31:0] value;
+    int unsigned old_limit;
+    string name;
+    name = "";
+    for (int i = 0; i < TbNumRegs; i++) if (TbRegOffset[i] == addr) name = TbRegName[i];
+    if (name != "TIMER_LINK" && name != "TIMER_ABORT_ACK" && name != "TIMER_ACCESS") return;
+    case (name)
+      "TIMER_LINK": value = 32'(timer_link[socket]);
+      "TIMER_ABORT_ACK": value = 32'(timer_abort_ack[socket]);
+      default: value = 32'(timer_access[socket]);
+    endcase
+    for (int b = 0; b < 4; b++) if (strb[b]) value[8*b+:8] = data[8*b+:8];
+    value = value & 32'hfffff;
+    old_limit = abort_ack_limit_of_master();
+    case (name)
+      "TIMER_LINK": timer_link[socket] = int'(value);
+      "TIMER_ABORT_ACK": timer_abort_ack[socket] = int'(value);
+      default: timer_access[socket] = int'(value);
+    endcase
+    if (socket == master() && abort_ack_limit_of_master() != old_limit) begin
+      limit_before  = old_limit;
+      limit_changed = env.cycle;
+    end
+    if (name == "TIMER_LINK" && timer_link[socket] > abort_link_timeout[socket])
+      abort_link_timeout[socket] = timer_link[socket];
+  endfunction
+
+  // The master latches the limit when it queues StopReq, a few cycles before the
+  // link carries it, so a change in those cycles leaves the smaller one.
+  function void latch_abort_ack_limit(int epoch);
+    abort_ack_limit[epoch] = abort_ack_limit_of_master();
+    if (limit_changed >= 0 && env.cycle <= limit_changed + GrantSlack + 2 &&
+        limit_before < abort_ack_limit[epoch])
+      abort_ack_limit[epoch] = limit_before;
+  endfunction
+
+  function int unsigned abort_ack_limit_in_use(int epoch);
+    return abort_ack_limit.exists(epoch) ? abort_ack_limit[epoch] : abort_ack_limit_of_master();
   endfunction
 
   // LOCK BYTES
@@ -887,6 +973,7 @@ class tb_ref;
           if (!epoch_holder.exists(epoch)) begin
             epoch_holder[epoch] = msg.requester;
             epoch_tenant[epoch] = int'(msg.tenant);
+            latch_abort_ack_limit(epoch);
             stop_time[epoch] = env.cycle;
             grant_event(epoch, msg.requester);
             grants_since_reset++;
@@ -920,6 +1007,7 @@ class tb_ref;
           if (!abort_time.exists(epoch)) begin
             abort_time[epoch] = env.cycle;
             abort_cause_of[epoch] = msg.cause;
+            foreach (abort_link_timeout[i]) abort_link_timeout[i] = timer_link[i];
           end
         end
         MsgResume: begin
@@ -996,6 +1084,7 @@ class tb_ref;
     flush_acked.delete(epoch);
     flush_cycle.delete(epoch);
     abort_ack_last.delete(epoch);
+    abort_ack_limit.delete(epoch);
     debt_seq.delete(epoch);
     abort_acked.delete(epoch);
     abort_time.delete(epoch);
@@ -1061,21 +1150,72 @@ class tb_ref;
   endfunction
 
   // Only peers are checked because the master's own AbortAck stays in its loopback.
-  // A peer that restarted during the abort may leave its AbortAck out, and so
-  // may one whose link to the master a test has cut. Otherwise the abort-ack
-  // timeout is no excuse, because no model in this testbench holds an executor
-  // access anywhere near that long, so a timeout means a lost answer.
+  // A peer that restarted during the abort may leave its AbortAck out. Otherwise
+  // the master waits for every AbortAck until the abort-ack limit in use. Past
+  // that limit only an AbortAck that a cut link kept back is excused, because no
+  // model in this testbench holds an executor access anywhere near that long,
+  // so a timeout with the link up means a lost answer.
   function void check_abort_acked(int epoch, int unsigned destination);
+    longint due;
+    due = abort_time[epoch] + abort_ack_limit_in_use(epoch);
     for (int d = 0; d < cfg.num_sockets; d++) begin
       if (d == master()) continue;
       if (abort_acked.exists(epoch) && abort_acked[epoch][d]) continue;
       if (restart_cycle[d] >= abort_time[epoch]) continue;
-      if (link_lossy[d]) continue;
-      env.error(
-          $sformatf(
-          "Resume %0d to socket %0d before AbortAck %0d of socket %0d", epoch, destination, epoch, d
-          ));
+      if (env.cycle + AbortSlack < due)
+        env.error($sformatf(
+                  "Resume %0d to socket %0d before AbortAck %0d of socket %0d and %0d cycles before the abort-ack limit",
+                  epoch,
+                  destination,
+                  epoch,
+                  d,
+                  due - env.cycle
+                  ));
+      else if (!abort_ack_cut_off(epoch, d))
+        env.error($sformatf(
+                  "Resume %0d to socket %0d before AbortAck %0d of socket %0d, whose link to the master was up",
+                  epoch,
+                  destination,
+                  epoch,
+                  d
+                  ));
+      else if (destination == d)
+        $display(
+            "[%0d] Resume %0d to socket %0d without its AbortAck, which a cut link kept back",
+            env.cycle,
+            epoch,
+            d
+        );
     end
+  endfunction
+
+  function int unsigned link_latency_bound(int unsigned socket);
+    int unsigned bound;
+    bound = cfg.link_latency_max;
+    if (cfg.link_latency_fixed[socket][master()] > bound)
+      bound = cfg.link_latency_fixed[socket][master()];
+    if (cfg.link_latency_fixed[master()][socket] > bound)
+      bound = cfg.link_latency_fixed[master()][socket];
+    return bound;
+  endfunction
+
+  // An AbortAck is kept back by a cut of either direction of the socket's link
+  // that began before the answer would have arrived on a working link, and that
+  // lasts until now or ended too recently for the replays to have brought the
+  // answer. After the cut, the master replays the Abort within its link timeout
+  // and the socket replays an AbortAck lost in the cut within its own, so the
+  // answer arrives within both link timeouts and two link latencies.
+  function bit abort_ack_cut_off(int epoch, int unsigned socket);
+    longint answered;
+    longint back;
+    answered = abort_time[epoch] + 2 * link_latency_bound(socket) + AbortAckSlack;
+    back = abort_link_timeout[master()] + abort_link_timeout[socket] +
+        2 * link_latency_bound(socket) + AbortAckSlack;
+    foreach (cut_start[socket][i])
+    if (cut_start[socket][i] <= answered &&
+        (cut_end[socket][i] < 0 || cut_end[socket][i] + back > env.cycle))
+      return 1'b1;
+    return 1'b0;
   endfunction
 
   // FLUSH BEFORE RESUME
@@ -1385,8 +1525,23 @@ class tb_ref;
     end
   endfunction
 
+  function void track_cuts();
+    for (int d = 0; d < cfg.num_sockets; d++) begin
+      bit cut;
+      if (d == master()) continue;
+      cut = cfg.link_cut[d][master()] || cfg.link_cut[master()][d];
+      if (cut && !cut_now[d]) begin
+        cut_start[d].push_back(env.cycle);
+        cut_end[d].push_back(-1);
+      end
+      if (!cut && cut_now[d]) cut_end[d][cut_end[d].size()-1] = env.cycle;
+      cut_now[d] = cut;
+    end
+  endfunction
+
   // Hold window closes once the executor is done
   function void step();
+    track_cuts();
     expire_accesses();
     if (hold_open && holder != null && rmw_open[hold_socket] == 0 && holder.complete)
       hold_open = 1'b0;
@@ -1398,6 +1553,8 @@ class tb_ref;
   function void socket_reset(int unsigned socket);
     clear_counts(socket);
     link_reset(socket);
+    reset_timers(socket);
+    if (socket == master()) limit_changed = -1;
     socket_stopped[socket] = 1'b1;
     socket_stop_start[socket] = env.cycle;
     socket_fresh[socket] = 1'b1;
@@ -1433,6 +1590,7 @@ class tb_ref;
       flush_acked.delete();
       flush_cycle.delete();
       abort_ack_last.delete();
+      abort_ack_limit.delete();
       debt_seq.delete();
       abort_acked.delete();
       abort_time.delete();

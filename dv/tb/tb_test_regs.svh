@@ -1,5 +1,3 @@
-`include "tb_regs.svh"
-
 // Top-level tests of the regulator, the register file and the use cases on tenant budgets
 class tb_test_regs;
   localparam int unsigned CounterLatency = 4;  // request taken to the setup of a read that counts it

@@ -185,10 +185,12 @@ module tb_top;
       sif.link_rx_flit = env.drive_link_rx[s];
     end
 
-    // register writes for the coverage shadows
+    // register writes for the coverage shadows and the model's timers
     always @(posedge clk)
-      if (env != null && sif.psel && sif.penable && sif.pready && sif.pwrite && !sif.pslverr)
+      if (env != null && sif.psel && sif.penable && sif.pready && sif.pwrite && !sif.pslverr) begin
         env.fcov.apb_write(s, int'(sif.paddr), sif.pwdata, sif.pstrb);
+        env.model.apb_write(s, int'(sif.paddr), sif.pwdata, sif.pstrb);
+      end
 
     tb_port_checks u_port_checks (.sif(sif));
     tb_abort_order u_abort_order (.sif(sif));

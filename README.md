@@ -276,8 +276,14 @@ Weaknesses found by probes and reasoning:
   at; the specification does not say whether the first of those `Resume`s makes
   its epoch the socket's own. A `Resume` of the socket's own epoch that reaches
   it after its local watchdog release counts in `UNEXPECTED_LOCAL`.
-- The reference model excuses a missing `AbortAck` from a socket whose link a
-  test has cut at any time in that test, not only during the cut.
+- The reference model excuses a missing `AbortAck` only from a peer restarted
+  during the abort, or from a peer whose link to the master a test cut. The
+  second excuse holds only once the abort-ack limit in use has passed, and
+  only while the cut lasts or for less than both link timeouts, two link
+  latencies and 128 cycles after it ends. The 128 cycles assume that a peer's
+  executor settles at once after the `Abort`, which holds for every model in
+  the testbench. Of the link-fault, link-down and reset lines of the three
+  lists, only `status_stale_resume` reaches that excuse.
 - The 32-bit counter wrap, the saturation of `ERR_COUNT` and the
   `TENANT_QUIESCED_HI` latch with a non-zero high half are not checked, because
   no simulation reaches 2^32 events. `TENANT_QUIESCED` is compared within 8
