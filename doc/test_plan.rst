@@ -554,6 +554,24 @@ status_stale_resume   As ``status_down_abort``, with the master's stop limit at
                       the count under the reading below (1 here),
                       ``UNEXPECTED_LOCAL`` must read zero, and a count of zero
                       fails the test.
+status_stale_flush    A lock of the master's own cluster commits with order
+                      debt while another socket is reset, as in
+                      ``flush_restart``. The master's link timeout is 4,096
+                      cycles with 15 replays before its end goes down, and so
+                      is the reset socket's from its reset on. Once the socket's
+                      ``AbortAck`` has reached the master, its link to the
+                      master is cut both ways, so the ``Flush`` after the abort
+                      is lost and the epoch ends in ``Resume`` at the flush
+                      watchdog. The socket's local watchdog releases it within
+                      64 cycles after the 32,768 cycles of its own limit from
+                      its reset. When the cut ends, the master's replays bring
+                      that ``Flush`` and ``Resume`` to the running socket, which
+                      has taken no ``StopReq`` since its reset. From the release
+                      on, ``STALE_LOCAL`` must rise by the count under the
+                      reading below (2 here) and ``UNEXPECTED_LOCAL`` must not
+                      move. At two and four sockets the stop controller's
+                      checker (``a_local_legal``) fires on that delivery, and
+                      both lines are known failures.
 status_far            At every slice of every copy, adds that succeed, misaligned
                       atomics, an undefined operation and size, 16-byte adds and
                       atomics to a poisoned line, in numbers that differ per
@@ -589,10 +607,14 @@ We read the specification as follows where it leaves a field open:
   because the master sends a restarted socket the ``Abort`` of the open epoch
   again after ``InitAck`` and waits for its answer (lock protocol model notes,
   Decisions). A local watchdog release ends this, because the socket is then
-  running and no longer stopped since that ``Init``.
+  running and no longer stopped since that ``Init``. A socket that has taken no
+  ``StopReq`` since its reset has no epoch of its own, so once its local
+  watchdog has released it, every ``Abort``, ``Flush`` or ``Resume`` that
+  reaches it is stale.
 * A copy reset during an epoch may take that epoch's ``Abort`` after its reset.
   How it counts that message is not fixed, so its stale and unexpected local
-  counts are printed only.
+  counts are printed only. ``status_stale_flush`` checks only how much they
+  rise after the copy's release.
 * A stuck agent that is not filled into the first entry counts as a later
   error. The specification says that one filled into a logged ``Abort`` is not
   counted, but no test checks it. The master's ``ERR_COUNT`` is printed only
@@ -661,7 +683,8 @@ bucket 0x084 to 0x094   ``RATE``, ``DEPTH``, ``LOCK``, ``QUIESCE`` ``regs_reset_
                                                                    ``status_link_down``                         of answered requests)
 ``STALE_SEQ``           ``COUNT``                                  ``status_stale_stop_ack``, every status test model (sequencer messages after the close)
 ``STALE_LOCAL``         ``COUNT``                                  ``status_stale_resume``,                     links (``Abort``, ``Flush`` and ``Resume``
-                                                                   ``status_down_abort``, every status test     of another epoch), else 0
+                                                                   ``status_stale_flush``,                      of another epoch), else 0
+                                                                   ``status_down_abort``, every status test
 ``UNEXPECTED_SEQ``      ``COUNT``                                  ``status_late_stop_ack``, every status test  links (``StopAck`` between ``Abort`` and
                                                                                                                 ``Resume``)
 ``UNEXPECTED_LOCAL``    ``COUNT``                                  ``status_late_resume``, every status test    1 for the replayed ``Resume``, else 0
@@ -682,21 +705,25 @@ Some rules cannot be reached in simulation, and we do not check them:
 * The latch of ``TENANT_QUIESCED_HI`` by a read of ``TENANT_QUIESCED_LO`` is
   seen only with a high half of zero, because a tenant would need 2\ :sup:`32`
   quiesced cycles to move it.
-* ``STALE_LOCAL`` is expected nonzero in ``status_stale_resume`` only. Each
-  link delivers in order, so a message of an epoch reaches a socket after that
-  epoch's ``StopReq`` unless a restart of the link dropped the ``StopReq``.
-  After such a restart the socket takes ``StopReq``, ``Resume`` and the
-  repeated ``Abort`` of any epoch while it stays stopped, and
-  ``status_down_abort`` shows the ``Abort`` taken and answered. A local
-  watchdog release during the drop leaves the socket running with its old
-  epoch, and the ``Resume`` that the master sends on the restored link is
-  then stale, which ``status_stale_resume`` drives. A ``Flush`` needs a
-  granted epoch, whose ``StopReq`` every socket took before the ``Grant``,
-  and a socket reset since then takes it. The second ``Resume`` after a
-  doubled ``Init`` also reaches a running socket, but the specification does
-  not say whether the first ``Resume``, taken while the socket accepts any
-  epoch, makes that epoch the socket's own. That one may count as stale or as
-  unexpected, and no test aims at it.
+* ``STALE_LOCAL`` is expected nonzero in ``status_stale_resume`` and
+  ``status_stale_flush`` only. Each link delivers in order, so a message of an
+  epoch reaches a socket after that epoch's ``StopReq`` unless a restart of the
+  link dropped the ``StopReq``. After such a restart the socket takes
+  ``StopReq``, ``Resume`` and the repeated ``Abort`` of any epoch while it
+  stays stopped, and ``status_down_abort`` shows the ``Abort`` taken and
+  answered. A local watchdog release during the drop leaves the socket running
+  with its old epoch, and the ``Resume`` that the master sends on the restored
+  link is then stale, which ``status_stale_resume`` drives. A ``Flush`` needs
+  a granted epoch, whose ``StopReq`` every socket took before the ``Grant``, so
+  only a socket reset since then can be sent the ``Flush`` of an epoch that is
+  not its own. Stopped since its reset it takes that ``Flush``, and once its
+  local watchdog has released it the ``Flush`` is stale, which
+  ``status_stale_flush`` drives.
+* The second ``Resume`` after a doubled ``Init`` also reaches a running socket,
+  but the specification does not say whether the first ``Resume``, taken while
+  the socket accepts any epoch, makes that epoch the socket's own. The second
+  one may therefore count as stale or as unexpected, and no test checks how it
+  is counted.
 
 The register tests take expected values from the generated register table of
 the register description, and the lock-path expectations from the reference

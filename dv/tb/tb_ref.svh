@@ -1607,6 +1607,93 @@ class tb_ref;
     end
   endfunction
 
+  // STOP CONTROLLER EPOCHS
+  // Messages to a socket's stop controller whose epoch is not the socket's own,
+  // from the lock messages its link delivered (the environment's log of them).
+  // Its epoch is that of the last StopReq it took, and it has none after its
+  // reset. From its link drop or its reset (down_at), or a delivered Init of
+  // the master, it takes StopReq, Resume and Abort of any epoch until a StopReq
+  // or Resume reaches it or its local watchdog releases it (released_at, -1 for
+  // none). Stopped since its reset, it takes a Flush as well. While its end is
+  // down it takes nothing until the master's InitAck or Init, and then only
+  // messages in sequence. Messages up to count_from are taken but not counted.
+  function int unsigned stale_local_count(int unsigned socket, longint down_at, bit reset,
+                                          longint released_at, longint count_from, string what);
+    int unsigned stale;
+    int current;
+    int next_seq;
+    bit any_epoch;
+    bit since_reset;
+    bit receiver_down;
+    bit dropped;
+    bit released;
+    stale = 0;
+    current = -1;
+    next_seq = -1;
+    any_epoch = 1'b0;
+    since_reset = 1'b0;
+    receiver_down = 1'b0;
+    dropped = 1'b0;
+    released = 1'b0;
+    foreach (env.rx_log[socket][i]) begin
+      link_flit_t flit;
+      lock_msg_t msg;
+      int epoch;
+      bit counted;
+      flit = env.rx_log[socket][i];
+      msg = flit.msg;
+      epoch = int'(msg.epoch);
+      counted = env.rx_log_cycle[socket][i] > count_from;
+      if (msg.src != socket_t'(master())) continue;
+      if (!dropped && env.rx_log_cycle[socket][i] > down_at) begin
+        dropped = 1'b1;
+        receiver_down = 1'b1;
+        any_epoch = 1'b1;
+        if (reset) begin
+          since_reset = 1'b1;
+          current = -1;
+        end
+      end
+      if (dropped && !released && released_at > down_at &&
+          env.rx_log_cycle[socket][i] > released_at) begin
+        released = 1'b1;
+        any_epoch = 1'b0;
+        since_reset = 1'b0;
+      end
+
+      // Link restart
+      if (msg.mtype inside {MsgInit, MsgInitAck}) begin
+        if (msg.mtype == MsgInit) any_epoch = 1'b1;
+        receiver_down = 1'b0;
+        next_seq = (int'(flit.seq) + 1) % 256;
+        continue;
+      end
+      if (receiver_down) continue;
+      if (next_seq >= 0 && int'(flit.seq) != next_seq) continue;
+      next_seq = (int'(flit.seq) + 1) % 256;
+
+      // Stop controller
+      case (msg.mtype)
+        MsgStopReq: begin
+          current = epoch;
+          any_epoch = 1'b0;
+          since_reset = 1'b0;
+        end
+        MsgResume: begin
+          if (!any_epoch && epoch != current && counted) stale++;
+          any_epoch   = 1'b0;
+          since_reset = 1'b0;
+        end
+        MsgAbort: if (!any_epoch && epoch != current && counted) stale++;
+        MsgFlush: if (!(any_epoch && since_reset) && epoch != current && counted) stale++;
+        default:  ;
+      endcase
+      $display("%s: socket %0d took %s %0d at %0d, its epoch %0d, %0d stale", what, socket,
+               msg.mtype.name(), epoch, env.rx_log_cycle[socket][i], current, stale);
+    end
+    return stale;
+  endfunction
+
   // EVENT COUNTS SEEN ON THE LINKS
   // A sender reports a replay once per round, and a receiver reports every
   // replayed message that it delivers in sequence. Init and InitAck restart a

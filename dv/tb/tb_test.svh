@@ -766,6 +766,7 @@ class tb_test;
       "status_stale_intake": tb_test_status::run(this);
       "status_down_abort": tb_test_status::run(this);
       "status_stale_resume": tb_test_status::run(this);
+      "status_stale_flush": tb_test_status::run(this);
       "status_local_watchdog": tb_test_status::run(this);
       "status_late_resume": tb_test_status::run(this);
       "status_late_stop_ack": tb_test_status::run(this);
@@ -824,7 +825,7 @@ class tb_test;
       "flush_restart": begin
         cfg.max_cycles = 80000;
       end
-      "status_stale_resume": begin
+      "status_stale_resume", "status_stale_flush": begin
         cfg.max_cycles = 120000;
       end
       "resume_credits": begin

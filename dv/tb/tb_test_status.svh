@@ -36,6 +36,7 @@ class tb_test_status;
       "status_stale_intake": test.stale_intake();
       "status_down_abort": test.down_abort();
       "status_stale_resume": test.stale_resume();
+      "status_stale_flush": test.stale_flush();
       "status_local_watchdog": test.local_watchdog(1'b0);
       "status_late_resume": test.local_watchdog(1'b1);
       "status_late_stop_ack": test.late_stop_ack();
@@ -1475,7 +1476,8 @@ class tb_test_status;
     if (!(env.model.abort_acked.exists(epoch) && env.model.abort_acked[epoch][socket]))
       env.error($sformatf("%s: socket %0d never answered Abort %0d", what, socket, epoch));
     expect_aborts();
-    expected[socket]["STALE_LOCAL"] = stale_local_count(socket, stop_at, -1, what);
+    expected[socket]["STALE_LOCAL"] =
+        env.model.stale_local_count(socket, stop_at, 1'b0, -1, -1, what);
     expected[socket]["STALE_INTAKE"] = env.model.stale_intake_count();
     expected[socket][$sformatf("LINK_DOWN_COUNT[%0d]", cfg.master)] = 1;
 
@@ -1670,7 +1672,7 @@ class tb_test_status;
     env.keep_rx[socket] = 1'b0;
     env.model.stale_allowed[socket] = 1'b0;
 
-    stale = stale_local_count(socket, stop_at, released_at, what);
+    stale = env.model.stale_local_count(socket, stop_at, 1'b0, released_at, -1, what);
     if (stale == 0)
       env.error($sformatf(
                 "%s: no message of another epoch than %0d reached the running socket %0d",
@@ -1702,78 +1704,201 @@ class tb_test_status;
                                  ), what);
   endtask
 
-  // Messages to the socket's stop controller whose epoch is not the socket's
-  // own, from the lock messages delivered to it. Its epoch is that of the last
-  // StopReq it took. From its link drop, or a delivered Init of the master, it
-  // takes StopReq, Resume and Abort of any epoch until a StopReq or Resume
-  // reaches it or its local watchdog releases it (released_at, -1 for none).
-  // While its end is down it takes nothing until the master's InitAck or Init,
-  // and then only messages in sequence.
-  function int unsigned stale_local_count(int unsigned socket, longint down_at, longint released_at,
-                                          string what);
+  // A lock of the master's own cluster commits with order debt while another
+  // socket restarts, so the abort for that restart ends in a flush. Once the
+  // socket's AbortAck has reached the master, its link is cut both ways, and
+  // the master resumes at the flush watchdog without the socket's FlushAck.
+  // The socket has taken no StopReq since its reset, so its local watchdog
+  // releases it with no epoch of its own, and the Flush and Resume replayed to
+  // it once the link is back are stale. How a copy stopped since its reset
+  // counts the Abort is not fixed, so only the increase of STALE_LOCAL from the
+  // release on is checked.
+  task stale_flush();
+    localparam int unsigned ReleaseSlack = 64;
+    localparam int unsigned LinkTimeout = 4096;
+    string what;
+    int unsigned socket;
+    int unsigned waited;
+    int unsigned limit;
     int unsigned stale;
-    int current;
-    int next_seq;
-    bit any_epoch;
-    bit receiver_down;
-    bit dropped;
-    bit released;
-    stale = 0;
-    current = -1;
-    next_seq = -1;
-    any_epoch = 1'b0;
-    receiver_down = 1'b0;
-    dropped = 1'b0;
-    released = 1'b0;
-    foreach (env.rx_log[socket][i]) begin
-      link_flit_t flit;
-      lock_msg_t msg;
-      int epoch;
-      flit  = env.rx_log[socket][i];
-      msg   = flit.msg;
-      epoch = int'(msg.epoch);
-      if (msg.src != socket_t'(cfg.master)) continue;
-      if (!dropped && env.rx_log_cycle[socket][i] > down_at) begin
-        dropped = 1'b1;
-        receiver_down = 1'b1;
-        any_epoch = 1'b1;
-      end
-      if (dropped && !released && released_at > down_at &&
-          env.rx_log_cycle[socket][i] > released_at) begin
-        released  = 1'b1;
-        any_epoch = 1'b0;
-      end
+    int epoch;
+    bit flush_taken;
+    longint down_at;
+    longint cut_at;
+    longint released_at;
+    logic [31:0] stale_before;
+    logic [31:0] stale_after;
+    logic [31:0] unexpected_before;
+    logic [31:0] unexpected_after;
+    tb_device device;
+    tb_cluster holder;
+    tb_lock lock;
+    logic [1:0] irq_status[MaxSockets];
+    logic [1:0] irq_mask[MaxSockets];
+    what = "Flush after a release since reset";
+    socket = base.non_master(0);
+    device = env.devices[cfg.master][0];
+    holder = env.clusters[cfg.master][9];
+    cfg.device_latency_min = 60;
+    cfg.device_latency_max = 80;
+    prepare();
 
-      // Link restart
-      if (msg.mtype inside {MsgInit, MsgInitAck}) begin
-        if (msg.mtype == MsgInit) any_epoch = 1'b1;
-        receiver_down = 1'b0;
-        next_seq = (int'(flit.seq) + 1) % 256;
-        continue;
-      end
-      if (receiver_down) continue;
-      if (next_seq >= 0 && int'(flit.seq) != next_seq) continue;
-      next_seq = (int'(flit.seq) + 1) % 256;
+    // Fifteen replays of 4,096 cycles keep the master's end up through the cut.
+    write_reg(cfg.master, "TIMER_LINK", LinkTimeout);
+    write_reg(cfg.master, "LINK_DOWN_REPLAYS", 15);
+    base.recovery.expect_lock_ok(env.clusters[socket][2], tb_mem_addr(RegionUncached, socket, 48, 0
+                                 ), {what, ", first lock"});
 
-      // Stop controller
-      case (msg.mtype)
-        MsgStopReq: begin
-          current   = epoch;
-          any_epoch = 1'b0;
-        end
-        MsgResume: begin
-          if (!any_epoch && epoch != current) stale++;
-          any_epoch = 1'b0;
-        end
-        MsgAbort: if (!any_epoch && epoch != current) stale++;
-        MsgFlush: if (epoch != current) stale++;
-        default:  ;
-      endcase
-      $display("%s: socket %0d took %s %0d at %0d, its epoch %0d, %0d stale", what, socket,
-               msg.mtype.name(), epoch, env.rx_log_cycle[socket][i], current, stale);
+    // Order debt, and the restart before Unlock
+    holder.push_locked(base.locked(
+                       tb_mmio_addr(device.socket, 0, 1, 8), AttrMmio, AmoAdd, Size8, 128'h61, '0));
+    while (env.model.holder == null && !env.finished) env.wait_cycles(1);
+    lock = env.model.holder;
+    while (env.model.rmw_open[cfg.master] == 0 && !env.finished) env.wait_cycles(1);
+    for (int i = 0; i < 4; i++)
+      device.new_dma_write(tb_mem_addr(RegionCacheable, device.socket, DmaLineBase + i, 0), '1,
+                           device.random_line());
+    while (lock != null && !lock.write_issued && !env.finished) env.wait_cycles(1);
+    epoch = lock.epoch;
+    env.reset_socket(socket, 8);
+    down_at = env.cycle - 1;
+    env.rx_log[socket].delete();
+    env.rx_log_cycle[socket].delete();
+    env.keep_rx[socket] = 1'b1;
+    irq_enable[socket]  = 2'b00;
+
+    // The socket's own end stays up through the cut as well.
+    write_reg(socket, "TIMER_LINK", LinkTimeout);
+    write_reg(socket, "LINK_DOWN_REPLAYS", 15);
+    waited = 0;
+    while (!(env.model.abort_acked.exists(
+        epoch
+    ) && env.model.abort_acked[epoch][socket]) && waited < 20000 && !env.finished) begin
+      env.wait_cycles(1);
+      waited++;
     end
-    return stale;
-  endfunction
+    if (!(env.model.abort_acked.exists(epoch) && env.model.abort_acked[epoch][socket])) begin
+      env.error($sformatf(
+                "%s: socket %0d never answered Abort %0d after its restart", what, socket, epoch));
+      return;
+    end
+    cfg.link_cut[socket][cfg.master] = 1'b1;
+    cfg.link_cut[cfg.master][socket] = 1'b1;
+    cut_at = env.cycle;
+
+    // The Flush after the abort is lost, and the flush watchdog ends the epoch.
+    base.wait_locks(holder, 1, 30000);
+    if (holder.last_lock_rsp.status != RspOk)
+      env.error($sformatf(
+                "%s: the committed lock was answered %s", what, holder.last_lock_rsp.status.name()
+                ));
+    base.recovery.wait_resume(epoch);
+    if (!env.model.resume_time.exists(epoch)) begin
+      env.error($sformatf("%s: epoch %0d did not end in Resume during the cut", what, epoch));
+      return;
+    end
+    if (!(env.model.flush_sent.exists(
+            epoch
+        ) && env.model.flush_sent[epoch][socket] &&
+            env.model.flush_cycle[epoch][socket] > cut_at)) begin
+      env.error($sformatf("%s: no Flush %0d left for socket %0d during the cut", what, epoch, socket
+                ));
+      return;
+    end
+
+    // Released by the local watchdog, with its own limit since the reset
+    limit = reg_reset("TIMER_LOCAL");
+    while (env.vif[socket].hs_stop != '0 && env.cycle < down_at + 2 * limit && !env.finished)
+      env.wait_cycles(1);
+    released_at = env.cycle;
+    $display(
+        "%s: socket %0d reset until %0d, cut at %0d, released at %0d, epoch %0d resumed at %0d",
+        what, socket, down_at, cut_at, released_at, epoch, env.model.resume_time[epoch]);
+    if (env.vif[socket].hs_stop != '0) begin
+      env.error($sformatf("%s: socket %0d was never released", what, socket));
+      return;
+    end
+    if (released_at + StopSlack < down_at + limit || released_at > down_at + limit + ReleaseSlack)
+      env.error($sformatf(
+                "%s: socket %0d released %0d cycles after its reset, limit %0d",
+                what,
+                socket,
+                released_at - down_at,
+                limit
+                ));
+
+    // The link is restored, and the master's next replay round reaches the socket.
+    env.wait_cycles(50);
+    read_reg(socket, "STALE_LOCAL", stale_before);
+    read_reg(socket, "UNEXPECTED_LOCAL", unexpected_before);
+    cfg.link_cut[socket][cfg.master] = 1'b0;
+    cfg.link_cut[cfg.master][socket] = 1'b0;
+    waited = 0;
+    while (!(env.model.resume_delivered.exists(
+        epoch
+    ) && env.model.resume_delivered[epoch][socket]) && waited < 3 * LinkTimeout &&
+        !env.finished) begin
+      env.wait_cycles(8);
+      waited += 8;
+    end
+    if (!(env.model.resume_delivered.exists(
+            epoch
+        ) && env.model.resume_delivered[epoch][socket])) begin
+      env.error($sformatf(
+                "%s: the replayed Resume %0d never reached socket %0d", what, epoch, socket));
+      return;
+    end
+    env.wait_cycles(200);
+    env.keep_rx[socket] = 1'b0;
+
+    flush_taken = 1'b0;
+    foreach (env.rx_log[socket][i])
+      if (env.rx_log_cycle[socket][i] > released_at && env.rx_log[socket][i].msg.mtype == MsgFlush &&
+        int'(env.rx_log[socket][i].msg.epoch) == epoch)
+        flush_taken = 1'b1;
+    if (!flush_taken)
+      env.error($sformatf(
+                "%s: no Flush %0d reached socket %0d after its release", what, epoch, socket));
+    stale = env.model.stale_local_count(socket, down_at, 1'b1, released_at, released_at, what);
+    read_reg(socket, "STALE_LOCAL", stale_after);
+    read_reg(socket, "UNEXPECTED_LOCAL", unexpected_after);
+    $display("%s: STALE_LOCAL of socket %0d went from %0d to %0d, %0d stale messages expected",
+             what, socket, stale_before, stale_after, stale);
+    if (stale_after - stale_before != 32'(stale))
+      env.error($sformatf(
+                "%s: STALE_LOCAL of socket %0d rose by %0d after its release, expected %0d",
+                what,
+                socket,
+                stale_after - stale_before,
+                stale
+                ));
+    if (unexpected_after != unexpected_before)
+      env.error($sformatf(
+                "%s: UNEXPECTED_LOCAL of socket %0d rose by %0d after its release, expected 0",
+                what,
+                socket,
+                unexpected_after - unexpected_before
+                ));
+
+    // The restarted copy's stale and unexpected totals include the Abort.
+    expect_aborts();
+    ignored[socket]["STALE_LOCAL"] = 1'b1;
+    ignored[socket]["UNEXPECTED_LOCAL"] = 1'b1;
+    for (int s = 0; s < cfg.num_sockets; s++) begin
+      irq_mask[s]   = 2'b11;
+      irq_status[s] = 2'b01;
+      if (s == socket)
+        check_log(s, CausePeerRestart, DontCare, DontCare, DontCare, DontCare, DontCare, DontCare, {
+                  what, ", reset copy"});
+      else if (s == cfg.master)
+        check_log(s, CausePeerRestart, epoch, holder_of(epoch), DontCare, DontCare, 0, DontCare,
+                  what);
+      else check_log(s, CausePeerRestart, epoch, holder_of(epoch), NoAgent, DontCare, 0, 0, what);
+    end
+    check_all(what, irq_status, irq_mask);
+    base.recovery.expect_lock_ok(env.clusters[socket][6], tb_mem_addr(RegionUncached, socket, 49, 0
+                                 ), what);
+  endtask
 
   function fab_req_t stale_lock(int unsigned socket, int unsigned cluster, int unsigned tenant);
     fab_req_t req;

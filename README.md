@@ -245,8 +245,15 @@ Targets missed or not yet measured:
   passes since its fix, but no third round was run on the release RTL to show a
   round without a new failure.
 
-Failing tests: `dv/tests/cases/known_failures.txt` is empty, and no test of
-`make test` is listed as a known failure.
+Failing tests, listed in `dv/tests/cases/known_failures.txt`:
+
+- `status_stale_flush` at two sockets (`make test`) and at four (`make long`).
+  A socket reset during an epoch with order debt answers the repeated `Abort`,
+  its link to the master is then cut, and its local watchdog releases it
+  before the master's replayed `Flush` and `Resume` reach it. The stop
+  controller's checker (`a_local_legal`) fires on that `Flush` as a message
+  that the stop state never sees, although the specification allows it. With
+  the checker's stop ignored, `STALE_LOCAL` rises by 2 as the model expects.
 
 Weaknesses found by probes and reasoning:
 
@@ -270,12 +277,14 @@ Weaknesses found by probes and reasoning:
   entry is still busy stays offered. If the link is back when the intake takes
   it, it is served, not aborted. The specification allows this, and no test
   covers it.
-- `STALE_LOCAL` is moved only by `status_stale_resume`, a `Resume` of another
-  epoch reaching a socket that its local watchdog released during a link drop.
-  A stale `Flush` and the second `Resume` after a doubled `Init` are not aimed
-  at; the specification does not say whether the first of those `Resume`s makes
-  its epoch the socket's own. A `Resume` of the socket's own epoch that reaches
-  it after its local watchdog release counts in `UNEXPECTED_LOCAL`.
+- `STALE_LOCAL` is moved by two tests. In `status_stale_resume` a `Resume` of
+  another epoch reaches a socket that its local watchdog released during a link
+  drop. In `status_stale_flush` a `Flush` and a `Resume` reach a socket that
+  was reset during the epoch and released by its local watchdog before its cut
+  link came back. The second `Resume` after a doubled `Init` is not tested,
+  because the specification does not say whether the first of those `Resume`s
+  makes its epoch the socket's own. A `Resume` of the socket's own epoch that
+  reaches it after its local watchdog release counts in `UNEXPECTED_LOCAL`.
 - The reference model excuses a missing `AbortAck` only from a peer restarted
   during the abort, or from a peer whose link to the master a test cut. The
   second excuse holds only once the abort-ack limit in use has passed, and
