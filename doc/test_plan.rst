@@ -918,6 +918,9 @@ link.lost.*, link.duplicated.*     The single-message fault of ``link_fault``,
                                    ``fault_flush_abort`` or ``deny_fault`` hit that message
                                    type. Cut links and dropped acknowledgements are not counted.
 restart.master, restart.non_master A copy is reset alone after the start.
+restart.faulted_without_lockreq    A locked request is answered ``RspFaultAbort`` after the
+                                   master's ``Init`` reached its socket while no ``LockReq`` of
+                                   it had left on the link.
 far.<op>.<bytes>                   An engine answers a far atomic ``RspOk``.
 far.cas8.*, far.cas16.*            A compare-and-swap answered ``RspOk`` whose old value equals
                                    (hit) or differs from (miss) the compare value.
@@ -932,26 +935,35 @@ of a chain that leave the line unchanged do not show in its write-back.
 ``Init`` and ``InitAck`` faults have no system bin. The messenger unit tests
 drop and repeat them.
 
-Three directed tests were added for bins that no other test reached:
+Four directed tests were added for bins that no other test reached:
 
-============= =================================================================
-test          what it shows
-============= =================================================================
-throttle      A tenant's quiesce bucket (throttle, rate 1,024, depth 4) is
-              driven below zero by one tenure. Its next request waits while a
-              younger request of a tenant with no budget is granted, and is
-              granted once the bucket refills.
-deny_fault    A tenant in deny mode with an empty lock bucket and no refill
-              is denied three times while the first ``Deny`` to the
-              requester's socket is lost (``+fault_dup``: repeated). Every
-              request gets ``RspFaultDeny``, nothing aborts, and a lock of
-              another tenant then succeeds.
-stop_snoop    A peer cluster owns a dirty line homed on the master's socket
-              and a master cluster reads it. Once the snoop has left, another
-              master cluster asks for a lock, so ``StopReq`` leaves with the
-              snoop alone in flight. At least one of three rounds must reach
-              that, and the lock and the read must complete.
-============= =================================================================
+============== =================================================================
+test           what it shows
+============== =================================================================
+throttle       A tenant's quiesce bucket (throttle, rate 1,024, depth 4) is
+               driven below zero by one tenure. Its next request waits while a
+               younger request of a tenant with no budget is granted, and is
+               granted once the bucket refills.
+deny_fault     A tenant in deny mode with an empty lock bucket and no refill
+               is denied three times while the first ``Deny`` to the
+               requester's socket is lost (``+fault_dup``: repeated). Every
+               request gets ``RspFaultDeny``, nothing aborts, and a lock of
+               another tenant then succeeds.
+stop_snoop     A peer cluster owns a dirty line homed on the master's socket
+               and a master cluster reads it. Once the snoop has left, another
+               master cluster asks for a lock, so ``StopReq`` leaves with the
+               snoop alone in flight. At least one of three rounds must reach
+               that, and the lock and the read must complete.
+restart_unsent The master's acknowledgements to one socket are dropped while 14
+               of its clusters ask for locks of a tenant that the master
+               throttles with an empty bucket and no refill. The socket's window
+               fills with 8 ``LockReq`` messages and the next ones wait in its
+               messenger's transmit queue, and then the master is reset. Its
+               ``Init`` empties that queue, so at least one request must be
+               answered ``RspFaultAbort`` with no ``LockReq`` of its own on the
+               link, and the reference model holds every request to the
+               specification's answer.
+============== =================================================================
 
 Every bin was hit in the run below, and ``make coverage`` printed this table
 (``--rst``). The 4-socket lines ran through ``dv/run_tests.sh``. The 2-socket
@@ -962,7 +974,12 @@ finished, so ``make coverage`` failed on those three logs. ``far_ops`` at 4 sock
 failed in this run on a padded bin name, which has since been fixed, and its
 hits are not counted. The compare-and-swap hits come from ``far_ops`` at 2
 sockets. Hits are summed over seeds and socket counts, and at most six tests
-are named per bin.
+are named per bin. The bin ``restart.faulted_without_lockreq`` and the test
+``restart_unsent`` were added after this run, so the table leaves them out.
+``restart_unsent`` hits the bin 4 times at two and at four sockets. None of
+the link-fault, link-down and reset lines of the three lists hits it, the
+master restarts of ``reset_master``, ``reset_holder`` and
+``reset_mmio_master`` included.
 
 ================================= ======== ============================================================
 bin                                   hits tests

@@ -164,6 +164,7 @@ class tb_fcov;
     end
     declare("restart.master");
     declare("restart.non_master");
+    declare("restart.faulted_without_lockreq");
 
     foreach (ops[i])
     for (int size = 0; size < 4; size++)
@@ -256,6 +257,10 @@ class tb_fcov;
     lock  = env.model.active.exists(index) ? env.model.active[index] : null;
     if (rsp.status == RspFaultDeny) hit("bucket.deny");
     if (rsp.status == RspFaultPoison && lock != null && lock.poison_seen) hit("lock.poisoned_read");
+    // No LockReq had left on the link when the master's Init came in.
+    if (rsp.status == RspFaultAbort && lock != null && lock.init_crossed && !lock.lockreq_sent &&
+        !lock.granted)
+      hit("restart.faulted_without_lockreq");
     if (!lock_req.exists(index)) return;
 
     // The policy counts only where the outcome shows it acted.

@@ -1,6 +1,7 @@
 // Directed tests of corners that the other tests reach only by chance: a
 // throttled tenant passed over at the grant, a Deny lost or repeated on its
-// link, a snoop alone in flight at StopReq, and the undefined attribute code
+// link, a snoop alone in flight at StopReq, the undefined attribute code, and
+// LockReqs still queued in the messenger when the master's Init comes in
 class tb_test_corner;
   localparam int unsigned ThrottledTenant = 30;
   localparam int unsigned FreeTenant = 31;
@@ -21,7 +22,7 @@ class tb_test_corner;
 
   function void configure();
     case (cfg.test_name)
-      "throttle", "deny_fault", "lock_bad_attr": cfg.max_cycles = 60000;
+      "throttle", "deny_fault", "lock_bad_attr", "restart_unsent": cfg.max_cycles = 60000;
       "stop_snoop": begin
         cfg.max_cycles = 60000;
         cfg.scrub_permille = 0;
@@ -227,6 +228,49 @@ class tb_test_corner;
                 requester.last_lock_rsp.status.name(),
                 status.name()
                 ));
+  endtask
+
+  // LOCKREQ QUEUED AT THE MASTER'S RESTART
+  // The master's acknowledgements to one socket are dropped, so that socket's
+  // window fills with LockReqs of a throttled tenant that the master never
+  // grants, and the LockReqs after them wait in the messenger's transmit queue.
+  // The master is then reset. Its Init empties that queue, so some requests are
+  // faulted although no LockReq of theirs reached the link, and the reference
+  // model holds every request to the specification's answer.
+  task restart_unsent();
+    localparam int unsigned Requests = 14;
+    int unsigned socket;
+    int unsigned on_link;
+    int unsigned faulted;
+    socket = base.non_master(0);
+    env.model.check_age_all_tenants = 1'b0;
+    env.model.check_grant_bound = 1'b0;
+    env.wait_cycles(1200);
+    base.regs.set_buckets(ThrottledTenant, 0, 0, 0, 0, 1, 0);
+    env.wait_cycles(10);
+    cfg.ack_drop_source = cfg.master;
+    cfg.ack_drop_destination = socket;
+    cfg.ack_drop = 1'b1;
+    for (int c = 0; c < Requests; c++)
+      env.clusters[socket][c].push_locked(uncached_lock(socket, c, ThrottledTenant));
+
+    // The socket's end replays its window every link timeout and goes down at
+    // its eighth replay, so the reset comes well before that.
+    env.wait_cycles(300);
+    on_link = 0;
+    foreach (env.model.active[index])
+      if (env.model.active[index].socket == socket && env.model.active[index].lockreq_sent)
+        on_link++;
+    $display("restart_unsent: %0d of %0d LockReqs on the link before the master's reset", on_link,
+             Requests);
+    cfg.ack_drop = 1'b0;
+    env.reset_socket(cfg.master, 8);
+    for (int c = 0; c < Requests; c++) base.wait_locks(env.clusters[socket][c], 1, 30000);
+    faulted = env.fcov.hits["restart.faulted_without_lockreq"];
+    $display("restart_unsent: %0d requests faulted with no LockReq on the link", faulted);
+    if (faulted == 0)
+      env.error(
+          "no request whose LockReq had not reached the link was faulted across the master's Init");
   endtask
 
   // The undefined code in attr of every class and in attr_hi of a page split is

@@ -238,6 +238,12 @@ Targets missed or not yet measured:
   register file's eight macros of 32-bit tallies use half of theirs, so at
   least 40% of the 30 macros' bits are unused. The platform's other shapes
   are 32 x 46 and 128 x 64, and pairs of 32 x 46 macros were not tried.
+- The test counts, coverage figures and CI times above predate the system
+  lines `status_stale_flush` and `restart_unsent` and the functional coverage
+  bin `restart.faulted_without_lockreq` (a request answered `RspFaultAbort`
+  across the master's `Init` with no `LockReq` of its own on the link), so
+  `make ci` and `make coverage` have not been run with them. Of the
+  lines run, only `restart_unsent` hits that bin (4 times at two sockets).
 - `make pnr` stops detailed routing after 16 iterations, and a unit whose last
   violations take longer ends with them in its DRC column.
 - Both `make seeds` rounds found new failures (one and four lines), so the
@@ -299,9 +305,7 @@ Weaknesses found by probes and reasoning:
   cycles per tenure, not exactly.
 - The reference model does not check a peer's ports at a `StopAck` that leaves
   after its `Resume` reached the socket, also when the next `StopReq` has
-  reached the socket since. Such `StopAck`s are counted and printed. Nothing
-  counts how often a request with no `LockReq` sent is faulted
-  across the master's `Init`, so whether a test reaches that branch is not shown.
+  reached the socket since. Such `StopAck`s are counted and printed.
 - `posted_behind_np 4 10` does not reach its own corner, because the posted
   writes have completed when the stop reaches the device's socket. The
   functional coverage bin of that corner is hit by `traffic_quiesce` and the
