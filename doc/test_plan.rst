@@ -871,7 +871,10 @@ rather than covergroups because Verilator 5.052 returns zero from
 in the last test run, lists each bin with its hits and the tests that hit it,
 and fails on a bin that no passing test hit. Hits in a failing test are shown
 but not counted. A log that is missing or unreadable, or that holds no table or
-a table that differs from the others, also fails. A bin that only ``make long``
+a table that differs from the others, also fails. The one exception is a line
+listed in ``dv/tests/cases/known_failures.txt`` whose result is a failure and
+whose log has no table, because a checker stopped it first. It is reported as
+such and adds no hits. A bin that only ``make long``
 can reach is to be named in ``dv/tests/cases/fcov_long.txt`` with its reason and
 is then reported from the logs of ``make long``, marked as such, and listed as
 not measured when those logs are absent. No bin needs this at present.

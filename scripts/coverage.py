@@ -146,7 +146,16 @@ def read_table(log):
     return table, passed, None
 
 
-def collect(labels, folder):
+def failed_known(label, folder, known):
+    """A listed known failure whose result file says it failed."""
+    try:
+        verdict = open(os.path.join(folder, f"{label}.result")).read()
+    except OSError:
+        return False
+    return label in known and verdict.startswith("FAIL ")
+
+
+def collect(labels, folder, known=frozenset()):
     """Sums the bins of the passing tests and names the tests that hit each bin."""
     hits = defaultdict(int)
     tests = defaultdict(set)
@@ -155,6 +164,10 @@ def collect(labels, folder):
     problems = []
     for label in labels:
         table, passed, error = read_table(os.path.join(folder, f"{label}.log"))
+        # A known failure that a checker stopped before the end prints no table.
+        if error == "no bin table" and failed_known(label, folder, known):
+            print(f"fcov: {label} is a known failure and printed no bin table")
+            continue
         if error:
             problems.append(f"{label}: {error}")
             continue
@@ -208,7 +221,7 @@ def write_rst(path, rows):
 def functional_coverage(args, known):
     """Returns (passed, failed, bins left to make long)."""
     labels = list_labels(args.list)
-    bins, hits, tests, failing_hits, problems = collect(labels, args.logs)
+    bins, hits, tests, failing_hits, problems = collect(labels, args.logs, known)
     failed = 0
     for problem in problems:
         print(f"FAIL fcov {problem}")
@@ -222,7 +235,7 @@ def functional_coverage(args, known):
     long_run = False
     if long_bins and os.path.isdir(args.long_logs):
         long_labels = list_labels(args.long_list)
-        long_table = collect(long_labels, args.long_logs)
+        long_table = collect(long_labels, args.long_logs, known)
         long_run = not long_table[4]
         if long_run:
             long_hits, long_tests = long_table[1], long_table[2]

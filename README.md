@@ -84,7 +84,7 @@ The test command is `make ci` (CI runs it through `.ci/run`). It runs:
 | `make lint` | Verilator `-Wall` and slang on the default build and the builds with far atomics and regulator left out, a check that the files generated from the register description are up to date, and `verible-verilog-format --verify` with Verible's defaults on every SystemVerilog file in `rtl/`, `dv/`, `formal/` and `syn/`. Waivers are in `rtl/lint.vlt`, each with its reason. |
 | `make elab` | Yosys reads each build with `read_slang` and fails on a latch, a combinational loop, a multiply driven net or an undriven net. |
 | `make test` | Unit tests, and the system tests of `dv/tests/cases/system.list` on fixed seeds. Every rule runs at the socket count that needs it, mostly two; the four-socket lines cover latency, link and flush faults, resets, register access and the cases that need more than one peer. A build without far atomics and one without the regulator run their own lines at two sockets. Prints `N passed, N failed`. A test named in `dv/tests/cases/known_failures.txt` that fails is reported as a known failure and does not count as failed. In CI the two-socket testbench is built with RTL coverage. |
-| `make coverage` | Merges the RTL coverage of the last test run and reports line and branch coverage against 90%, and sums the functional coverage bins that every system test prints (`FCOV` lines, `dv/tb/tb_fcov.svh`). It fails on a bin that no passing test hit, or on a log without its bin table. |
+| `make coverage` | Merges the RTL coverage of the last test run and reports line and branch coverage against 90%, and sums the functional coverage bins that every system test prints (`FCOV` lines, `dv/tb/tb_fcov.svh`). It fails on a bin that no passing test hit, or on a log without its bin table other than that of a listed known failure that failed. |
 | `make formal` | The SymbiYosys proofs of the arbiter's grant bound and single holder. |
 | `make mutants` | `scripts/mutant_switch.py` writes one copy of the RTL in which every row of the drawn mutant table (`dv/mutants/mutants.tsv`) and of the planted-fault table (`dv/mutants/planted.tsv`), both deliberate test bugs, sits behind its own plusarg (`+mutant=M14`) and keeps its old text without one. The copy is built once as the two-socket system testbench and once per unit testbench, and each build must pass its rows' tests with no plusarg before any row counts. A row whose line no longer matches fails as line gone. A mutant is killed only by a failing check or the cycle watchdog, never by a build error or a wall-clock time-out. Waived rows are listed and not run. |
 
