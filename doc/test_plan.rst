@@ -554,6 +554,24 @@ status_stale_resume   As ``status_down_abort``, with the master's stop limit at
                       the count under the reading below (1 here),
                       ``UNEXPECTED_LOCAL`` must read zero, and a count of zero
                       fails the test.
+status_stale_flush    A lock of the master's own cluster commits with order
+                      debt while another socket is reset, as in
+                      ``flush_restart``. The master's link timeout is 4,096
+                      cycles with 15 replays before its end goes down, and so
+                      is the reset socket's from its reset on. Once the socket's
+                      ``AbortAck`` has reached the master, its link to the
+                      master is cut both ways, so the ``Flush`` after the abort
+                      is lost and the epoch ends in ``Resume`` at the flush
+                      watchdog. The socket's local watchdog releases it within
+                      64 cycles after the 32,768 cycles of its own limit from
+                      its reset. When the cut ends, the master's replays bring
+                      that ``Flush`` and ``Resume`` to the running socket, which
+                      has taken no ``StopReq`` since its reset. From the release
+                      on, ``STALE_LOCAL`` must rise by the count under the
+                      reading below (2 here) and ``UNEXPECTED_LOCAL`` must not
+                      move. At two and four sockets the stop controller's
+                      checker (``a_local_legal``) fires on that delivery, and
+                      both lines are known failures.
 status_far            At every slice of every copy, adds that succeed, misaligned
                       atomics, an undefined operation and size, 16-byte adds and
                       atomics to a poisoned line, in numbers that differ per
@@ -589,10 +607,14 @@ We read the specification as follows where it leaves a field open:
   because the master sends a restarted socket the ``Abort`` of the open epoch
   again after ``InitAck`` and waits for its answer (lock protocol model notes,
   Decisions). A local watchdog release ends this, because the socket is then
-  running and no longer stopped since that ``Init``.
+  running and no longer stopped since that ``Init``. A socket that has taken no
+  ``StopReq`` since its reset has no epoch of its own, so once its local
+  watchdog has released it, every ``Abort``, ``Flush`` or ``Resume`` that
+  reaches it is stale.
 * A copy reset during an epoch may take that epoch's ``Abort`` after its reset.
   How it counts that message is not fixed, so its stale and unexpected local
-  counts are printed only.
+  counts are printed only. ``status_stale_flush`` checks only how much they
+  rise after the copy's release.
 * A stuck agent that is not filled into the first entry counts as a later
   error. The specification says that one filled into a logged ``Abort`` is not
   counted, but no test checks it. The master's ``ERR_COUNT`` is printed only
@@ -661,7 +683,8 @@ bucket 0x084 to 0x094   ``RATE``, ``DEPTH``, ``LOCK``, ``QUIESCE`` ``regs_reset_
                                                                    ``status_link_down``                         of answered requests)
 ``STALE_SEQ``           ``COUNT``                                  ``status_stale_stop_ack``, every status test model (sequencer messages after the close)
 ``STALE_LOCAL``         ``COUNT``                                  ``status_stale_resume``,                     links (``Abort``, ``Flush`` and ``Resume``
-                                                                   ``status_down_abort``, every status test     of another epoch), else 0
+                                                                   ``status_stale_flush``,                      of another epoch), else 0
+                                                                   ``status_down_abort``, every status test
 ``UNEXPECTED_SEQ``      ``COUNT``                                  ``status_late_stop_ack``, every status test  links (``StopAck`` between ``Abort`` and
                                                                                                                 ``Resume``)
 ``UNEXPECTED_LOCAL``    ``COUNT``                                  ``status_late_resume``, every status test    1 for the replayed ``Resume``, else 0
@@ -682,21 +705,25 @@ Some rules cannot be reached in simulation, and we do not check them:
 * The latch of ``TENANT_QUIESCED_HI`` by a read of ``TENANT_QUIESCED_LO`` is
   seen only with a high half of zero, because a tenant would need 2\ :sup:`32`
   quiesced cycles to move it.
-* ``STALE_LOCAL`` is expected nonzero in ``status_stale_resume`` only. Each
-  link delivers in order, so a message of an epoch reaches a socket after that
-  epoch's ``StopReq`` unless a restart of the link dropped the ``StopReq``.
-  After such a restart the socket takes ``StopReq``, ``Resume`` and the
-  repeated ``Abort`` of any epoch while it stays stopped, and
-  ``status_down_abort`` shows the ``Abort`` taken and answered. A local
-  watchdog release during the drop leaves the socket running with its old
-  epoch, and the ``Resume`` that the master sends on the restored link is
-  then stale, which ``status_stale_resume`` drives. A ``Flush`` needs a
-  granted epoch, whose ``StopReq`` every socket took before the ``Grant``,
-  and a socket reset since then takes it. The second ``Resume`` after a
-  doubled ``Init`` also reaches a running socket, but the specification does
-  not say whether the first ``Resume``, taken while the socket accepts any
-  epoch, makes that epoch the socket's own. That one may count as stale or as
-  unexpected, and no test aims at it.
+* ``STALE_LOCAL`` is expected nonzero in ``status_stale_resume`` and
+  ``status_stale_flush`` only. Each link delivers in order, so a message of an
+  epoch reaches a socket after that epoch's ``StopReq`` unless a restart of the
+  link dropped the ``StopReq``. After such a restart the socket takes
+  ``StopReq``, ``Resume`` and the repeated ``Abort`` of any epoch while it
+  stays stopped, and ``status_down_abort`` shows the ``Abort`` taken and
+  answered. A local watchdog release during the drop leaves the socket running
+  with its old epoch, and the ``Resume`` that the master sends on the restored
+  link is then stale, which ``status_stale_resume`` drives. A ``Flush`` needs
+  a granted epoch, whose ``StopReq`` every socket took before the ``Grant``, so
+  only a socket reset since then can be sent the ``Flush`` of an epoch that is
+  not its own. Stopped since its reset it takes that ``Flush``, and once its
+  local watchdog has released it the ``Flush`` is stale, which
+  ``status_stale_flush`` drives.
+* The second ``Resume`` after a doubled ``Init`` also reaches a running socket,
+  but the specification does not say whether the first ``Resume``, taken while
+  the socket accepts any epoch, makes that epoch the socket's own. The second
+  one may therefore count as stale or as unexpected, and no test checks how it
+  is counted.
 
 The register tests take expected values from the generated register table of
 the register description, and the lock-path expectations from the reference
@@ -785,6 +812,23 @@ specification's Abort section:
   root port took ahead of its last completion with debt has completed. This is
   not checked after the flush watchdog, after an abort with an ``AbortAck``
   missing, or for a socket restarted during the epoch.
+* After an abort, ``Resume`` leaves before a peer's ``AbortAck`` only if that
+  peer restarted during the abort, or if the abort-ack limit in use has passed
+  and a cut of that peer's link to the master kept the answer back. The limit
+  is the larger of ``abort_ack_timeout`` and six access timeouts plus
+  ``link_timeout`` of the master, which the model follows from the APB writes
+  and takes as latched at ``StopReq``. It is counted from the first ``Abort``
+  on a link, with 8 cycles of slack. A cut keeps the answer back if it began
+  before the answer could have returned on a working link (two link latencies
+  and 128 cycles after the ``Abort``) and either lasts until the ``Resume`` or
+  ended less than both ends' link timeouts, two link latencies and 128 cycles
+  before it. After a cut the master replays the ``Abort`` within its link
+  timeout and the peer replays an ``AbortAck`` lost in the cut within its own,
+  so an answer that has not come by then is lost. The 128 cycles assume that a
+  peer's executor settles at once, as every model in this testbench does. Of
+  the link-fault, link-down and reset lines, only ``status_stale_resume``
+  reaches this excuse. On a copy of the testbench that ignores the cut, or that
+  adds 100,000 cycles to the limit, that test fails on the matching rule.
 
 An MMIO access of the executor (read, write or confirming read) with no
 completion within the access timeout (1,024 cycles after reset) must end in
@@ -827,7 +871,10 @@ rather than covergroups because Verilator 5.052 returns zero from
 in the last test run, lists each bin with its hits and the tests that hit it,
 and fails on a bin that no passing test hit. Hits in a failing test are shown
 but not counted. A log that is missing or unreadable, or that holds no table or
-a table that differs from the others, also fails. A bin that only ``make long``
+a table that differs from the others, also fails. The one exception is a line
+listed in ``dv/tests/cases/known_failures.txt`` whose result is a failure and
+whose log has no table, because a checker stopped it first. It is reported as
+such and adds no hits. A bin that only ``make long``
 can reach is to be named in ``dv/tests/cases/fcov_long.txt`` with its reason and
 is then reported from the logs of ``make long``, marked as such, and listed as
 not measured when those logs are absent. No bin needs this at present.
@@ -874,6 +921,9 @@ link.lost.*, link.duplicated.*     The single-message fault of ``link_fault``,
                                    ``fault_flush_abort`` or ``deny_fault`` hit that message
                                    type. Cut links and dropped acknowledgements are not counted.
 restart.master, restart.non_master A copy is reset alone after the start.
+restart.faulted_without_lockreq    A locked request is answered ``RspFaultAbort`` after the
+                                   master's ``Init`` reached its socket while no ``LockReq`` of
+                                   it had left on the link.
 far.<op>.<bytes>                   An engine answers a far atomic ``RspOk``.
 far.cas8.*, far.cas16.*            A compare-and-swap answered ``RspOk`` whose old value equals
                                    (hit) or differs from (miss) the compare value.
@@ -888,26 +938,35 @@ of a chain that leave the line unchanged do not show in its write-back.
 ``Init`` and ``InitAck`` faults have no system bin. The messenger unit tests
 drop and repeat them.
 
-Three directed tests were added for bins that no other test reached:
+Four directed tests were added for bins that no other test reached:
 
-============= =================================================================
-test          what it shows
-============= =================================================================
-throttle      A tenant's quiesce bucket (throttle, rate 1,024, depth 4) is
-              driven below zero by one tenure. Its next request waits while a
-              younger request of a tenant with no budget is granted, and is
-              granted once the bucket refills.
-deny_fault    A tenant in deny mode with an empty lock bucket and no refill
-              is denied three times while the first ``Deny`` to the
-              requester's socket is lost (``+fault_dup``: repeated). Every
-              request gets ``RspFaultDeny``, nothing aborts, and a lock of
-              another tenant then succeeds.
-stop_snoop    A peer cluster owns a dirty line homed on the master's socket
-              and a master cluster reads it. Once the snoop has left, another
-              master cluster asks for a lock, so ``StopReq`` leaves with the
-              snoop alone in flight. At least one of three rounds must reach
-              that, and the lock and the read must complete.
-============= =================================================================
+============== =================================================================
+test           what it shows
+============== =================================================================
+throttle       A tenant's quiesce bucket (throttle, rate 1,024, depth 4) is
+               driven below zero by one tenure. Its next request waits while a
+               younger request of a tenant with no budget is granted, and is
+               granted once the bucket refills.
+deny_fault     A tenant in deny mode with an empty lock bucket and no refill
+               is denied three times while the first ``Deny`` to the
+               requester's socket is lost (``+fault_dup``: repeated). Every
+               request gets ``RspFaultDeny``, nothing aborts, and a lock of
+               another tenant then succeeds.
+stop_snoop     A peer cluster owns a dirty line homed on the master's socket
+               and a master cluster reads it. Once the snoop has left, another
+               master cluster asks for a lock, so ``StopReq`` leaves with the
+               snoop alone in flight. At least one of three rounds must reach
+               that, and the lock and the read must complete.
+restart_unsent The master's acknowledgements to one socket are dropped while 14
+               of its clusters ask for locks of a tenant that the master
+               throttles with an empty bucket and no refill. The socket's window
+               fills with 8 ``LockReq`` messages and the next ones wait in its
+               messenger's transmit queue, and then the master is reset. Its
+               ``Init`` empties that queue, so at least one request must be
+               answered ``RspFaultAbort`` with no ``LockReq`` of its own on the
+               link, and the reference model holds every request to the
+               specification's answer.
+============== =================================================================
 
 Every bin was hit in the run below, and ``make coverage`` printed this table
 (``--rst``). The 4-socket lines ran through ``dv/run_tests.sh``. The 2-socket
@@ -918,7 +977,12 @@ finished, so ``make coverage`` failed on those three logs. ``far_ops`` at 4 sock
 failed in this run on a padded bin name, which has since been fixed, and its
 hits are not counted. The compare-and-swap hits come from ``far_ops`` at 2
 sockets. Hits are summed over seeds and socket counts, and at most six tests
-are named per bin.
+are named per bin. The bin ``restart.faulted_without_lockreq`` and the test
+``restart_unsent`` were added after this run, so the table leaves them out.
+``restart_unsent`` hits the bin 4 times at two and at four sockets. None of
+the link-fault, link-down and reset lines of the three lists hits it, the
+master restarts of ``reset_master``, ``reset_holder`` and
+``reset_mmio_master`` included.
 
 ================================= ======== ============================================================
 bin                                   hits tests

@@ -766,6 +766,7 @@ class tb_test;
       "status_stale_intake": tb_test_status::run(this);
       "status_down_abort": tb_test_status::run(this);
       "status_stale_resume": tb_test_status::run(this);
+      "status_stale_flush": tb_test_status::run(this);
       "status_local_watchdog": tb_test_status::run(this);
       "status_late_resume": tb_test_status::run(this);
       "status_late_stop_ack": tb_test_status::run(this);
@@ -777,6 +778,7 @@ class tb_test;
       "deny_fault": corner.deny_fault();
       "stop_snoop": corner.stop_snoop();
       "lock_bad_attr": corner.bad_attr();
+      "restart_unsent": corner.restart_unsent();
       default: env.error($sformatf("unknown test %s", cfg.test_name));
     endcase
     // Home scrubs are background traffic too. One that starts after the quiet
@@ -824,7 +826,7 @@ class tb_test;
       "flush_restart": begin
         cfg.max_cycles = 80000;
       end
-      "status_stale_resume": begin
+      "status_stale_resume", "status_stale_flush": begin
         cfg.max_cycles = 120000;
       end
       "resume_credits": begin
