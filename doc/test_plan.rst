@@ -569,9 +569,8 @@ status_stale_flush    A lock of the master's own cluster commits with order
                       has taken no ``StopReq`` since its reset. From the release
                       on, ``STALE_LOCAL`` must rise by the count under the
                       reading below (2 here) and ``UNEXPECTED_LOCAL`` must not
-                      move. At two and four sockets the stop controller's
-                      checker (``a_local_legal``) fires on that delivery, and
-                      both lines are known failures.
+                      move, and the stop controller's checker must not fire
+                      on the late delivery.
 status_far            At every slice of every copy, adds that succeed, misaligned
                       atomics, an undefined operation and size, 16-byte adds and
                       atomics to a poisoned line, in numbers that differ per

@@ -102,9 +102,10 @@ module pls_quiesce_local
   assign unexpected = (stop_in && !stop_take) ||
       ((flush_in || abort_in || resume_in) && !stop_q && last_epoch);
 
-  // Resume after the local watchdog has released the agents is the only
-  // legal drop.
-  assign rx_illegal = (stale || unexpected) && !(resume_in && !stop_q);
+  // A released socket can see any Flush, Abort or Resume late, because a cut
+  // link delays them past the local watchdog. Only a drop while stopped is
+  // outside the protocol.
+  assign rx_illegal = (stale || unexpected) && stop_q;
 
   // STOP
   logic release_now;

@@ -251,15 +251,8 @@ Targets missed or not yet measured:
   passes since its fix, but no third round was run on the release RTL to show a
   round without a new failure.
 
-Failing tests, listed in `dv/tests/cases/known_failures.txt`:
-
-- `status_stale_flush` at two sockets (`make test`) and at four (`make long`).
-  A socket reset during an epoch with order debt answers the repeated `Abort`,
-  its link to the master is then cut, and its local watchdog releases it
-  before the master's replayed `Flush` and `Resume` reach it. The stop
-  controller's checker (`a_local_legal`) fires on that `Flush` as a message
-  that the stop state never sees, although the specification allows it. With
-  the checker's stop ignored, `STALE_LOCAL` rises by 2 as the model expects.
+Failing tests: `dv/tests/cases/known_failures.txt` is empty, and no test of
+`make test` is listed as a known failure.
 
 Weaknesses found by probes and reasoning:
 
