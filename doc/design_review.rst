@@ -211,9 +211,9 @@ it.
        within its completion timeout when the target copy resets. A shim counts
        it as drained and writes off nothing by itself. The specification states
        it as the fabric's duty and the fabric model does it.
-     - ``reset_mmio_target``, ``reset_mmio_master``, and the seeds 104673 and
-       596242 of ``reset_other`` at 2 sockets and 464370 of ``reset_holder``
-       at 4 sockets
+     - ``reset_mmio_target``, ``reset_mmio_master``, ``reset_mmio_in_stop``,
+       and the seeds 104673 and 596242 of ``reset_other`` at 2 sockets (also
+       with ``+owed_random``) and 464370 of ``reset_holder`` at 4 sockets
    * - DR18
      - A locked MMIO read expires at the executor while its completion is held
        behind posted writes. The completion returns in a later epoch, passes

@@ -260,11 +260,21 @@ reg_off            The build without the regulator (list socket token
 
 The fabric model completes every request that a cluster forwarded, as the
 specification requires of the fabric. When a copy is reset, each MMIO request
-that its root ports had taken and not completed is answered ``RspError``
-exactly the completion timeout after it entered the fabric, with the root
-port's node in ``src``. The cluster model then requires exactly that
-answer and no read data. MMIO accesses of the executor are not answered, and
-the reference model lets them expire at the access timeout.
+that its root ports had taken and not completed is answered ``RspError`` with
+the root port's node in ``src``. By default the answer comes at the end of the
+allowed window, the completion timeout after the request entered the fabric.
+With ``+owed_random`` it comes at a cycle drawn from the seed between the
+reset and that end, and a test can move it to any cycle of the window. The
+cluster model then requires exactly that answer and no read data. MMIO
+accesses of the executor are not answered, and the reference model lets them
+expire at the access timeout. ``reset_other`` at 2 sockets runs seeds 104673
+and 596242 with ``+owed_random``, and the first of them lands an answer
+during a stop.
+
+An MMIO write that the root port had already sent to the device before the
+reset is answered ``RspError`` as well, although it took effect. The
+specification answers every request that a reset dropped with ``RspError``
+and makes no exception for such a write, so the model keeps that answer.
 
 Recovery tests
 --------------
@@ -378,6 +388,14 @@ reset_mmio_master    As ``reset_mmio_target``, with the read of cluster 2 of
                      master. The master is reset while its own cluster's lock
                      is stopping the system, and that lock is lost with it.
                      Every later epoch must still end in ``Resume`` (DR17).
+reset_mmio_in_stop   As ``reset_mmio_target``, with the fabric's answer moved to
+                     a cycle drawn from the seed inside the first stop after
+                     the reset, at least 400 cycles before its stop limit and
+                     within the completion timeout. The stop waits for the
+                     answer and then completes, nothing is aborted, the lock
+                     is answered ``RspOk`` after the reader's ``RspError``, and
+                     the answer must hit ``corner.fabric_error_in_stop``
+                     (DR17).
 ==================== ============================================================
 
 After ``Resume`` every agent must open again within 2,000 cycles. A home slice
@@ -390,7 +408,8 @@ ordered.
 
 The lines from ``stop_stuck_cluster`` to ``hold_limit_reset`` above, except
 ``stop_offer`` and ``evict_storm``, pass at two and four sockets on their listed
-seeds. So do ``reset_mmio_target`` and ``reset_mmio_master``.
+seeds. So do ``reset_mmio_target``, ``reset_mmio_master`` and
+``reset_mmio_in_stop``.
 
 ``make seeds`` runs ``traffic_quiesce``, ``contention``, ``reset_other``,
 ``reset_holder``, ``link_fault`` and ``lock_mid_quiesce`` on 20 fresh seeds each
@@ -851,6 +870,9 @@ corner.credits_out_at_resume       The ``Unlock`` of an epoch that was not abort
                                    acknowledgements that came back).
 corner.hold_timeout_split_written  An ``Abort`` with cause hold timeout leaves while the holder
                                    has two lines and has issued its first write.
+corner.fabric_error_in_stop        The fabric's ``RspError`` for a request dropped by a reset
+                                   reaches its cluster port while that socket is stopping in
+                                   an open epoch that is not aborted, before the stop limit.
 lock.poisoned_read                 A lock is answered ``RspFaultPoison`` after the reference
                                    model saw poisoned read data.
 stop.*                             At the first ``StopReq`` of an epoch, over all sockets: a
@@ -910,7 +932,9 @@ stop_snoop    A peer cluster owns a dirty line homed on the master's socket
 ============= =================================================================
 
 Every bin was hit in the run below, and ``make coverage`` printed this table
-(``--rst``). The 4-socket lines ran through ``dv/run_tests.sh``. The 2-socket
+(``--rst``). The bin ``corner.fabric_error_in_stop`` came later and is not
+in it. ``reset_mmio_in_stop`` hits it, and ``make coverage`` was not run
+again. The 4-socket lines ran through ``dv/run_tests.sh``. The 2-socket
 lines ran on the coverage build of that run, started one by one with the
 command line of ``dv/run_tests.sh``. ``far_off`` was not run, and the two
 ``reset_other`` known failures at 2 sockets (seeds 104673 and 596242) had not

@@ -145,6 +145,8 @@ class tb_cfg;
   int unsigned scrub_permille = 2;
   int unsigned stop_ack_delay_max = 6;
   int unsigned completion_timeout = 8192;  // fabric answers a request its reset target dropped
+  bit owed_random = 1'b0;  // that answer at a random cycle of its window, not at the end
+  int unsigned stop_timeout = 4096;  // master's stop watchdog, the register's reset value
 
   // link faults
   bit fault_enable = 1'b0;

@@ -85,10 +85,13 @@ class tb_env;
   // ERROR COMPLETIONS OWED BY THE FABRIC
   typedef struct {
     longint   due;
+    longint   earliest;  // the cycle after the drop
+    longint   latest;    // completion timeout after the request entered the fabric
     fab_rsp_t rsp;
   } tb_owed_t;
   tb_owed_t owed[$];
   int unsigned owed_sent = 0;
+  int unsigned owed_in_stop = 0;  // answered while its port's stop waited, before the stop limit
 
   // release tracking for the latency measurement
   bit ready_seen_low[MaxSockets][NumClusters];
@@ -1038,7 +1041,11 @@ class tb_env;
       return;
     end
     cl.outstanding[int'(req.tag)].fabric_error = 1'b1;
-    item.due = cl.outstanding[int'(req.tag)].accept_cycle + cfg.completion_timeout;
+    item.earliest = cycle + 1;
+    item.latest = cl.outstanding[int'(req.tag)].accept_cycle + cfg.completion_timeout;
+    item.due = item.latest;
+    if (cfg.owed_random && item.latest > item.earliest)
+      item.due = longint'($urandom_range(int'(item.latest - item.earliest))) + item.earliest;
     item.rsp = '0;
     item.rsp.dst = req.src;
     item.rsp.src = node_of(socket_t'(s), AgentRootPortBase + r);
@@ -1046,8 +1053,55 @@ class tb_env;
     item.rsp.status = RspError;
     owed.push_back(item);
     $display(
-        "[%0d] fabric: request of %0d.%0d tag %0d dropped at root port %0d.%0d, RspError due in cycle %0d",
-        cycle, req.src.socket, req.src.agent, req.tag, s, r, item.due);
+        "[%0d] fabric: request of %0d.%0d tag %0d dropped at root port %0d.%0d, RspError due in cycle %0d of %0d to %0d",
+        cycle, req.src.socket, req.src.agent, req.tag, s, r, item.due, item.earliest, item.latest);
+  endfunction
+
+  // A test moves an owed answer to a cycle of its choice. The cycle must lie
+  // inside the window that the fabric is allowed.
+  function bit aim_owed(node_t dst, tag_t tag, longint due);
+    foreach (owed[i])
+    if (owed[i].rsp.dst == dst && owed[i].rsp.tag == tag) begin
+      if (due < owed[i].earliest || due > owed[i].latest || due <= cycle) begin
+        error($sformatf(
+              "fabric: answer to %0d.%0d tag %0d aimed at cycle %0d, outside %0d to %0d",
+              dst.socket,
+              dst.agent,
+              tag,
+              due,
+              owed[i].earliest > cycle ? owed[i].earliest : cycle + 1,
+              owed[i].latest
+              ));
+        return 1'b0;
+      end
+      owed[i].due = due;
+      $display("[%0d] fabric: answer to %0d.%0d tag %0d moved to cycle %0d", cycle, dst.socket,
+               dst.agent, tag, due);
+      return 1'b1;
+    end
+    error($sformatf("fabric: no answer owed to %0d.%0d tag %0d", dst.socket, dst.agent, tag));
+    return 1'b0;
+  endfunction
+
+  // A socket that has taken the StopReq of the epoch and not yet sent its
+  // StopAck. The master's own StopReq and StopAck stay in its loopback, so there
+  // only the open epoch is known.
+  function bit stopping_in(int unsigned s, int epoch);
+    if (epoch < 0 || !model.stop_time.exists(epoch) || !model.socket_stopped[s]) return 1'b0;
+    if (s == cfg.master) return model.open_epoch == epoch;
+    return model.socket_stop_epoch[s] == epoch && !model.socket_drained[s];
+  endfunction
+
+  // The answer reaches a port whose socket is stopping in the open epoch, before
+  // the stop limit.
+  function bit owed_lands_in_stop(node_t dst);
+    int epoch;
+    epoch = model.open_epoch;
+    return stopping_in(
+        dst.socket, epoch
+    ) && !model.aborted.exists(
+        epoch
+    ) && cycle < model.stop_time[epoch] + cfg.stop_timeout;
   endfunction
 
   // The timer runs beside the requester, so the answer is presented at its
@@ -1057,6 +1111,10 @@ class tb_env;
     if (owed[i].due <= cycle) begin
       fc_rsp_q[owed[i].rsp.dst.socket][owed[i].rsp.dst.agent].push(owed[i].rsp, cycle);
       owed_sent++;
+      if (owed_lands_in_stop(owed[i].rsp.dst)) begin
+        owed_in_stop++;
+        fcov.hit("corner.fabric_error_in_stop");
+      end
       owed.delete(i);
       i--;
     end
@@ -1148,7 +1206,12 @@ class tb_env;
         cycle, requests, model.tenures, model.locks_ok, model.locks_faulted, model.replays,
         far_atomics);
     if (owed_sent != 0)
-      $display("[%0d] fabric: %0d requests dropped by a reset answered RspError", cycle, owed_sent);
+      $display(
+          "[%0d] fabric: %0d requests dropped by a reset answered RspError, %0d of them during a stop",
+          cycle,
+          owed_sent,
+          owed_in_stop
+      );
     fcov.report();
     if (errors == 0) $display("TEST PASSED %s", cfg.test_name);
     else $display("TEST FAILED %s: %0d errors, first: %s", cfg.test_name, errors, first_error);

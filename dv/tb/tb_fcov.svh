@@ -139,6 +139,7 @@ class tb_fcov;
     declare("corner.posted_behind_np_at_stop");
     declare("corner.credits_out_at_resume");
     declare("corner.hold_timeout_split_written");
+    declare("corner.fabric_error_in_stop");
     declare("lock.poisoned_read");
 
     declare("stop.snoop_only");

@@ -740,8 +740,9 @@ class tb_test;
       "split_mmio_abort": recovery.split_mmio(1'b0);
       "split_mmio_poison": recovery.split_mmio(1'b1);
       "hold_limit_reset": recovery.hold_limit_reset();
-      "reset_mmio_target": recovery.reset_mmio_target(1'b0);
-      "reset_mmio_master": recovery.reset_mmio_target(1'b1);
+      "reset_mmio_target": recovery.reset_mmio_target(1'b0, 1'b0);
+      "reset_mmio_master": recovery.reset_mmio_target(1'b1, 1'b0);
+      "reset_mmio_in_stop": recovery.reset_mmio_target(1'b0, 1'b1);
       "snoop_blocked_wb": recovery.snoop_blocked_wb();
       "dir_overflow_stop": recovery.dir_overflow_stop();
       "link_loss_stale": recovery.link_loss_stale();
@@ -852,6 +853,7 @@ class tb_test;
     void'($value$plusargs("dma_permille=%d", cfg.dma_permille));
     void'($value$plusargs("ready_pct=%d", cfg.ready_pct));
     if ($test$plusargs("strict_posted")) cfg.strict_posted = 1'b1;
+    if ($test$plusargs("owed_random")) cfg.owed_random = 1'b1;
     if ($value$plusargs("weight_mmio=%d", cfg.weight_mmio_read))
       cfg.weight_mmio_write = cfg.weight_mmio_read;
   endfunction

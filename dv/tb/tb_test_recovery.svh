@@ -1294,13 +1294,17 @@ class tb_test_recovery;
   // MMIO READ DROPPED BY A RESET OF ITS TARGET
   // A cluster's MMIO read is taken by a root port of another copy, which is then
   // reset, alone or as the master while its own cluster's lock is stopping the
-  // system. Until the fabric answers the read, the cluster's port cannot drain,
-  // so the first stop after the restart times out and names it. The fabric's
-  // RspError comes after that stop's Resume, and the lock after it completes
-  // without an abort.
-  task reset_mmio_target(bit master_holds);
+  // system. Until the fabric answers the read, the cluster's port cannot drain.
+  // With the answer at the end of its window, the first stop after the restart
+  // times out and names the port, the fabric's RspError comes after that stop's
+  // Resume, and the lock after it completes without an abort. With the answer
+  // aimed inside that first stop, before the stop limit, the stop completes
+  // once the answer has come and the lock is served without an abort.
+  task reset_mmio_target(bit master_holds, bit answer_in_stop);
     localparam int unsigned Port = 2;
     localparam int unsigned ReadySlack = 64;  // valid gaps and random ready at the port
+    // The StopAck and the Grant must still fit before the stop limit.
+    localparam int unsigned StopTail = 400;
     int unsigned reader_socket;
     int unsigned target;
     int unsigned waited;
@@ -1314,6 +1318,10 @@ class tb_test_recovery;
     logic [31:0] rdata;
     bit error;
     longint accepted;
+    longint stop_start;
+    longint aimed;
+    longint answered_at;
+    longint lock_done_at;
     string what;
 
     // A stuck port on a peer is seen in its AbortAck on the link. Two sockets
@@ -1332,6 +1340,7 @@ class tb_test_recovery;
       reader_socket = cfg.master;
       what = "MMIO read dropped by a reset of its target";
     end
+    if (answer_in_stop) what = {what, ", answered during the next stop"};
     reader = env.clusters[reader_socket][2];
     requester = env.clusters[reader_socket][7];
     device = env.devices[target][Port];
@@ -1386,6 +1395,94 @@ class tb_test_recovery;
       apb_access(s, 1'b1, RegErrStatus, 32'h1, rdata, error);
       apb_access(s, 1'b1, RegIrqStatus, 32'h3, rdata, error);
       apb_access(s, 1'b1, RegIrqEnable, 32'h1, rdata, error);
+    end
+
+    if (answer_in_stop) begin
+      // FABRIC ANSWERS INSIDE THE FIRST STOP
+      tb_lock lock;
+      int unsigned done;
+      int unsigned in_stop;
+      longint limit_at;
+      done = requester.locks_done;
+      in_stop = env.owed_in_stop;
+      requester.push_locked(
+          base.locked(
+          tb_mem_addr(RegionUncached, reader_socket, 4, 0), AttrUncached, AmoAdd, Size8, 128'h9, '0
+          ));
+      epoch  = -1;
+      waited = 0;
+      while (waited < 4000 && !env.finished) begin
+        lock = lock_of(requester);
+        if (lock != null && lock.epoch >= 0 && env.stopping_in(reader_socket, lock.epoch)) begin
+          epoch = lock.epoch;
+          break;
+        end
+        env.wait_cycles(1);
+        waited++;
+      end
+      if (epoch < 0) begin
+        env.error($sformatf("%s: the lock's StopReq never reached socket %0d", what, reader_socket
+                  ));
+        return;
+      end
+      stop_start = env.model.stop_time[epoch];
+      limit_at   = stop_start + cfg.stop_timeout - StopTail;
+      if (limit_at > accepted + cfg.completion_timeout)
+        limit_at = accepted + cfg.completion_timeout;
+      if (limit_at <= env.cycle + 1) begin
+        env.error($sformatf(
+                  "%s: no cycle left inside the stop of epoch %0d before its limit", what, epoch));
+        return;
+      end
+      aimed = longint'($urandom_range(int'(limit_at - env.cycle - 1))) + env.cycle + 1;
+      if (!env.aim_owed(reader.node, tag_t'(tag), aimed)) return;
+
+      base.wait_locks(requester, done + 1, 20000);
+      lock_done_at = env.cycle;
+      status = requester.last_lock_rsp.status;
+      answered_at = reader.last_fabric_error;
+      if (status != RspOk)
+        env.error(
+            $sformatf(
+            "%s: the lock of epoch %0d was answered %s, expected RspOk", what, epoch, status.name()
+            ));
+      if (env.model.aborted.exists(epoch))
+        env.error(
+            $sformatf(
+            "%s: epoch %0d was aborted with %s", what, epoch, env.model.abort_cause_of[epoch].name()
+            ));
+      if (reader.outstanding.exists(tag) || reader.fabric_errors != 1)
+        env.error($sformatf(
+                  "%s: the reader got %0d error completions by the end of the lock, expected 1",
+                  what,
+                  reader.fabric_errors
+                  ));
+      else if (answered_at < aimed || answered_at > aimed + ReadySlack)
+        env.error($sformatf(
+                  "%s: the error completion reached the reader in cycle %0d, aimed at %0d",
+                  what,
+                  answered_at,
+                  aimed
+                  ));
+      else if (answered_at >= lock_done_at)
+        env.error($sformatf(
+                  "%s: the lock was answered in cycle %0d, before the reader's port had drained (%0d)",
+                  what,
+                  lock_done_at,
+                  answered_at
+                  ));
+      if (env.owed_in_stop != in_stop + 1)
+        env.error(
+            $sformatf(
+            "%s: the answer did not land inside the stop of epoch %0d before its limit", what, epoch
+            ));
+      $display(
+          "%s: read of cluster %0d.%0d taken in cycle %0d, stop %0d from cycle %0d, limit at %0d, RspError aimed at %0d and seen in %0d, lock answered in %0d",
+          what, reader_socket, reader.index, accepted, epoch, stop_start,
+          stop_start + cfg.stop_timeout, aimed, answered_at, lock_done_at);
+      expect_resumed(epoch, what);
+      expect_lock_ok(requester, tb_mem_addr(RegionUncached, reader_socket, 5, 0), what);
+      return;
     end
 
     // FIRST STOP TIMES OUT ON THE READER
@@ -1545,7 +1642,7 @@ class tb_test_recovery;
         cfg.lock_permille = 0;
         cfg.max_cycles = 80000;
       end
-      "reset_mmio_target", "reset_mmio_master": begin
+      "reset_mmio_target", "reset_mmio_master", "reset_mmio_in_stop": begin
         cfg.device_latency_min = 300;
         cfg.device_latency_max = 300;
         cfg.max_cycles = 80000;
