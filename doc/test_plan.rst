@@ -516,9 +516,10 @@ status_stale_intake   One cluster's ``LockReq`` waits while its socket's link to
                       ``LINK_DOWN_COUNT`` is 1. The socket stops its agents in
                       the cycle before its ``Init`` leaves, and its home-slice
                       stop must rise in that cycle. A request first offered at
-                      its port before the stop must be taken before any
-                      message of the master reaches the socket again, and is
-                      answered ``RspFaultAbort``. A request first offered in
+                      its port before the stop and taken before any message of
+                      the master reaches the socket again is answered
+                      ``RspFaultAbort``, and one taken later is held to the
+                      reference model's rule below. A request first offered in
                       the cycle of the stop or later must be taken only after a
                       ``Resume`` has reached the socket, and is answered
                       ``RspFaultDeny`` in the deny tenant and ``RspOk``
@@ -601,6 +602,18 @@ We read the specification as follows where it leaves a field open:
   offered with the stop cycle, which it takes from the socket's ``Init`` on the
   link. In ``status_stale_intake`` the requests of clusters 13 to 15 are the
   ones first offered from the stop on, at 2 and 4 sockets.
+* A request offered before the stop that the intake takes once the link is
+  back is served as usual. The reference model sees the drop in the socket's
+  ``Init`` numbered other than 0, and the link's return in the master's
+  ``InitAck`` of that ``Init`` reaching the socket. It requires
+  ``RspFaultAbort`` for every request waiting at the drop or taken up to the
+  cycle in which that ``InitAck`` is sampled, and the usual service for one
+  taken later. A request whose ``Deny`` the master had sent before the drop
+  may get that ``Deny`` or ``RspFaultAbort``. A request taken in the 4 cycles after that may get either
+  answer, because the specification gives no delay from the link's return to
+  the intake. A waiting request may be answered before its ``Init`` shows on
+  the link, so the model waits 6 cycles for the drop before it fails such an
+  answer.
 * ``STALE_LOCAL`` counts an ``Abort``, ``Flush`` or ``Resume`` whose epoch is
   not that of the last ``StopReq`` the socket took. A socket stopped since the
   master's ``Init``, its own link drop included, takes ``StopReq`` and
@@ -853,89 +866,104 @@ not measured when those logs are absent. No bin needs this at present.
 
 The bins are sampled as follows where the name does not say it all:
 
-================================== ============================================================
-bin                                counted when
-================================== ============================================================
-corner.lock_mid_quiesce            A ``LockReq`` is delivered at the master (not a duplicate)
-                                   while the epoch of a holder on another socket is open.
-corner.split_cache_mmio            A page-split lock from a cacheable page into an MMIO page
-                                   is answered ``RspOk``.
-corner.posted_behind_np_at_stop    A socket's stop rises while one of its devices has a posted
-                                   write not yet completed behind a DMA read whose completion
-                                   has not been delivered.
-corner.credits_out_at_resume       The ``Unlock`` of an epoch that was not aborted has reached
-                                   the master and its flush, if any, is acknowledged, and a peer
-                                   link whose ``Resume`` has not left has 8 messages
-                                   unacknowledged (sequence numbers sent against the
-                                   acknowledgements that came back).
-corner.hold_timeout_split_written  An ``Abort`` with cause hold timeout leaves while the holder
-                                   has two lines and has issued its first write.
-corner.fabric_error_in_stop        The fabric's ``RspError`` for a request dropped by a reset
-                                   reaches its cluster port while that socket is stopping in
-                                   an open epoch that is not aborted, before the stop limit.
-lock.poisoned_read                 A lock is answered ``RspFaultPoison`` after the reference
-                                   model saw poisoned read data.
-stop.*                             At the first ``StopReq`` of an epoch, over all sockets: a
-                                   snoop sent by a home and not answered, a writeback waiting at
-                                   or forwarded by a cluster port and not completed, a DMA read
-                                   or an MMIO read at a root port not completed. ``only`` means
-                                   that neither other kind is open.
-policy.<class>.<policy>            A lock of that class and tenant policy on the requester's
-                                   copy (from the APB writes) is answered as the policy
-                                   requires: ``RspFaultTrap`` for trap, neither
-                                   ``RspFaultTrap`` nor ``RspError`` otherwise.
-bucket.throttle                    A waiting request of a tenant with a bucket in throttle mode
-                                   on the master is passed over by a grant to a younger request
-                                   of another tenant, or waits 128 cycles with no lock held.
-bucket.deny                        A locked request is answered ``RspFaultDeny``.
-bucket.off                         A tenant with both buckets off is granted while another
-                                   tenant has a bucket in throttle or deny mode.
-abort.<cause>                      The first ``Abort`` of an epoch leaves with that cause.
-stuck.<kind>                       A peer's ``AbortAck`` names a stuck agent of that kind.
-link.lost.*, link.duplicated.*     The single-message fault of ``link_fault``,
-                                   ``fault_flush_abort`` or ``deny_fault`` hit that message
-                                   type. Cut links and dropped acknowledgements are not counted.
-restart.master, restart.non_master A copy is reset alone after the start.
-far.<op>.<bytes>                   An engine answers a far atomic ``RspOk``.
-far.cas8.*, far.cas16.*            A compare-and-swap answered ``RspOk`` whose old value equals
-                                   (hit) or differs from (miss) the compare value.
-far.poisoned_read                  An engine answers ``RspFaultPoison``.
-far.chain.*                        At a write-back without poison, the shortest run of the
-                                   line's atomics since the previous write-back whose result
-                                   equals the written line.
-================================== ============================================================
+==================================== ============================================================
+bin                                  counted when
+==================================== ============================================================
+corner.lock_mid_quiesce              A ``LockReq`` is delivered at the master (not a duplicate)
+                                     while the epoch of a holder on another socket is open.
+corner.split_cache_mmio              A page-split lock from a cacheable page into an MMIO page
+                                     is answered ``RspOk``.
+corner.posted_behind_np_at_stop      A socket's stop rises while one of its devices has a posted
+                                     write not yet completed behind a DMA read whose completion
+                                     has not been delivered.
+corner.credits_out_at_resume         The ``Unlock`` of an epoch that was not aborted has reached
+                                     the master and its flush, if any, is acknowledged, and a peer
+                                     link whose ``Resume`` has not left has 8 messages
+                                     unacknowledged (sequence numbers sent against the
+                                     acknowledgements that came back).
+corner.hold_timeout_split_written    An ``Abort`` with cause hold timeout leaves while the holder
+                                     has two lines and has issued its first write.
+corner.fabric_error_in_stop          The fabric's ``RspError`` for a request dropped by a reset
+                                     reaches its cluster port while that socket is stopping in
+                                     an open epoch that is not aborted, before the stop limit.
+corner.offer_served_after_link_down  A locked request first offered before its socket's
+                                     link-down stop and taken once the link was back is
+                                     answered ``RspOk``.
+lock.poisoned_read                   A lock is answered ``RspFaultPoison`` after the reference
+                                     model saw poisoned read data.
+stop.*                               At the first ``StopReq`` of an epoch, over all sockets: a
+                                     snoop sent by a home and not answered, a writeback waiting at
+                                     or forwarded by a cluster port and not completed, a DMA read
+                                     or an MMIO read at a root port not completed. ``only`` means
+                                     that neither other kind is open.
+policy.<class>.<policy>              A lock of that class and tenant policy on the requester's
+                                     copy (from the APB writes) is answered as the policy
+                                     requires: ``RspFaultTrap`` for trap, neither
+                                     ``RspFaultTrap`` nor ``RspError`` otherwise.
+bucket.throttle                      A waiting request of a tenant with a bucket in throttle mode
+                                     on the master is passed over by a grant to a younger request
+                                     of another tenant, or waits 128 cycles with no lock held.
+bucket.deny                          A locked request is answered ``RspFaultDeny``.
+bucket.off                           A tenant with both buckets off is granted while another
+                                     tenant has a bucket in throttle or deny mode.
+abort.<cause>                        The first ``Abort`` of an epoch leaves with that cause.
+stuck.<kind>                         A peer's ``AbortAck`` names a stuck agent of that kind.
+link.lost.*, link.duplicated.*       The single-message fault of ``link_fault``,
+                                     ``fault_flush_abort`` or ``deny_fault`` hit that message
+                                     type. Cut links and dropped acknowledgements are not counted.
+restart.master, restart.non_master   A copy is reset alone after the start.
+far.<op>.<bytes>                     An engine answers a far atomic ``RspOk``.
+far.cas8.*, far.cas16.*              A compare-and-swap answered ``RspOk`` whose old value equals
+                                     (hit) or differs from (miss) the compare value.
+far.poisoned_read                    An engine answers ``RspFaultPoison``.
+far.chain.*                          At a write-back without poison, the shortest run of the
+                                     line's atomics since the previous write-back whose result
+                                     equals the written line.
+==================================== ============================================================
 
 A chain length can be counted short but never long, because atomics at the end
 of a chain that leave the line unchanged do not show in its write-back.
 ``Init`` and ``InitAck`` faults have no system bin. The messenger unit tests
 drop and repeat them.
 
-Three directed tests were added for bins that no other test reached:
+These directed tests were added for bins that no other test reached:
 
-============= =================================================================
-test          what it shows
-============= =================================================================
-throttle      A tenant's quiesce bucket (throttle, rate 1,024, depth 4) is
-              driven below zero by one tenure. Its next request waits while a
-              younger request of a tenant with no budget is granted, and is
-              granted once the bucket refills.
-deny_fault    A tenant in deny mode with an empty lock bucket and no refill
-              is denied three times while the first ``Deny`` to the
-              requester's socket is lost (``+fault_dup``: repeated). Every
-              request gets ``RspFaultDeny``, nothing aborts, and a lock of
-              another tenant then succeeds.
-stop_snoop    A peer cluster owns a dirty line homed on the master's socket
-              and a master cluster reads it. Once the snoop has left, another
-              master cluster asks for a lock, so ``StopReq`` leaves with the
-              snoop alone in flight. At least one of three rounds must reach
-              that, and the lock and the read must complete.
-============= =================================================================
+================ =================================================================
+test             what it shows
+================ =================================================================
+throttle         A tenant's quiesce bucket (throttle, rate 1,024, depth 4) is
+                 driven below zero by one tenure. Its next request waits while a
+                 younger request of a tenant with no budget is granted, and is
+                 granted once the bucket refills.
+deny_fault       A tenant in deny mode with an empty lock bucket and no refill
+                 is denied three times while the first ``Deny`` to the
+                 requester's socket is lost (``+fault_dup``: repeated). Every
+                 request gets ``RspFaultDeny``, nothing aborts, and a lock of
+                 another tenant then succeeds.
+stop_snoop       A peer cluster owns a dirty line homed on the master's socket
+                 and a master cluster reads it. Once the snoop has left, another
+                 master cluster asks for a lock, so ``StopReq`` leaves with the
+                 snoop alone in flight. At least one of three rounds must reach
+                 that, and the lock and the read must complete.
+offer_link_back  The link from a non-master socket to the master is cut in that
+                 direction only while one cluster's ``LockReq`` waits, until the
+                 socket's end goes down. The cadence of the replays gives the
+                 stop cycle, and the other 15 clusters present a locked request
+                 in the cycle before it. With a link of one cycle each way the
+                 master's ``InitAck`` comes back while the intake is still taking
+                 the offers one per cycle. The reference model holds each answer
+                 to the rule above, the test prints each offer and take against
+                 the stop and the link's return, and it fails unless at least one
+                 offer made before the stop is served
+                 (``corner.offer_served_after_link_down``).
+================ =================================================================
 
 Every bin was hit in the run below, and ``make coverage`` printed this table
-(``--rst``). The bin ``corner.fabric_error_in_stop`` came later and is not
-in it. ``reset_mmio_in_stop`` hits it, and ``make coverage`` was not run
-again. The 4-socket lines ran through ``dv/run_tests.sh``. The 2-socket
-lines ran on the coverage build of that run, started one by one with the
+(``--rst``). The bins ``corner.fabric_error_in_stop`` and
+``corner.offer_served_after_link_down`` came later and are not in it.
+``reset_mmio_in_stop`` and ``offer_link_back`` hit them, and ``make coverage``
+was not run again. The 4-socket lines ran through ``dv/run_tests.sh``. The
+2-socket lines ran on the coverage build of that run, started one by one with the
 command line of ``dv/run_tests.sh``. ``far_off`` was not run, and the two
 ``reset_other`` known failures at 2 sockets (seeds 104673 and 596242) had not
 finished, so ``make coverage`` failed on those three logs. ``far_ops`` at 4 sockets

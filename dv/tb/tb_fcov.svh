@@ -140,6 +140,7 @@ class tb_fcov;
     declare("corner.credits_out_at_resume");
     declare("corner.hold_timeout_split_written");
     declare("corner.fabric_error_in_stop");
+    declare("corner.offer_served_after_link_down");
     declare("lock.poisoned_read");
 
     declare("stop.snoop_only");

@@ -10,6 +10,12 @@ localparam int unsigned AccessSlack = 2;
 // The flush watchdog starts when the master queues Flush, a few cycles before
 // the link carries it.
 localparam int unsigned FlushSlack = 8;
+// The specification gives no delay from the InitAck that brings a dropped link
+// back to the intake, so a request taken this soon after may go either way.
+localparam int unsigned LinkUpSlack = 4;
+// A link drop shows on the link only when the socket's Init leaves, three cycles
+// after the drop, and the intake may answer its waiting requests before that.
+localparam int unsigned DropSeenSlack = 6;
 
 class tb_lock;
   int unsigned socket;
@@ -34,6 +40,8 @@ class tb_lock;
   bit answer_owed = 1'b0;  // its core was not reset and must get a response
   bit init_crossed = 1'b0;  // no LockReq on the link when the master's Init came
   bit access_lost = 1'b0;  // an MMIO access of the executor expired
+  bit down_edge = 1'b0;  // taken just as its socket's link to the master came back
+  bit down_offer = 1'b0;  // offered before a link-down stop, taken once the link was back
   bit expect_trap = 1'b0;
   bit expect_deny = 1'b0;
 
@@ -151,6 +159,20 @@ class tb_ref;
   int unsigned stale_lockreqs = 0;
   bit stale_grant[int];
 
+  // LINK DOWN AT A PEER
+  // The socket's end of its link to the master went down. Its Init leaves two
+  // cycles after its agents stop, and the link is back once the master's
+  // InitAck of that Init reaches it.
+  bit link_down[MaxSockets];
+  seq_t down_init_seq[MaxSockets];
+  longint down_stop[MaxSockets];
+  longint link_up_at[MaxSockets];
+  int unsigned down_offers_served = 0;
+  int early_abort_index[$];  // waiting requests answered RspFaultAbort, drop not yet seen
+  longint early_abort_cycle[$];
+  int unsigned early_abort_socket[$];
+  longint early_abort_accept[$];
+
   // SOCKET STOP WINDOWS
   bit socket_stopped[MaxSockets];
   longint socket_stop_start[MaxSockets];
@@ -192,6 +214,9 @@ class tb_ref;
       old_session[i] = 1'b0;
       link_lossy[i] = 1'b0;
       stale_allowed[i] = 1'b0;
+      link_down[i] = 1'b0;
+      down_stop[i] = -1;
+      link_up_at[i] = -1;
     end
     foreach (policy[s, t, k]) policy[s][t][k] = PolicyAllow;
     foreach (frozen_deny[t]) begin
@@ -239,6 +264,16 @@ class tb_ref;
       env.error($sformatf("requester %0d has two locked requests", index));
     if (link_lossy[socket]) lock.lost = 1'b1;
     if (master_resync[socket]) lock.init_crossed = 1'b1;
+    // The InitAck is sampled in the cycle after the tracker sees it arrive.
+    if (link_down[socket] || env.cycle == link_up_at[socket]) begin
+      lock.lost = 1'b1;
+      lock.answer_owed = 1'b1;
+    end else if (link_up_at[socket] >= 0 && env.cycle <= link_up_at[socket] + LinkUpSlack) begin
+      lock.down_edge = 1'b1;
+    end
+    if (!lock.lost && !lock.down_edge && link_up_at[socket] > down_stop[socket] &&
+        env.lock_offered[socket][cluster] < down_stop[socket])
+      lock.down_offer = 1'b1;
 
     // classification
     // The undefined attribute code is malformed in every class, and attr_hi
@@ -607,6 +642,10 @@ class tb_ref;
     lock = active[index];
     active.delete(index);
     if (holder == lock) holder = null;
+    if (lock.down_edge && !lock.granted && rsp.status == RspFaultAbort) begin
+      locks_faulted++;
+      return;
+    end
     if (lock.expect_trap || lock.expect_deny) begin
       if (rsp.status != (lock.expect_trap ? RspFaultTrap : RspFaultDeny))
         env.error($sformatf(
@@ -655,6 +694,14 @@ class tb_ref;
       if (rsp.status != RspFaultAbort)
         env.error($sformatf(
                   "requester %0d lost its lock to a reset but got %s", index, rsp.status.name()));
+      locks_faulted++;
+      return;
+    end
+    if (!lock.granted && rsp.status == RspFaultAbort) begin
+      early_abort_index.push_back(index);
+      early_abort_cycle.push_back(env.cycle);
+      early_abort_socket.push_back(socket);
+      early_abort_accept.push_back(lock.accept_cycle);
       locks_faulted++;
       return;
     end
@@ -725,6 +772,10 @@ class tb_ref;
     check_result_width(index, lock, rsp);
     if (debt_owed.exists(lock.epoch) && !resumed_at_holder(lock))
       env.error($sformatf("lock of requester %0d with order debt answered before Resume", index));
+    if (lock.down_offer) begin
+      down_offers_served++;
+      env.fcov.hit("corner.offer_served_after_link_down");
+    end
     foreach (lock.lines[i])
     if (lock.line_mmio[i] && lock.do_write) begin
       if (!lock.write_complete.exists(lock.lines[i]))
@@ -792,6 +843,9 @@ class tb_ref;
   function void on_tx(int unsigned source, int unsigned destination, link_flit_t flit);
     if (!flit.msg_valid) return;
     count_sent(source, destination, flit);
+    if (destination == master() && source != master() && flit.msg.mtype == MsgInit &&
+        flit.seq != '0)
+      link_dropped(source, flit.seq);
     // An end that sends Init has its receiver down until the peer's InitAck or
     // Init, and the peer may have numbered messages that it then dropped.
     if (flit.msg.mtype == MsgInit) rx_synced[destination][source] = 1'b0;
@@ -822,6 +876,13 @@ class tb_ref;
 
   function void on_rx(int unsigned source, int unsigned destination, link_flit_t flit);
     if (!flit.msg_valid) return;
+    if (source == master() && link_down[destination] && flit.msg.mtype == MsgInitAck &&
+        !flit.replayed && flit.ack_valid && answers_init(
+            flit.ack, down_init_seq[destination]
+        )) begin
+      link_down[destination]  = 1'b0;
+      link_up_at[destination] = env.cycle;
+    end
     if (!rx_synced[source][destination] || flit.msg.mtype == MsgInit) begin
       if (flit.msg.mtype != MsgInit && flit.msg.mtype != MsgInitAck) return;
       rx_synced[source][destination] = 1'b1;
@@ -1200,6 +1261,66 @@ class tb_ref;
                 ));
   endfunction
 
+  // A link numbers on after a drop and skips 0.
+  function bit answers_init(seq_t ack, seq_t init);
+    seq_t next;
+    next = init + 1'b1;
+    return ack == next || (next == '0 && ack == seq_t'(1));
+  endfunction
+
+  // A waiting request answered RspFaultAbort before its socket's link drop
+  // showed on the link. The answer may come from the cycle of the drop on and
+  // precedes the Init that the tracker sees two cycles after the stop.
+  function bit early_abort_covered(int i);
+    longint stop;
+    stop = down_stop[early_abort_socket[i]];
+    return stop >= 0 && early_abort_cycle[i] >= stop - 2 && early_abort_cycle[i] <= stop + 2 &&
+        early_abort_accept[i] < early_abort_cycle[i];
+  endfunction
+
+  function void check_early_aborts();
+    for (int i = 0; i < early_abort_index.size(); i++) begin
+      bit covered;
+      covered = early_abort_covered(i);
+      if (!covered && env.cycle <= early_abort_cycle[i] + DropSeenSlack) continue;
+      if (!covered)
+        env.error($sformatf(
+                  "requester %0d answered RspFaultAbort in cycle %0d without a grant or a link drop",
+                  early_abort_index[i],
+                  early_abort_cycle[i]
+                  ));
+      early_abort_index.delete(i);
+      early_abort_cycle.delete(i);
+      early_abort_socket.delete(i);
+      early_abort_accept.delete(i);
+      i--;
+    end
+  endfunction
+
+  // LINK DROP AT A PEER
+  // Every request still waiting for a grant is answered RspFaultAbort, and so is
+  // every one taken until the link is back. A request whose Deny the master has
+  // sent may get the Deny or, if the drop lost it, RspFaultAbort. The first
+  // Init of the drop leaves in the cycle after the agents stop, and the tracker
+  // saw it leave one cycle ago.
+  function void link_dropped(int unsigned socket, seq_t seq);
+    down_init_seq[socket] = seq;
+    if (link_down[socket]) return;
+    link_down[socket] = 1'b1;
+    down_stop[socket] = env.cycle - 2;
+    foreach (active[index]) begin
+      tb_lock lock;
+      lock = active[index];
+      if (lock.socket != socket || lock.expect_trap || lock.expect_error) continue;
+      if (lock.expect_deny) begin
+        lock.down_edge = 1'b1;
+        continue;
+      end
+      lock.lost = 1'b1;
+      lock.answer_owed = 1'b1;
+    end
+  endfunction
+
   // MASTER RESTART
   // Every locked request of the socket is answered, because only the master was
   // reset. A waiting request whose LockReq left before the master's Init came in
@@ -1388,6 +1509,7 @@ class tb_ref;
   // Hold window closes once the executor is done
   function void step();
     expire_accesses();
+    check_early_aborts();
     if (hold_open && holder != null && rmw_open[hold_socket] == 0 && holder.complete)
       hold_open = 1'b0;
     if (hold_open && holder != null && under_abort(holder.epoch) && rmw_open[hold_socket] == 0)
@@ -1408,6 +1530,7 @@ class tb_ref;
     expired_tag[socket].delete();
     restart_cycle[socket] = env.cycle;
     master_resync[socket] = 1'b0;
+    link_down[socket] = 1'b0;
     foreach (active[index])
     if (active[index].socket == socket) begin
       active[index].lost = 1'b1;
@@ -1526,6 +1649,12 @@ class tb_ref;
 
   // END OF TEST
   function void final_check();
+    foreach (early_abort_index[i])
+    if (!early_abort_covered(i))
+      env.error($sformatf(
+                "requester %0d answered RspFaultAbort without a grant or a link drop",
+                early_abort_index[i]
+                ));
     foreach (active[index])
     if (!active[index].lost || active[index].answer_owed)
       env.error($sformatf("locked request of requester %0d never answered", index));

@@ -778,6 +778,7 @@ class tb_test;
       "deny_fault": corner.deny_fault();
       "stop_snoop": corner.stop_snoop();
       "lock_bad_attr": corner.bad_attr();
+      "offer_link_back": corner.offer_link_back();
       default: env.error($sformatf("unknown test %s", cfg.test_name));
     endcase
     // Home scrubs are background traffic too. One that starts after the quiet

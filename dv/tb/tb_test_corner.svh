@@ -1,6 +1,8 @@
 // Directed tests of corners that the other tests reach only by chance: a
 // throttled tenant passed over at the grant, a Deny lost or repeated on its
-// link, a snoop alone in flight at StopReq, and the undefined attribute code
+// link, a snoop alone in flight at StopReq, the undefined attribute code, and
+// locked requests offered before a link-down stop and taken after the link
+// came back
 class tb_test_corner;
   localparam int unsigned ThrottledTenant = 30;
   localparam int unsigned FreeTenant = 31;
@@ -22,6 +24,12 @@ class tb_test_corner;
   function void configure();
     case (cfg.test_name)
       "throttle", "deny_fault", "lock_bad_attr": cfg.max_cycles = 60000;
+      "offer_link_back": begin
+        cfg.max_cycles = 60000;
+        cfg.valid_gap_pct = 0;
+        cfg.link_latency_fixed[base.non_master(0)][cfg.master] = 1;
+        cfg.link_latency_fixed[cfg.master][base.non_master(0)] = 1;
+      end
       "stop_snoop": begin
         cfg.max_cycles = 60000;
         cfg.scrub_permille = 0;
@@ -303,5 +311,111 @@ class tb_test_corner;
     if (env.model.tenures != tenures + 3)
       env.error($sformatf("three well-formed locks ran %0d tenures", env.model.tenures - tenures));
     base.regs.check_all_tenant_counts("undefined attribute");
+  endtask
+
+  // OFFERS HELD ACROSS A LINK-DOWN STOP
+  // One cluster's LockReq is lost while the socket's link to the master is cut
+  // in that direction only, until the socket's end goes down. The cadence of its
+  // replays gives the cycle of the stop, and the other 15 clusters present a
+  // locked request in the cycle before it. The intake takes one request per
+  // cycle, and with a link of one cycle each way the master's InitAck comes back
+  // while some of the offers still wait at their ports. The reference model
+  // requires RspFaultAbort for a request taken before the link is back and the
+  // usual service after, and counts the offers served.
+  task offer_link_back();
+    string what;
+    int unsigned socket;
+    int unsigned waited;
+    int unsigned replays_to_down;
+    int unsigned offer_delay;
+    int unsigned served_before;
+    longint pushed_at;
+    longint sent_at;
+    longint stop_expected;
+    longint stop_at;
+    longint replayed_at[$];
+    bit watching;
+    tb_cluster first;
+    what = "offers held across a link-down stop";
+    socket = base.non_master(0);
+    first = env.clusters[socket][0];
+    replays_to_down = int'(TbRegReset[base.regs.reg_index("LINK_DOWN_REPLAYS")]);
+    env.wait_cycles(1200);
+    served_before = env.model.down_offers_served;
+
+    // LockReq and its replays as sent
+    sent_at = -1;
+    watching = 1'b1;
+    fork
+      while (watching && !env.finished) begin
+        link_flit_t flit;
+        env.wait_cycles(1);
+        flit = env.vif[socket].link_tx_flit_q[cfg.master];
+        if (!env.vif[socket].link_tx_valid_q[cfg.master] || !flit.msg_valid) continue;
+        if (flit.msg.mtype == MsgLockReq && !flit.replayed && sent_at < 0) sent_at = env.cycle;
+        if (flit.msg.mtype == MsgLockReq && flit.replayed) replayed_at.push_back(env.cycle);
+      end
+    join_none
+
+    env.model.stale_allowed[socket] = 1'b1;
+    cfg.link_cut[socket][cfg.master] = 1'b1;
+    pushed_at = env.cycle;
+    first.push_locked(uncached_lock(socket, 16, 1));
+    waited = 0;
+    while (replayed_at.size() < replays_to_down && waited < 20000 && !env.finished) begin
+      env.wait_cycles(1);
+      waited++;
+    end
+    watching = 1'b0;
+    if (replayed_at.size() < replays_to_down || sent_at < 0) begin
+      env.error($sformatf(
+                "%s: %0d replays of the LockReq seen, expected %0d",
+                what,
+                replayed_at.size(),
+                replays_to_down
+                ));
+      cfg.link_cut[socket][cfg.master] = 1'b0;
+      return;
+    end
+
+    // The last replay is lost too, and the Init that follows the drop must pass.
+    env.wait_cycles(2);
+    cfg.link_cut[socket][cfg.master] = 1'b0;
+    offer_delay = int'(env.lock_offered[socket][0] - pushed_at);
+    stop_expected = replayed_at[$] + (replayed_at[$] - replayed_at[$-1]);
+    while (env.cycle + offer_delay < stop_expected - 1 && !env.finished) env.wait_cycles(1);
+    for (int c = 1; c < NumClusters; c++)
+      env.clusters[socket][c].push_locked(uncached_lock(socket, 16 + c, 1));
+
+    for (int c = 0; c < NumClusters; c++) base.wait_locks(env.clusters[socket][c], 1, 20000);
+    env.wait_cycles(2000);
+    env.model.stale_allowed[socket] = 1'b0;
+
+    stop_at = env.init_left[socket][cfg.master] - 1;
+    $display(
+        "%s: LockReq sent at %0d, stop expected at %0d, agents stopped at %0d, link back at %0d",
+        what, sent_at, stop_expected, stop_at, env.model.link_up_at[socket]);
+    if (env.init_left[socket][cfg.master] < pushed_at || env.model.down_stop[socket] != stop_at)
+      env.error($sformatf("%s: socket %0d sent no Init after its last replay", what, socket));
+    if (env.model.link_up_at[socket] < stop_at)
+      env.error($sformatf("%s: the link of socket %0d never came back", what, socket));
+    for (int c = 0; c < NumClusters; c++) begin
+      longint offered;
+      longint taken;
+      offered = env.lock_offered[socket][c];
+      taken   = env.lock_taken[socket][c];
+      $display("%s: cluster %0d offered at stop%s%0d, taken at link back%s%0d, answered %s", what,
+               c, offered < stop_at ? "" : "+", offered - stop_at,
+               taken < env.model.link_up_at[socket] ? "" : "+",
+               taken - env.model.link_up_at[socket],
+               env.clusters[socket][c].last_lock_rsp.status.name());
+    end
+    $display("%s: %0d offers made before the stop were served after the link came back", what,
+             env.model.down_offers_served - served_before);
+    if (env.model.down_offers_served == served_before)
+      env.error($sformatf(
+                "%s: no offer made before the stop was taken after the link came back", what));
+    base.recovery.expect_lock_ok(env.clusters[socket][3], tb_mem_addr(RegionUncached, socket, 40, 0
+                                 ), what);
   endtask
 endclass

@@ -148,7 +148,7 @@ only), and ccache from Debian to cache the testbench builds.
 | use case 5 at the top, distinct lines and same-line adds | 1.000 per cycle on each slice, 1.992 cycles per add | 1 per cycle, 2 cycles | `make test` (`far_rate`, `far_chain` at 2 sockets); `make long` at 4 sockets |
 | unit and system tests | 211 passed, 0 failed and no listed known failure in the final CI run: 108 system test lines (62 at two sockets, 43 at four, 3 in the builds without far atomics and without the regulator) and 103 unit tests, the regulator's run on both the behavioural array and the macro models | all pass | `make test` |
 | RTL line and branch coverage | 99.0% of lines (2,480 of 2,504) and 97.1% of branches (937 of 965) of the two-socket build. `pls_far_reject` (used only without far atomics) and the files that hold only packages or wiring (`pls_far`, `pls_quiesce`, four packages) have no coverage points | 90% | `make coverage` |
-| functional coverage | 103 of 103 bins hit over the 108 system test logs (corner cases, traffic open at `StopReq`, class by policy, bucket modes, abort causes, stuck-agent kinds, lost and duplicated link messages, restarts, far operations by size, compare-and-swap hit and miss, poison and chain lengths). The bin added since (`corner.fabric_error_in_stop`) is hit by `reset_mmio_in_stop`, but `make coverage` was not run again | every bin hit | `make coverage` |
+| functional coverage | 103 of 103 bins hit over the 108 system test logs (corner cases, traffic open at `StopReq`, class by policy, bucket modes, abort causes, stuck-agent kinds, lost and duplicated link messages, restarts, far operations by size, compare-and-swap hit and miss, poison and chain lengths). The two bins added since (`corner.fabric_error_in_stop` and `corner.offer_served_after_link_down`) are hit by `reset_mmio_in_stop` and `offer_link_back`, but `make coverage` was not run again | every bin hit | `make coverage` |
 | mutants | 53 drawn rows (M00 to M59, less six whose lines are gone and M55, which did not build): 50 killed, M13 and M51 waived, and M56 recorded as equivalent, which eqy proved only with the macros off, so the target is not shown for it. Far, root-port shim, messenger, arbiter and regulator rows are killed by their unit tests, the others by short two-socket test lists | every one killed or proved equivalent, at most two waived | `make mutants` |
 | planted faults (root-port shim order, messenger acknowledgement) | 4 of 4 killed (P01 to P03 by the root-port shim unit tests, P04 by the messenger unit test) | every one killed | `make mutants` |
 | whole CI run, all 8 cores | 41.3 minutes (2,478 s) and 9,722 s of processor time on commit `3d624cc` from a clean clone with an empty HOME: lint 161 s, elaboration 177 s and the proofs 277 s beside the test stage, test 2,207 s (7,592 s of processor time), mutants 575 s (1,972 s). It printed 273 passed, 0 failed. The arbiter's layout shared the machine for the first 23 minutes | 30 minutes | `.ci/run` |
@@ -269,10 +269,14 @@ Weaknesses found by probes and reasoning:
   `+owed_random`. An MMIO write that had reached the device before the reset
   is still answered `RspError`, although it took effect, because the
   specification makes no exception for it.
-- A request offered at a cluster port before a link-down stop whose cluster
-  entry is still busy stays offered. If the link is back when the intake takes
-  it, it is served, not aborted. The specification allows this, and no test
-  covers it.
+- `offer_link_back` covers a locked request offered at a cluster port before a
+  link-down stop and taken by the intake once the link is back, which is
+  served. It reaches that by 15 offers in one cycle that the intake takes one
+  per cycle, with a link of one cycle each way, not by a cluster entry still
+  busy with an earlier request. The reference model accepts either answer for
+  a request taken in the 4 cycles after the master's `InitAck` is sampled,
+  because the specification gives no delay from the link's return to the
+  intake.
 - `STALE_LOCAL` is moved only by `status_stale_resume`, a `Resume` of another
   epoch reaching a socket that its local watchdog released during a link drop.
   A stale `Flush` and the second `Resume` after a doubled `Init` are not aimed
