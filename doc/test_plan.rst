@@ -912,57 +912,6 @@ not measured when those logs are absent. No bin needs this at present.
 
 The bins are sampled as follows where the name does not say it all:
 
-bin                                counted when
-================================== ============================================================
-corner.lock_mid_quiesce            A ``LockReq`` is delivered at the master (not a duplicate)
-                                   while the epoch of a holder on another socket is open.
-corner.split_cache_mmio            A page-split lock from a cacheable page into an MMIO page
-                                   is answered ``RspOk``.
-corner.posted_behind_np_at_stop    A socket's stop rises while one of its devices has a posted
-                                   write not yet completed behind a DMA read whose completion
-                                   has not been delivered.
-corner.credits_out_at_resume       The ``Unlock`` of an epoch that was not aborted has reached
-                                   the master and its flush, if any, is acknowledged, and a peer
-                                   link whose ``Resume`` has not left has 8 messages
-                                   unacknowledged (sequence numbers sent against the
-                                   acknowledgements that came back).
-corner.hold_timeout_split_written  An ``Abort`` with cause hold timeout leaves while the holder
-                                   has two lines and has issued its first write.
-lock.poisoned_read                 A lock is answered ``RspFaultPoison`` after the reference
-                                   model saw poisoned read data.
-stop.*                             At the first ``StopReq`` of an epoch, over all sockets: a
-                                   snoop sent by a home and not answered, a writeback waiting at
-                                   or forwarded by a cluster port and not completed, a DMA read
-                                   or an MMIO read at a root port not completed. ``only`` means
-                                   that neither other kind is open.
-policy.<class>.<policy>            A lock of that class and tenant policy on the requester's
-                                   copy (from the APB writes) is answered as the policy
-                                   requires: ``RspFaultTrap`` for trap, neither
-                                   ``RspFaultTrap`` nor ``RspError`` otherwise.
-bucket.throttle                    A waiting request of a tenant with a bucket in throttle mode
-                                   on the master is passed over by a grant to a younger request
-                                   of another tenant, or waits 128 cycles with no lock held.
-bucket.deny                        A locked request is answered ``RspFaultDeny``.
-bucket.off                         A tenant with both buckets off is granted while another
-                                   tenant has a bucket in throttle or deny mode.
-abort.<cause>                      The first ``Abort`` of an epoch leaves with that cause.
-stuck.<kind>                       A peer's ``AbortAck`` names a stuck agent of that kind.
-link.lost.*, link.duplicated.*     The single-message fault of ``link_fault``,
-                                   ``fault_flush_abort`` or ``deny_fault`` hit that message
-                                   type. Cut links and dropped acknowledgements are not counted.
-restart.master, restart.non_master A copy is reset alone after the start.
-restart.faulted_without_lockreq    A locked request is answered ``RspFaultAbort`` after the
-                                   master's ``Init`` reached its socket while no ``LockReq`` of
-                                   it had left on the link.
-far.<op>.<bytes>                   An engine answers a far atomic ``RspOk``.
-far.cas8.*, far.cas16.*            A compare-and-swap answered ``RspOk`` whose old value equals
-                                   (hit) or differs from (miss) the compare value.
-far.poisoned_read                  An engine answers ``RspFaultPoison``.
-far.chain.*                        At a write-back without poison, the shortest run of the
-                                   line's atomics since the previous write-back whose result
-                                   equals the written line.
-================================== ============================================================
-=======
 ==================================== ============================================================
 bin                                  counted when
 ==================================== ============================================================
@@ -1026,33 +975,6 @@ of a chain that leave the line unchanged do not show in its write-back.
 ``Init`` and ``InitAck`` faults have no system bin. The messenger unit tests
 drop and repeat them.
 
-test           what it shows
-============== =================================================================
-throttle       A tenant's quiesce bucket (throttle, rate 1,024, depth 4) is
-               driven below zero by one tenure. Its next request waits while a
-               younger request of a tenant with no budget is granted, and is
-               granted once the bucket refills.
-deny_fault     A tenant in deny mode with an empty lock bucket and no refill
-               is denied three times while the first ``Deny`` to the
-               requester's socket is lost (``+fault_dup``: repeated). Every
-               request gets ``RspFaultDeny``, nothing aborts, and a lock of
-               another tenant then succeeds.
-stop_snoop     A peer cluster owns a dirty line homed on the master's socket
-               and a master cluster reads it. Once the snoop has left, another
-               master cluster asks for a lock, so ``StopReq`` leaves with the
-               snoop alone in flight. At least one of three rounds must reach
-               that, and the lock and the read must complete.
-restart_unsent The master's acknowledgements to one socket are dropped while 14
-               of its clusters ask for locks of a tenant that the master
-               throttles with an empty bucket and no refill. The socket's window
-               fills with 8 ``LockReq`` messages and the next ones wait in its
-               messenger's transmit queue, and then the master is reset. Its
-               ``Init`` empties that queue, so at least one request must be
-               answered ``RspFaultAbort`` with no ``LockReq`` of its own on the
-               link, and the reference model holds every request to the
-               specification's answer.
-============== =================================================================
-=======
 These directed tests were added for bins that no other test reached:
 
 ================ =================================================================
