@@ -911,6 +911,17 @@ the tool's default switching activity. Cells exclude tap and filler cells.
      - 0
      - 0
      - 2.020 mW
+   * - ``pls_reg``
+     - +1,069 ps
+     - 0 ps
+     - +12 ps
+     - 15,426 um²
+     - 42.3%
+     - 15,725
+     - 1,352
+     - 20
+     - 1
+     - 40.0 mW
 
 Each row was measured with ``make pnr DESIGN=pls_<unit>``, which ends in
 ``make pnr_report``. The cluster shim took 87 minutes, 67 of them in detailed
@@ -922,11 +933,22 @@ without violations by the 3rd iteration. Its worst hold slack over both
 corners is +9 ps, also at the slow corner. The arbiter took 2 hours 59 minutes
 on a machine shared with other runs, 2 hours 7 minutes of them in detailed
 routing, which went from 10,953 violations after its first pass to none.
+The regulator took 2 hours 11 minutes with 8 threads, 1 hour 49 minutes of
+them in detailed routing. Its violations fell from 4,322 after the first pass
+to one by the 6th iteration, a metal spacing on M5 between the ``clk`` pin and
+the ``write_data[0]`` pin on the next track, which stayed to the 16th. Pins
+on every track leave the router no room to jog beside a pin, and a placement
+with a free track on each side of ``clk`` has not been tried. Its worst setup slack over
+both corners is at the slow corner and its worst hold slack, +12 ps, at the
+fast one. The 20 macros take 38.5 mW of its 40.0 mW in the platform's
+placeholder register-file models, so that figure says little about a real
+array.
 
 The reset check (``make pnr_gate``) finds every checked output known in and
 after reset, with inputs at 0 and at 1: 19 outputs of the cluster shim (1 and
 7 of them unknown before reset), 64 of the stop controller (42 unknown
-before reset) and 5 of the arbiter (all 5 unknown before reset).
+before reset), 5 of the arbiter (all 5 unknown before reset) and 2 of the
+regulator (both unknown before reset).
 
 The regulator and the register file were too large to lay out with their
 per-tenant tables in flops (91,972 and 106,720 cells). The regulator now keeps

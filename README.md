@@ -178,6 +178,7 @@ slow corner and hold at the fast corner after routing, power at the slow corner.
 | stop controller (`pls_quiesce`) | +1,263 ps | 0 | +31 ps | 773 | 45.5% | 2,652 | 371 | 0 | 0 | 0.257 mW |
 | recovery (`pls_ras`) | +745 ps | 0 | +31 ps | 1,270 | 46.5% | 4,802 | 408 | 0 | 0 | 0.577 mW |
 | arbiter (`pls_arb`) | +1,209 ps | 0 | +30 ps | 7,465 | 41.0% | 22,304 | 2,762 | 0 | 0 | 2.020 mW |
+| regulator (`pls_reg`) | +1,069 ps | 0 | +12 ps | 15,426 | 42.3% | 15,725 | 1,352 | 20 | 1 | 40.0 mW |
 
 The cluster shim's die is set by its 8,134 port bits, not by its cells, and its
 detailed routing took 67 minutes and 9.4 GB. The arbiter (commit `ca5680e`,
@@ -187,6 +188,15 @@ of processor time on a machine shared with the seed rounds, with a peak of
 after the first pass, none after the last). The reset check of the routed
 netlist (`make pnr_gate`) passed on the cluster shim, the stop controller and
 the arbiter, and was not run on the recovery unit.
+
+The regulator (commit `9eaa3eb`, the release RTL) took 2 hours 11 minutes and
+11,712 s of processor time with 8 threads (`PNR_CORES=8`) on a machine shared
+with other runs, with a peak of 9.4 GB, of which 1 hour 49 minutes were
+detailed routing. One metal-spacing violation on M5 stayed from the 6th to the
+16th and last iteration, between the `clk` pin and the `write_data[0]` pin on
+the next track of the top edge. Of its 40.0 mW, 38.5 mW are the 20 macros,
+whose figures come from the platform's placeholder register-file models. The
+reset check of its routed netlist (`make pnr_gate`) passed.
 
 Units synthesized alone at 3.0 ns, slow corner, each with no negative slack
 (`make synth DESIGN=pls_<unit>_syn PLS_FILES=$PWD/syn/pls_<unit>_syn.f`, and
