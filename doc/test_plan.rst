@@ -17,25 +17,28 @@ watchdog. ``make test`` runs them all and prints the count.
 Unit tests
 ----------
 
-============= =================================================================
-unit          tests
-============= =================================================================
-pls_alu       every operation at every size, directed corners and 20,000 random
-              vectors against an integer model
-pls_ioshim    order, drain_hold, drain_push, hold_debt, link_order, mmio,
-              reset_settle
-pls_arb       order, same_cycle, deny, eligible, drop_init, fairness,
-              non_master, back_to_back
-pls_xmsg      deliver, loss, dup, replay, credits, broadcast, idle_ack,
-              link_down, per_source, init_wait
-pls_reg       refill, debit, charge, eligibility, collide, reprogram, share,
-              once on the behavioural array and once on the macro models
-pls_far       ops, errors, random, backpressure, rate, chain, close,
-              same_cycle, reset
-pls_csr_tally 200,000 random cycles of events and register reads on a 64-bit
-              and a 32-bit tally against a model of the counts, with resets,
-              once on the behavioural array and once on the macro models
-============= =================================================================
+============== =================================================================
+unit           tests
+============== =================================================================
+pls_alu        every operation at every size, directed corners and 20,000 random
+               vectors against an integer model
+pls_ioshim     order, drain_hold, drain_push, hold_debt, link_order, mmio,
+               reset_settle
+pls_arb        order, same_cycle, deny, eligible, drop_init, fairness,
+               non_master, back_to_back
+pls_xmsg       deliver, loss, dup, replay, credits, broadcast, idle_ack,
+               link_down, per_source, init_wait
+pls_reg        refill, debit, charge, eligibility, collide, reprogram, share,
+               once on the behavioural array and once on the macro models
+pls_far        ops, errors, random, backpressure, rate, chain, close,
+               same_cycle, reset
+pls_far_reject reject and reset: requests at random rates against random
+               response back-pressure, with resets, and every response compared
+               with the request it answers
+pls_csr_tally  200,000 random cycles of events and register reads on a 64-bit
+               and a 32-bit tally against a model of the counts, with resets,
+               once on the behavioural array and once on the macro models
+============== =================================================================
 
 The root-port shim testbench models the device, the fabric and the MMIO
 requesters and checks every transfer against stamp order. Fabric read data is
@@ -72,6 +75,13 @@ share of the quiesced cycles must be within 5% of its programmed share, while
 the levels are checked against the model as in the other tests. The plusargs
 ``+share_depth=N`` and ``+share_random_demand`` rerun it with another depth or
 with a tenant drawn for every request.
+
+The far-atomic responder of the build without far atomics (``pls_far_reject``)
+gets requests in and out of reset under random back-pressure. Every response
+must answer the oldest unanswered request with its ``dst`` and ``tag``, the
+responder's node as ``src``, ``RspUnsupported`` and a zero ``result``. It must
+hold while stalled and leave within four cycles while the response side is
+ready, and no request may be taken in reset.
 
 The far-atomics engine is checked against a transaction-level reference model
 that applies each line's atomics in acceptance order to the line as the home

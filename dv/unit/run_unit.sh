@@ -25,6 +25,7 @@ case $unit in
   far) tests="ops errors random backpressure rate chain close same_cycle reset" ;;
   xmsg) tests="deliver loss dup replay credits broadcast idle_ack link_down per_source init_wait both_restart" ;;
   reg) tests="refill debit charge eligibility collide reprogram share" ;;
+  far_reject) tests="reject reset" ;;
   *) echo "FAIL $unit: unknown unit"; echo "0 passed, 1 failed"; exit 1 ;;
 esac
 seeds=${UNIT_SEEDS:-"1 2"}
