@@ -14,6 +14,7 @@ CONDITION = re.compile(r"^((?:end )?(?:else )?if) \((.*)\) begin$")
 CONTINUOUS = re.compile(r"^assign (.+?) = (.+);$")
 PROCEDURAL = re.compile(r"^([A-Za-z_][\w.\[\]:+\-' ]*?) (<=|=) (.+);$")
 WORD = re.compile(r"[\w']")
+PORT = re.compile(r"^\.(\w+)\s*\((.+)\)(,?)$")
 
 
 def trimmed(text):
@@ -99,7 +100,22 @@ def switch_literal(old, variants):
     return old[:start] + value + old[end:]
 
 
-FORMS = (switch_condition, switch_continuous, switch_procedural, switch_literal)
+def switch_port(old, variants):
+    # A named port connection on a line of its own
+    match = PORT.match(old)
+    if not match:
+        return None
+    port, old_value, comma = match.groups()
+    value = f"({old_value})"
+    for row_id, new in reversed(variants):
+        new_match = PORT.match(new)
+        if not new_match or new_match.group(1, 3) != (port, comma):
+            return None
+        value = f"{flag(row_id)} ? ({new_match.group(2)}) : {value}"
+    return f".{port}({value}){comma}"
+
+
+FORMS = (switch_condition, switch_continuous, switch_procedural, switch_literal, switch_port)
 
 
 def switch_assign(first, last, body, number, variants):

@@ -5,7 +5,8 @@
 # (+mutant=ID) shares one switched copy of the RTL, built once per testbench. A
 # switched row counts only if its testbench passes the row's tests with no
 # plusarg. A unit row whose statement has no switch is applied to a copy of the
-# RTL and its unit testbench is rebuilt. A system row must be switched.
+# RTL and its unit testbench is rebuilt, and so is every row run by the ALU or
+# the tally script (alu:, tally:BODY). A system row must be switched.
 # A mutant is killed when its test fails, its cycle watchdog included. A build
 # error, a wall-clock time-out of the run or of a test, or a line that no longer
 # matches is not a kill.
@@ -148,6 +149,7 @@ run_one() {
     case $runner in
       unit) cmd=(env PLS_RTL="$dir/rtl" STOP_ON_FAIL=1 JOBS="$build_jobs" bash dv/unit/run_unit.sh "$name" "$dir/build") ;;
       alu) cmd=(env PLS_RTL="$dir/rtl" bash dv/unit/alu/run.sh "$dir/build") ;;
+      tally) cmd=(env PLS_RTL="$dir/rtl" TALLY_BODIES="$name" JOBS="$build_jobs" bash dv/unit/tally/run.sh "$dir/build") ;;
       *)
         echo "FAIL $id: unknown runner '$runner'" > "$dir/result"
         return

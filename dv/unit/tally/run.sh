@@ -1,5 +1,6 @@
 #!/usr/bin/env bash
 # Build and run the tally unit test on the behavioural array and on the macro models.
+# TALLY_BODIES picks one of them (array or macro).
 set -u
 root=$(cd "$(dirname "$0")/../../.." && pwd)
 build=$(mkdir -p "${1:-$root/build/unit/tally}" && cd "${1:-$root/build/unit/tally}" && pwd)
@@ -11,7 +12,7 @@ seeds=${UNIT_SEEDS:-"1 2"}
 passed=0
 failed=0
 
-for body in array macro; do
+for body in ${TALLY_BODIES:-array macro}; do
   out=$build/$body
   defines=()
   sources=("$rtl/pls_pkg.sv" "$rtl/pls_ram_1r1w.sv" "$rtl/pls_csr_tally.sv")
