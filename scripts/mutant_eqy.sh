@@ -1,7 +1,7 @@
 #!/usr/bin/env bash
 # Prove one surviving mutant equivalent to the design with eqy, on the module
 # that holds its line (a module with plain ports).
-# Usage: scripts/mutant_eqy.sh ID TOP [BUILD_DIR]
+# Usage: [MACROS=1] scripts/mutant_eqy.sh ID TOP [BUILD_DIR]
 set -euo pipefail
 id=$1
 top=$2
@@ -20,7 +20,19 @@ for wrapper in dv/mutants/eqy/*.sv; do
   basename "$wrapper" >> "$out/gold/pls.f"
   basename "$wrapper" >> "$out/rtl/pls.f"
 done
-sed -e "s|GOLD|$out/gold|" -e "s|GATE|$out/rtl|" -e "s|TOP|$top|g" dv/mutants/eqy/unit.eqy.in > "$out/$id.eqy"
+# MACROS=1 reads both copies with the RAM macros on and their behavioural models
+defines=
+if [ "${MACROS:-0}" = 1 ]; then
+  defines="-D PLS_RAM_MACROS"
+  for model in syn/models/*.sv; do
+    cp "$model" "$out/gold/"
+    cp "$model" "$out/rtl/"
+    basename "$model" >> "$out/gold/pls.f"
+    basename "$model" >> "$out/rtl/pls.f"
+  done
+fi
+sed -e "s|GOLD|$out/gold|" -e "s|GATE|$out/rtl|" -e "s|TOP|$top|g" -e "s|DEFINES|$defines|" \
+  dv/mutants/eqy/unit.eqy.in > "$out/$id.eqy"
 cd "$out"
 if TMPDIR=/tmp eqy -f "$id.eqy" > eqy.log 2>&1 && grep -q "Successfully proved designs equivalent" eqy.log; then
   echo "PASS $id equivalent in $top"
