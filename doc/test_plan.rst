@@ -1123,23 +1123,29 @@ below. ``make mutants`` puts every row behind its own plusarg in one copy of the
 RTL, builds that copy once per testbench, and runs each row's test with its
 plusarg. A build error or a wall-clock time-out is not a kill.
 
-======= ================================================ ==========
-unit    files drawn                                      first draw
-======= ================================================ ==========
-ioshim  ``pls_ioshim``, ``pls_ioshim_tgt``               bf99fbd
-xmsg    ``pls_xmsg``, ``pls_xmsg_tx``, ``pls_xmsg_rx``   bf99fbd
-arb     ``pls_arb``                                      bf99fbd
-cshim   ``pls_cshim``                                    8cabeb4
-intake  ``pls_intake``                                   8cabeb4
-quiesce ``pls_quiesce``, ``pls_quiesce_seq``,            8cabeb4
-        ``pls_quiesce_local``
-rmw     ``pls_rmw``, ``pls_rmw_lanes``                   8cabeb4
-ras     ``pls_ras``                                      8cabeb4
-far     ``pls_far_track``, ``pls_far_exec``,             7d553b2
-        ``pls_far_rsp``
-reg     ``pls_reg``                                      6d46424
-csr     ``pls_csr``, ``pls_csr_tally``                   6d46424
-======= ================================================ ==========
+========== ================================================ ==========
+unit       files drawn                                      first draw
+========== ================================================ ==========
+ioshim     ``pls_ioshim``, ``pls_ioshim_tgt``               bf99fbd
+xmsg       ``pls_xmsg``, ``pls_xmsg_tx``, ``pls_xmsg_rx``   bf99fbd
+arb        ``pls_arb``                                      bf99fbd
+cshim      ``pls_cshim``                                    8cabeb4
+intake     ``pls_intake``                                   8cabeb4
+quiesce    ``pls_quiesce``, ``pls_quiesce_seq``,            8cabeb4
+           ``pls_quiesce_local``
+rmw        ``pls_rmw``, ``pls_rmw_lanes``                   8cabeb4
+ras        ``pls_ras``                                      8cabeb4
+far        ``pls_far_track``, ``pls_far_exec``,             7d553b2
+           ``pls_far_rsp``
+reg        ``pls_reg``                                      6d46424
+csr        ``pls_csr``, ``pls_csr_tally``                   6d46424
+alu        ``pls_alu``                                      e161129
+fifo       ``pls_fifo``                                     e161129
+ram        ``pls_ram_1r1w``                                 e161129
+far_reject ``pls_far_reject``                               e161129
+top        ``pls_top``                                      e161129
+pkg        every package and interface                      e161129
+========== ================================================ ==========
 
 Lines added or changed after a draw get rows at the same density of 30 per
 2,012 candidate lines, and at least one for every unit with such lines. They are
@@ -1239,15 +1245,102 @@ M59 reg     the window view reads every level as zero                    reg ref
 === ======= ============================================================ ==========================
 
 M56 only moves the view copy of a tally out of the register-file macros. It is
-recorded as equivalent: without ``PLS_RAM_MACROS`` both values elaborate the
+recorded as equivalent. Without ``PLS_RAM_MACROS`` both values elaborate the
 same array, and eqy on ``pls_csr_tally`` proved it there. With the define, the
-mutant passed the tally unit test on the array and on the macro models, but
-that case was not proved. No row of this draw mutates the error-log fill rule
-in ``pls_csr`` itself. M58 covers the mark that the rule reads. M57 runs
-``lock_bad_attr`` alone, in which locks with an undefined ``attr_hi`` inside one
-page and a page split after them must run as usual. M58 runs
-``status_stop_timeout`` alone, in which the master fills the stuck agent into
-its logged ``Abort``. All five rows that ran were killed on a 2-socket build.
+case rests on a proof of the RAM wrapper, described below. No row of this draw
+mutates the error-log fill rule in ``pls_csr`` itself. M58 covers the mark that
+the rule reads. M57 runs ``lock_bad_attr`` alone, in which locks with an
+undefined ``attr_hi`` inside one page and a page split after them must run as
+usual. M58 runs ``status_stop_timeout`` alone, in which the master fills the
+stuck agent into its logged ``Abort``. All five rows that ran were killed on a
+2-socket build.
+
+With ``PLS_RAM_MACROS``, eqy on ``pls_csr_tally`` with the behavioural macro
+models (``MACROS=1 scripts/mutant_eqy.sh M56 pls_csr_tally``) does not prove
+M56: 100 of its 767 partitions fail. eqy pairs the nets of the two netlists by
+name, and the mutant's view copy is an array whose rows and read register are
+named unlike the macro model's. The failing partitions, which hold the sum that
+both copies write and the rows of the copies, came out of the partitioning
+without their logic and fail in the base case. Black boxes cannot stand in for
+the macros, because the mutant's view copy has no macro to pair with the
+original's. A SymbiYosys proof of the whole tally with both versions side by
+side (abc pdr) had not finished after 16 minutes and was stopped, which is no
+proof.
+
+The proof that was made is of the RAM wrapper alone. The harness in
+``dv/mutants/equiv`` feeds one set of inputs, resets included, to the wrapper on
+the macro model and to the wrapper on its array, at the tally's depth of 64 and
+at both tally widths (32 and 64), and asserts equal read data for every read of
+a row written since the last reset. Power-up contents are left free and
+differ between the two bodies. abc pdr proves both widths, in about 1 and
+2 minutes on a loaded machine::
+
+   cd dv/mutants/equiv && sby -f --prefix ../../../build/equiv/ram_macro ram_macro.sby
+
+The harness fails, as it should, when the written-row condition is dropped or
+when a copy of the array body returns a wrong bit for one address. The tally
+needs nothing more: it returns zero for a tenant not written since reset and
+otherwise the view copy's read data, so M56 cannot change what it returns. That
+last step is read from the tally's code and was not proved.
+
+The files that no earlier draw had reached were drawn on their whole text with
+``--seed pls-reach``: ``pls_alu``, ``pls_fifo``, ``pls_ram_1r1w``,
+``pls_far_reject``, ``pls_top``, and the packages and interfaces as one unit.
+Their candidate lines (alu 24, fifo 26, ram 23, far_reject 11, top 115,
+packages 15) would give three rows at the table's density, so every unit draws
+one row and ``pls_top`` draws two. The interfaces, ``pls_csr_map_pkg`` and
+``pls_reg_pkg`` hold only declarations, parameters and enumeration values,
+which are not candidates. Four of the seven rows are on control lines: one of
+the top-level rows and the rows of the three units whose lines hold the largest
+shares of control candidates (far_reject, fifo, ram). The ALU has no control
+candidate. Every row built. The draw commands were::
+
+   python3 scripts/mutant_draw.py --seed pls-reach --control 0 alu 1 unit:far rtl/pls_alu.sv
+   python3 scripts/mutant_draw.py --seed pls-reach fifo 1 unit:ioshim rtl/pls_fifo.sv
+   python3 scripts/mutant_draw.py --seed pls-reach ram 1 tally:macro rtl/pls_ram_1r1w.sv
+   python3 scripts/mutant_draw.py --seed pls-reach far_reject 1 unit:far_reject rtl/pls_far_reject.sv
+   python3 scripts/mutant_draw.py --seed pls-reach --control 1 top 1 system:mutant_din.list rtl/pls_top.sv
+   python3 scripts/mutant_draw.py --seed pls-reach --control 0 top 1 system:mutant_dma.list rtl/pls_top.sv
+   python3 scripts/mutant_draw.py --seed pls-reach --control 0 pkg 1 unit:far rtl/*_pkg.sv rtl/*_if.sv
+
+The two top-level commands draw the same rows as one command for two rows, and
+give each row its own test.
+
+=== ========== ========================================================= ========================
+id  unit       fault                                                     caught by
+=== ========== ========================================================= ========================
+M60 alu        the sign of a 2-byte operand is read as zero              far ops
+M61 fifo       a flop FIFO's read pointer moves in the cycles without a  ioshim order (ioshim
+               pop and holds in those with one                           checker)
+M62 ram        32-row macro tiles take the 128-row macro and 64-row      tally on the macro models
+               tiles the 32-row macro
+M63 far_reject the response register loads in the cycles in which no     far_reject reject
+               request is taken
+M64 top        no cluster port takes read data from the fabric           hold_limit_reset
+M65 top        root ports 1 to 3 carry the node numbers of clusters 15   traffic_quiesce
+               to 13
+M66 pkg        the far-atomics engine reads every old value as zero      far ops
+=== ========== ========================================================= ========================
+
+Every row was killed on a 2-socket build, each by the first test it ran. M60
+runs the far unit tests rather than the ALU testbench, because the far
+testbench's switched build is made for the other far rows anyway and its ops
+test fails within its first vectors. M63 runs the unit testbench of
+``pls_far_reject``. The system tests of the build without far atomics would
+need a build of that system testbench in every mutant run. M62 sits on a
+generate condition, which no plusarg can switch, so the row is applied to a
+copy and only the tally's macro body is built and run (``tally:macro``). The
+array body never elaborates the line. M65 sits on a port connection, which
+``scripts/mutant_switch.py`` switches like a continuous assignment.
+
+Of the 18 two-socket tests in the mutant lists and ``regs.list``, only three
+with cluster read traffic caught M64 (``hold_limit_reset`` in 2 s, the shortest)
+and only ``traffic_quiesce`` caught M65. Its testbench checks the source node of
+every DMA request. The seven rows add about 70 s of processor time to ``make
+mutants``: 25 s for the build and plain run of the ``pls_far_reject`` testbench,
+21 s for M62's build and run, 21 s for M65's test, 2 s for M64's, and under a
+second for the rest. The plain runs of both system tests are already in the run
+for other rows.
 
 ``dv/mutants/planted.tsv`` has the same format and holds faults placed by hand to
 show that a named unit test catches them. It is run with ``MUTANT_TABLE`` set to

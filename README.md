@@ -149,7 +149,7 @@ only), and ccache from Debian to cache the testbench builds.
 | unit and system tests | 211 passed, 0 failed and no listed known failure in the final CI run: 108 system test lines (62 at two sockets, 43 at four, 3 in the builds without far atomics and without the regulator) and 103 unit tests, the regulator's run on both the behavioural array and the macro models | all pass | `make test` |
 | RTL line and branch coverage | 99.0% of lines (2,480 of 2,504) and 97.1% of branches (937 of 965) of the two-socket build. `pls_far_reject` (used only without far atomics) and the files that hold only packages or wiring (`pls_far`, `pls_quiesce`, four packages) have no coverage points | 90% | `make coverage` |
 | functional coverage | 103 of 103 bins hit over the 108 system test logs (corner cases, traffic open at `StopReq`, class by policy, bucket modes, abort causes, stuck-agent kinds, lost and duplicated link messages, restarts, far operations by size, compare-and-swap hit and miss, poison and chain lengths) | every bin hit | `make coverage` |
-| mutants | 53 drawn rows (M00 to M59, less six whose lines are gone and M55, which did not build): 50 killed, M13 and M51 waived, and M56 recorded as equivalent, which eqy proved only with the macros off, so the target is not shown for it. Far, root-port shim, messenger, arbiter and regulator rows are killed by their unit tests, the others by short two-socket test lists | every one killed or proved equivalent, at most two waived | `make mutants` |
+| mutants | 60 drawn rows (M00 to M66, less six whose lines are gone and M55, which did not build): 57 killed, M13 and M51 waived, and M56 recorded as equivalent. eqy proved M56 with the macros off. With them on, SymbiYosys proved the RAM wrapper's two bodies equal on every row written since reset, and that the tally reads no other row is argued from its code. The far, ALU, package, FIFO, far-responder, root-port shim, messenger, arbiter and regulator rows are killed by unit tests, the RAM wrapper's row by the tally unit test on the macro models, and the others by short two-socket test lists. M60 to M66 were run in a table of their own, about 70 s of processor time, and the whole table was not run again after they were drawn | every one killed or proved equivalent, at most two waived | `make mutants` |
 | planted faults (root-port shim order, messenger acknowledgement) | 4 of 4 killed (P01 to P03 by the root-port shim unit tests, P04 by the messenger unit test) | every one killed | `make mutants` |
 | whole CI run, all 8 cores | 41.3 minutes (2,478 s) and 9,722 s of processor time on commit `3d624cc` from a clean clone with an empty HOME: lint 161 s, elaboration 177 s and the proofs 277 s beside the test stage, test 2,207 s (7,592 s of processor time), mutants 575 s (1,972 s). It printed 273 passed, 0 failed. The arbiter's layout shared the machine for the first 23 minutes | 30 minutes | `.ci/run` |
 | whole CI run pinned to 2 cores | not measured in this release. The last attempt, on an earlier commit, had not finished its system tests after 95 minutes on a shared machine | 60 minutes and 6,000 s of processor time | `taskset -c 0,1 .ci/run` |
@@ -296,15 +296,22 @@ Weaknesses found by probes and reasoning:
   recovery checker's local-limit assertion; the tests bound the local release
   only from below otherwise.
 - The mutants M13 and M51 are waived, each with its reason in the table. Neither
-  was proved equivalent. M56 only clears one tally copy's `FORCE_MACRO`; it is
-  recorded as equivalent, but eqy proved that only with macros off, and with
-  macros on it passed the tally unit test, which is no proof. Only 2 of the 6
-  rows of the last draw are on control lines, because only the regulator's
-  changed lines had control candidates.
-- The mutant draws never covered `pls_far_reject`, `pls_alu`, `pls_fifo`,
-  `pls_ram_1r1w`, `pls_top`, the packages and the interfaces. The package lines
-  changed by the format pass got no rows, because they are enumeration values
-  whose mutants do not build.
+  was proved equivalent. Only 2 of the 6 rows of the regulator's draw are on
+  control lines, because only the regulator's changed lines had control
+  candidates.
+- M56 only clears one tally copy's `FORCE_MACRO`. eqy proved it equivalent with
+  the macros off but cannot with them on, because it pairs nets by name and the
+  mutant's array names its rows unlike the macro model. A SymbiYosys proof of
+  the whole tally did not finish in 16 minutes. What is proved with the macros
+  on is that the RAM wrapper returns the same data on the macro model as on its
+  array for every row written since reset. That the tally reads no other row is
+  argued from its code.
+- `pls_top` has two rows for 115 candidate lines, most of them port wiring, and
+  the interfaces and two packages hold no candidate line. Package enumeration
+  values are not candidates, because their mutants do not build. With every
+  cluster port's fabric read data blocked (M64), 15 of the 18 short two-socket
+  tests of the mutant and register lists still pass, because only tests with
+  cluster read traffic check that data.
 - A chain head of the far-atomics engine that has waited 8 cycles behind other
   chains' forwards holds the slice's new arrivals until it is selected, so two
   busy lines can briefly stop a slice's intake.
