@@ -1264,7 +1264,7 @@ both copies write and the rows of the copies, came out of the partitioning
 without their logic and fail in the base case. Black boxes cannot stand in for
 the macros, because the mutant's view copy has no macro to pair with the
 original's. A SymbiYosys proof of the whole tally with both versions side by
-side (abc pdr) had not finished after 16 minutes and was stopped, which is no
+side (abc pdr) had not finished after 45 minutes and was stopped, which is no
 proof.
 
 The proof that was made is of the RAM wrapper alone. The harness in

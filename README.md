@@ -302,7 +302,7 @@ Weaknesses found by probes and reasoning:
 - M56 only clears one tally copy's `FORCE_MACRO`. eqy proved it equivalent with
   the macros off but cannot with them on, because it pairs nets by name and the
   mutant's array names its rows unlike the macro model. A SymbiYosys proof of
-  the whole tally did not finish in 16 minutes. What is proved with the macros
+  the whole tally did not finish in 45 minutes. What is proved with the macros
   on is that the RAM wrapper returns the same data on the macro model as on its
   array for every row written since reset. That the tally reads no other row is
   argued from its code.
