@@ -4,6 +4,7 @@
 # Environment: BUILD_DIR (default build/tb), SOCKETS (default "2 4"), JOBS, TEST_JOBS, TEST_TIMEOUT,
 # COVERAGE (1 instruments the RTL of the plain two-socket build and keeps one data file per test),
 # OPT_FAST (the compiler's optimization of the testbench's hot code for every build),
+# TB_CXX (the C++ compiler of the builds, default clang++-14),
 # TB_DIR (run the testbenches already built there instead of building), PLUSARGS (added to every test)
 # A list line may name a build variant after its socket count, as in 4:reg_off,
 # and a longer time limit in seconds as the option +time_limit=N.
@@ -33,6 +34,16 @@ covered() {
 
 source "$repo/scripts/build_slot.sh"
 
+# Clang compiles the generated model in about half the processor time of GCC.
+# It is slower than GCC on the testbench's coroutines, but those are a few
+# percent of the code. Clang 14 needs C++20 for them, and it does not know
+# some of GCC's warning options in Verilator's flags.
+cxx="${TB_CXX:-clang++-14}"
+compiler=(CXX="$cxx" LINK="$cxx")
+if [[ "$cxx" == *clang* ]]; then
+  compiler+=(CFG_CXXFLAGS_STD=-std=gnu++20 CFG_CXXFLAGS_COROUTINES= "USER_CPPFLAGS=-Wno-unknown-warning-option -Wno-parentheses-equality")
+fi
+
 # One build per socket count and variant named in the list
 build_one() {
   local target="$1"
@@ -58,6 +69,10 @@ build_one() {
     checkers=("$repo"/dv/chk/*.sv)
   fi
   mkdir -p "$out"
+  if ! command -v "$cxx" > /dev/null; then
+    echo "the C++ compiler $cxx is not on PATH" > "$out/build.log"
+    return 1
+  fi
   take_slot
   # Verilator writes the model and exits before the C++ compile, so its own
   # process does not hold about 1 GB for the length of the build.
@@ -67,7 +82,7 @@ build_one() {
       -Irtl -Idv/tb -Idv/unit/far \
       -F "${PLS_RTL:-$repo/rtl}/pls.f" "${checkers[@]}" -f dv/tb/tb.f \
       --Mdir "$out" -o tb_top &&
-    make -C "$out" -f Vtb_top.mk -j "$jobs" OPT_FAST="$opt_fast") > "$out/build.log" 2>&1
+    make -C "$out" -f Vtb_top.mk -j "$jobs" OPT_FAST="$opt_fast" "${compiler[@]}") > "$out/build.log" 2>&1
 }
 
 targets=()
