@@ -130,7 +130,8 @@ rather than checked.
 
 Tools: Verilator 5.052, slang, Verible, Yosys 0.69 with `read_slang`, SymbiYosys,
 rumur, the OpenROAD flow scripts, Icarus Verilog, Python 3 (standard library
-only), and ccache from Debian to cache the testbench builds.
+only), ccache from Debian to cache the testbench builds, and Clang 14 from
+Debian, which compiles the system testbench (`TB_CXX` names another compiler).
 
 ## Measured results
 
@@ -151,8 +152,9 @@ only), and ccache from Debian to cache the testbench builds.
 | functional coverage | 103 of 103 bins hit over the 108 system test logs (corner cases, traffic open at `StopReq`, class by policy, bucket modes, abort causes, stuck-agent kinds, lost and duplicated link messages, restarts, far operations by size, compare-and-swap hit and miss, poison and chain lengths) | every bin hit | `make coverage` |
 | mutants | 53 drawn rows (M00 to M59, less six whose lines are gone and M55, which did not build): 50 killed, M13 and M51 waived, and M56 recorded as equivalent, which eqy proved only with the macros off, so the target is not shown for it. Far, root-port shim, messenger, arbiter and regulator rows are killed by their unit tests, the others by short two-socket test lists | every one killed or proved equivalent, at most two waived | `make mutants` |
 | planted faults (root-port shim order, messenger acknowledgement) | 4 of 4 killed (P01 to P03 by the root-port shim unit tests, P04 by the messenger unit test) | every one killed | `make mutants` |
-| whole CI run, all 8 cores | 41.3 minutes (2,478 s) and 9,722 s of processor time on commit `3d624cc` from a clean clone with an empty HOME: lint 161 s, elaboration 177 s and the proofs 277 s beside the test stage, test 2,207 s (7,592 s of processor time), mutants 575 s (1,972 s). It printed 273 passed, 0 failed. The arbiter's layout shared the machine for the first 23 minutes | 30 minutes | `.ci/run` |
+| whole CI run, all 8 cores | 41.3 minutes (2,478 s) and 9,722 s of processor time with GCC on commit `3d624cc` from a clean clone with an empty HOME: lint 161 s, elaboration 177 s and the proofs 277 s beside the test stage, test 2,207 s (7,592 s of processor time), mutants 575 s (1,972 s). It printed 273 passed, 0 failed. The arbiter's layout shared the machine for the first 23 minutes | 30 minutes | `.ci/run` |
 | whole CI run pinned to 2 cores | not measured in this release. The last attempt, on an earlier commit, had not finished its system tests after 95 minutes on a shared machine | 60 minutes and 6,000 s of processor time | `taskset -c 0,1 .ci/run` |
+| test stage with the system testbench compiled by Clang 14 | 5,546 s of processor time against 7,592 s with GCC in the final CI run, on 8 cores shared with other runs (load about 18) and with the builds queued one at a time. System builds 3,261 s against 5,101 s (two sockets with coverage 1,089 against 1,641, four sockets 1,110 against 2,550, without far atomics 546 against 417, without the regulator 516 against 493), system tests 1,423 s against 1,761 s, unit tests about 860 s against about 730 s. 211 passed, 0 failed, and coverage as before (99.0% of lines, 97.1% of branches, 103 of 103 bins) | 6,000 s for the whole CI run | `make test` with `COVERAGE=1 JOBS=2 TEST_JOBS=2 PLS_BUILD_SLOTS=1`, then `make coverage` |
 | fresh seeds of the stop, contention, reset and link-fault tests | Two full rounds, each of the 16 lines of the fixed seed list and 240 fresh lines (20 seeds each of `traffic_quiesce`, `contention`, `reset_other`, `reset_holder`, `link_fault` and `lock_mid_quiesce` at 2 and 4 sockets), no fresh seed in both rounds. Round one on commit `ca5680e`: 255 passed, 1 failed (`traffic_quiesce 4 421630`), 2 hours and 12,381 s of processor time. Round two on commit `501a51c`: 252 passed, 4 failed (`traffic_quiesce 4` 209433 and 896084, `reset_other 4` 346091 and 682381), 2 hours and 11,574 s. The `traffic_quiesce` failures were the testbench's check of DMA writes after a `StopAck`: it missed the older writes that a waiting completion pushes into the fabric, which the interface specification allows. The `reset_other` failures were the model's check of a socket's ports at a `StopAck` that had waited past its `Resume` and left after the next `StopReq` reached the socket. Both checks were fixed in the testbench, no RTL changed for them, and the five seeds are in the fixed list and pass (`dv/run_tests.sh`) | no new failure | `make seeds` |
 | arbiter grant bound and single holder | 3 proofs, unbounded (abc pdr) | proved | `make formal` |
 | messenger models with the shared replay buffer and the InitAck wait | 3 configurations: 9,014, 480,583 and 100,616 states in 1, 29 and 5 s (not rerun in this release) | pass, each under 5 minutes | `make model` |
@@ -215,17 +217,34 @@ and were not taken again in this release.
 
 Targets missed or not yet measured:
 
-- CI misses its 6,000 s processor-time target after two attempts, and its
-  30-minute wall time. The first attempt moved 42 four-socket twins to
-  `make long` and the repeated seeds to the fixed seed list, and the second put
-  every system mutant behind a plusarg in one build. The final run used 9,722 s
-  on 8 cores in 41 minutes, so a 2-core machine would need about 81 minutes,
-  inside the runner's 120 minutes but over the 60-minute aim, and the run
-  pinned to 2 cores was not measured to the end. Most of the time is the
-  testbench builds: the two-socket build with RTL coverage, the four-socket
-  build, the two variant builds, the mutant copy and the unit builds. Cutting
-  the system testbench's generated C++ and the number of builds are the next
-  steps; neither is built.
+- CI is not shown to meet its 6,000 s processor-time target or its 60-minute
+  aim on 2 cores. After the four-socket twins moved to `make long` and the
+  system mutants to one switched build, the system testbench is now compiled
+  with Clang 14 instead of GCC. `make test` then took 5,546 s of processor
+  time against 7,592 s in the final CI run. That figure was taken on 8 cores
+  shared with other runs (load about 18), which inflates it: the unchanged
+  unit tests took about 860 s against about 730 s before. `make mutants` was
+  not measured to the end with this change, and the whole `make ci` was not
+  run after it, on 8 cores or pinned to 2, so its total is not measured.
+- Clang compiled the four-socket model in 1,110 s against 2,550 s with GCC,
+  and the same tests ran 25 to 34% faster on its build when both ran side by
+  side. It compiles the testbench's coroutines about three times slower than
+  GCC in a single-file comparison. The two variant builds did not gain (546
+  and 516 s against 417 and 493 s with GCC). We put that down to those
+  coroutines, which weigh most in the small builds, and to the load, but did
+  not measure the two apart.
+- The unit testbench builds are the next step. The root-port shim's testbench
+  becomes one initial process of about 97,000 lines of C++, because Verilator
+  inlines every task, and GCC takes about 200 s on it. Verilator cannot keep
+  those tasks out of line while they use the module's variables, so they would
+  have to move into a class. Compiled at `-O0`, its build shrinks to about a
+  third but its tests run 15 times slower.
+- Two other cuts of the system build were tried and dropped. A hierarchical
+  build of `pls_top` is refused by Verilator, which does not support a
+  hierarchical block with delays under `--timing`, and the checkers' `##`
+  sequences are delays. Keeping the checkers out of line shrank the four-socket model's
+  C++ only from 133 MB to 129 MB, because the per-socket copies of the RTL
+  differ in more than their assertion names.
 - Layout (`make pnr`) has run on four of the eleven units: the cluster shim,
   the stop controller, the recovery unit and the arbiter, each with positive
   setup and hold slack and no DRC violation. The messenger, root-port shim,
