@@ -156,7 +156,7 @@ Debian, which compiles the system testbench (`TB_CXX` names another compiler).
 | whole CI run pinned to 2 cores | not measured in this release. The last attempt, on an earlier commit, had not finished its system tests after 95 minutes on a shared machine | 60 minutes and 6,000 s of processor time | `taskset -c 0,1 .ci/run` |
 | test stage with the system testbench compiled by Clang 14 | 5,546 s of processor time against 7,592 s with GCC in the final CI run, on 8 cores shared with other runs (load about 18) and with the builds queued one at a time. System builds 3,261 s against 5,101 s (two sockets with coverage 1,089 against 1,641, four sockets 1,110 against 2,550, without far atomics 546 against 417, without the regulator 516 against 493), system tests 1,423 s against 1,761 s, unit tests about 860 s against about 730 s. 211 passed, 0 failed, and coverage as before (99.0% of lines, 97.1% of branches, 103 of 103 bins) | 6,000 s for the whole CI run | `make test` with `COVERAGE=1 JOBS=2 TEST_JOBS=2 PLS_BUILD_SLOTS=1`, then `make coverage` |
 | mutant stage with the system testbench compiled by Clang 14 | 1,582 s of processor time and 19 minutes against 1,972 s with GCC in the final CI run, under the same load as the test stage. The switched two-socket build took 578 s against 680 s. 54 passed, 0 failed, the same rows killed by the same tests | none of its own | `make mutants` with `MUTANT_JOBS=2 PLS_BUILD_SLOTS=1` |
-| fresh seeds of the stop, contention, reset and link-fault tests | Two full rounds, each of the 16 lines of the fixed seed list and 240 fresh lines (20 seeds each of `traffic_quiesce`, `contention`, `reset_other`, `reset_holder`, `link_fault` and `lock_mid_quiesce` at 2 and 4 sockets), no fresh seed in both rounds. Round one on commit `ca5680e`: 255 passed, 1 failed (`traffic_quiesce 4 421630`), 2 hours and 12,381 s of processor time. Round two on commit `501a51c`: 252 passed, 4 failed (`traffic_quiesce 4` 209433 and 896084, `reset_other 4` 346091 and 682381), 2 hours and 11,574 s. The `traffic_quiesce` failures were the testbench's check of DMA writes after a `StopAck`: it missed the older writes that a waiting completion pushes into the fabric, which the interface specification allows. The `reset_other` failures were the model's check of a socket's ports at a `StopAck` that had waited past its `Resume` and left after the next `StopReq` reached the socket. Both checks were fixed in the testbench, no RTL changed for them, and the five seeds are in the fixed list and pass (`dv/run_tests.sh`) | no new failure | `make seeds` |
+| fresh seeds of the stop, contention, reset and link-fault tests | Three full rounds, each of the 16 lines of the fixed seed list and 240 fresh lines (20 seeds each of `traffic_quiesce`, `contention`, `reset_other`, `reset_holder`, `link_fault` and `lock_mid_quiesce` at 2 and 4 sockets), no fresh seed in two rounds. Round one on commit `ca5680e`: 255 passed, 1 failed (`traffic_quiesce 4 421630`), 2 hours and 12,381 s of processor time. Round two on commit `501a51c`: 252 passed, 4 failed (`traffic_quiesce 4` 209433 and 896084, `reset_other 4` 346091 and 682381), 2 hours and 11,574 s. The `traffic_quiesce` failures were the testbench's check of DMA writes after a `StopAck`: it missed the older writes that a waiting completion pushes into the fabric, which the interface specification allows. The `reset_other` failures were the model's check of a socket's ports at a `StopAck` that had waited past its `Resume` and left after the next `StopReq` reached the socket. Both checks were fixed in the testbench, no RTL changed for them, and the five seeds are in the fixed list and pass (`dv/run_tests.sh`). Round three on commit `9eaa3eb`, the release RTL, with the 21 lines of the fixed list and 240 fresh lines: 261 passed, 0 failed, 2 hours 5 minutes and 12,001 s of processor time | no new failure | `make seeds` |
 | arbiter grant bound and single holder | 3 proofs, unbounded (abc pdr) | proved | `make formal` |
 | messenger models with the shared replay buffer and the InitAck wait | 3 configurations: 9,014, 480,583 and 100,616 states in 1, 29 and 5 s (not rerun in this release) | pass, each under 5 minutes | `make model` |
 | whole `pls_top` synthesized in ASAP7, 4 sockets | 743,721 cells, 101,118 flops, 105,536 um2, 65 fakeregfile_32x46 and 20 fakeregfile_64x64 macros from the RAM wrapper; 67 minutes of Yosys, 53 of them in ABC | none | `make synth` |
@@ -278,10 +278,6 @@ Targets missed or not yet measured:
   lines run, only `restart_unsent` hits that bin (4 times at two sockets).
 - `make pnr` stops detailed routing after 16 iterations, and a unit whose last
   violations take longer ends with them in its DRC column.
-- Both `make seeds` rounds found new failures (one and four lines), so the
-  target of no new failure is missed. All five were testbench checks, and each
-  passes since its fix, but no third round was run on the release RTL to show a
-  round without a new failure.
 
 Failing tests: `dv/tests/cases/known_failures.txt` is empty, and no test of
 `make test` is listed as a known failure.
