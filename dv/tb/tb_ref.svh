@@ -236,8 +236,8 @@ class tb_ref;
       stale_allowed[i] = 1'b0;
       cut_now[i] = 1'b0;
       reset_timers(i);
-      link_down[i] = 1'b0;
-      down_stop[i] = -1;
+      link_down[i]  = 1'b0;
+      down_stop[i]  = -1;
       link_up_at[i] = -1;
     end
     limit_before = abort_ack_limit_of_master();
