@@ -922,6 +922,17 @@ the tool's default switching activity. Cells exclude tap and filler cells.
      - 20
      - 1
      - 40.0 mW
+   * - ``pls_csr``
+     - +1,040 ps
+     - 0 ps
+     - +5 ps
+     - 11,202 um²
+     - 43.7%
+     - 19,785
+     - 2,390
+     - 10
+     - 0
+     - 21.1 mW
 
 Each row was measured with ``make pnr DESIGN=pls_<unit>``, which ends in
 ``make pnr_report``. The cluster shim took 87 minutes, 67 of them in detailed
@@ -943,12 +954,16 @@ both corners is at the slow corner and its worst hold slack, +12 ps, at the
 fast one. The 20 macros take 38.5 mW of its 40.0 mW in the platform's
 placeholder register-file models, so that figure says little about a real
 array.
+The register file took 57 minutes with 8 threads, 39 of them in detailed
+routing, which cleared its 4,650 violations by the 7th iteration. Its worst
+hold slack, +5 ps, is at the fast corner, and its 10 macros take 19.2 mW of
+its 21.1 mW.
 
 The reset check (``make pnr_gate``) finds every checked output known in and
 after reset, with inputs at 0 and at 1: 19 outputs of the cluster shim (1 and
 7 of them unknown before reset), 64 of the stop controller (42 unknown
-before reset), 5 of the arbiter (all 5 unknown before reset) and 2 of the
-regulator (both unknown before reset).
+before reset), 5 of the arbiter (all 5 unknown before reset), 2 of the
+regulator and 4 of the register file (all unknown before reset).
 
 The regulator and the register file were too large to lay out with their
 per-tenant tables in flops (91,972 and 106,720 cells). The regulator now keeps

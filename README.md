@@ -182,6 +182,7 @@ slow corner and hold at the fast corner after routing, power at the slow corner.
 | recovery (`pls_ras`) | +745 ps | 0 | +31 ps | 1,270 | 46.5% | 4,802 | 408 | 0 | 0 | 0.577 mW |
 | arbiter (`pls_arb`) | +1,209 ps | 0 | +30 ps | 7,465 | 41.0% | 22,304 | 2,762 | 0 | 0 | 2.020 mW |
 | regulator (`pls_reg`) | +1,069 ps | 0 | +12 ps | 15,426 | 42.3% | 15,725 | 1,352 | 20 | 1 | 40.0 mW |
+| register file (`pls_csr`) | +1,040 ps | 0 | +5 ps | 11,202 | 43.7% | 19,785 | 2,390 | 10 | 0 | 21.1 mW |
 
 The cluster shim's die is set by its 8,134 port bits, not by its cells, and its
 detailed routing took 67 minutes and 9.4 GB. The arbiter (commit `ca5680e`,
@@ -199,7 +200,11 @@ detailed routing. One metal-spacing violation on M5 stayed from the 6th to the
 16th and last iteration, between the `clk` pin and the `write_data[0]` pin on
 the next track of the top edge. Of its 40.0 mW, 38.5 mW are the 20 macros,
 whose figures come from the platform's placeholder register-file models. The
-reset check of its routed netlist (`make pnr_gate`) passed.
+reset check of its routed netlist (`make pnr_gate`) passed. The register file
+(the same commit) took 57 minutes and 11,707 s of processor time with 8 threads,
+with a peak of 8.8 GB, of which 39 minutes were detailed routing (4,650
+violations after the first pass, none by the 7th iteration). Its 10 macros take
+19.2 mW of its 21.1 mW, and its reset check passed.
 
 Units synthesized alone at 3.0 ns, slow corner, each with no negative slack
 (`make synth DESIGN=pls_<unit>_syn PLS_FILES=$PWD/syn/pls_<unit>_syn.f`, and
@@ -258,14 +263,15 @@ Targets missed or not yet measured:
   sequences are delays. Keeping the checkers out of line shrank the four-socket model's
   C++ only from 133 MB to 129 MB, because the per-socket copies of the RTL
   differ in more than their assertion names.
-- Layout (`make pnr`) has run on four of the eleven units: the cluster shim,
-  the stop controller, the recovery unit and the arbiter, each with positive
-  setup and hold slack and no DRC violation. The messenger, root-port shim,
-  far-atomics engine, executor, intake, regulator and register file were not
-  laid out in this release. Layouts run one at a time, and the arbiter's alone
-  took three hours of the machine. The regulator (12,638 cells) and the register
-  file (15,793) now fit the machine but were not run. The intake has 19,672
-  port bits, which gives a die of about 271 um and a long detailed route.
+- Layout (`make pnr`) has run on six of the eleven units. The cluster shim,
+  the stop controller, the recovery unit, the arbiter and the register file
+  have positive setup and hold slack and no DRC violation. The regulator has
+  positive slack and one metal-spacing violation left on M5 between its `clk`
+  pin and the pin on the next track, after its first attempt. The messenger,
+  root-port shim, far-atomics engine, executor and intake were not laid out in
+  this release. Layouts run one at a time and take one to three hours of the
+  machine each. The intake has 19,672 port bits, which gives a die of about
+  271 um and a long detailed route.
 - The regulator's 20 macros hold 16 to 32 bits of their 64 per entry, and the
   register file's eight macros of 32-bit tallies use half of theirs, so at
   least 40% of the 30 macros' bits are unused. The platform's other shapes
