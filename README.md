@@ -147,15 +147,13 @@ Debian, which compiles the system testbench (`TB_CXX` names another compiler).
 | use case 5, far atomics on distinct lines, one slice, home latency 16 | 1.000 per cycle (2,000 in 2,000 cycles) | 1 per cycle | `make test` (far unit test `rate`) |
 | use case 5, back-to-back same-line adds | 2.000 cycles each at the response, 1.992 at acceptance | 2 cycles | `make test` (far unit test `chain`) |
 | use case 5 at the top, distinct lines and same-line adds | 1.000 per cycle on each slice, 1.992 cycles per add | 1 per cycle, 2 cycles | `make test` (`far_rate`, `far_chain` at 2 sockets); `make long` at 4 sockets |
-| unit and system tests | 211 passed, 0 failed and no listed known failure in the final CI run: 108 system test lines (62 at two sockets, 43 at four, 3 in the builds without far atomics and without the regulator) and 103 unit tests, the regulator's run on both the behavioural array and the macro models | all pass | `make test` |
+| unit and system tests | 221 passed, 0 failed and no listed known failure in the final CI run: 114 system test lines (68 at two sockets, 43 at four, 3 in the builds without far atomics and without the regulator) and 107 unit tests, the regulator's run on both the behavioural array and the macro models | all pass | `make test` |
 | RTL line and branch coverage | 99.0% of lines (2,480 of 2,504) and 97.1% of branches (937 of 965) of the two-socket build. `pls_far_reject` (used only without far atomics) and the files that hold only packages or wiring (`pls_far`, `pls_quiesce`, four packages) have no coverage points | 90% | `make coverage` |
-| functional coverage | 103 of 103 bins hit over the 108 system test logs (corner cases, traffic open at `StopReq`, class by policy, bucket modes, abort causes, stuck-agent kinds, lost and duplicated link messages, restarts, far operations by size, compare-and-swap hit and miss, poison and chain lengths). The two bins added since (`corner.fabric_error_in_stop` and `corner.offer_served_after_link_down`) are hit by `reset_mmio_in_stop` and `offer_link_back`, but `make coverage` was not run again | every bin hit | `make coverage` |
-| mutants | 60 drawn rows (M00 to M66, less six whose lines are gone and M55, which did not build): 57 killed, M13 and M51 waived, and M56 recorded as equivalent. eqy proved M56 with the macros off. With them on, SymbiYosys proved the RAM wrapper's two bodies equal on every row written since reset, and that the tally reads no other row is argued from its code. The far, ALU, package, FIFO, far-responder, root-port shim, messenger, arbiter and regulator rows are killed by unit tests, the RAM wrapper's row by the tally unit test on the macro models, and the others by short two-socket test lists. M60 to M66 were run in a table of their own, about 70 s of processor time, and the whole table was not run again after they were drawn | every one killed or proved equivalent, at most two waived | `make mutants` |
+| functional coverage | 106 of 106 bins hit over the 114 system test logs of the final CI run (corner cases, traffic open at `StopReq`, class by policy, bucket modes, abort causes, stuck-agent kinds, lost and duplicated link messages, restarts, far operations by size, compare-and-swap hit and miss, poison and chain lengths) | every bin hit | `make coverage` |
+| mutants | 60 drawn rows (M00 to M66, less six whose lines are gone and M55, which did not build): 57 killed, M13 and M51 waived, and M56 recorded as equivalent. eqy proved M56 with the macros off. With them on, SymbiYosys proved the RAM wrapper's two bodies equal on every row written since reset, and that the tally reads no other row is argued from its code. The far, ALU, package, FIFO, far-responder, root-port shim, messenger, arbiter and regulator rows are killed by unit tests, the RAM wrapper's row by the tally unit test on the macro models, and the others by short two-socket test lists. The whole table ran in the final CI run | every one killed or proved equivalent, at most two waived | `make mutants` |
 | planted faults (root-port shim order, messenger acknowledgement) | 4 of 4 killed (P01 to P03 by the root-port shim unit tests, P04 by the messenger unit test) | every one killed | `make mutants` |
-| whole CI run, all 8 cores | 41.3 minutes (2,478 s) and 9,722 s of processor time with GCC on commit `3d624cc` from a clean clone with an empty HOME: lint 161 s, elaboration 177 s and the proofs 277 s beside the test stage, test 2,207 s (7,592 s of processor time), mutants 575 s (1,972 s). It printed 273 passed, 0 failed. The arbiter's layout shared the machine for the first 23 minutes | 30 minutes | `.ci/run` |
+| whole CI run, all 8 cores | 31.0 minutes (1,862 s) and 6,822 s of processor time on commit `0bc9758` from a clean clone with an empty HOME, the system testbench compiled by Clang 14: lint 85 s (42 s of processor time), elaboration 91 s (57 s) and the proofs 115 s (78 s) beside the test stage, test 1,412 s (4,840 s), mutants 840 s (1,802 s). It printed 290 passed, 0 failed. The executor's layout shared the machine for the whole run. The last run with GCC, on commit `3d624cc`, took 41.3 minutes and 9,722 s (test 7,592 s, mutants 1,972 s) | 30 minutes | `.ci/run` |
 | whole CI run pinned to 2 cores | not measured in this release. The last attempt, on an earlier commit, had not finished its system tests after 95 minutes on a shared machine | 60 minutes and 6,000 s of processor time | `taskset -c 0,1 .ci/run` |
-| test stage with the system testbench compiled by Clang 14 | 5,546 s of processor time against 7,592 s with GCC in the final CI run, on 8 cores shared with other runs (load about 18) and with the builds queued one at a time. System builds 3,261 s against 5,101 s (two sockets with coverage 1,089 against 1,641, four sockets 1,110 against 2,550, without far atomics 546 against 417, without the regulator 516 against 493), system tests 1,423 s against 1,761 s, unit tests about 860 s against about 730 s. 211 passed, 0 failed, and coverage as before (99.0% of lines, 97.1% of branches, 103 of 103 bins) | 6,000 s for the whole CI run | `make test` with `COVERAGE=1 JOBS=2 TEST_JOBS=2 PLS_BUILD_SLOTS=1`, then `make coverage` |
-| mutant stage with the system testbench compiled by Clang 14 | 1,582 s of processor time and 19 minutes against 1,972 s with GCC in the final CI run, under the same load as the test stage. The switched two-socket build took 578 s against 680 s. 54 passed, 0 failed, the same rows killed by the same tests | none of its own | `make mutants` with `MUTANT_JOBS=2 PLS_BUILD_SLOTS=1` |
 | fresh seeds of the stop, contention, reset and link-fault tests | Three full rounds, each of the 16 lines of the fixed seed list and 240 fresh lines (20 seeds each of `traffic_quiesce`, `contention`, `reset_other`, `reset_holder`, `link_fault` and `lock_mid_quiesce` at 2 and 4 sockets), no fresh seed in two rounds. Round one on commit `ca5680e`: 255 passed, 1 failed (`traffic_quiesce 4 421630`), 2 hours and 12,381 s of processor time. Round two on commit `501a51c`: 252 passed, 4 failed (`traffic_quiesce 4` 209433 and 896084, `reset_other 4` 346091 and 682381), 2 hours and 11,574 s. The `traffic_quiesce` failures were the testbench's check of DMA writes after a `StopAck`: it missed the older writes that a waiting completion pushes into the fabric, which the interface specification allows. The `reset_other` failures were the model's check of a socket's ports at a `StopAck` that had waited past its `Resume` and left after the next `StopReq` reached the socket. Both checks were fixed in the testbench, no RTL changed for them, and the five seeds are in the fixed list and pass (`dv/run_tests.sh`). Round three on commit `9eaa3eb`, the release RTL, with the 21 lines of the fixed list and 240 fresh lines: 261 passed, 0 failed, 2 hours 5 minutes and 12,001 s of processor time | no new failure | `make seeds` |
 | arbiter grant bound and single holder | 3 proofs, unbounded (abc pdr) | proved | `make formal` |
 | messenger models with the shared replay buffer and the InitAck wait | 3 configurations: 9,014, 480,583 and 100,616 states in 1, 29 and 5 s (not rerun in this release) | pass, each under 5 minutes | `make model` |
@@ -233,17 +231,14 @@ and were not taken again in this release.
 
 Targets missed or not yet measured:
 
-- CI is not shown to meet its 6,000 s processor-time target or its 60-minute
-  aim on 2 cores. After the four-socket twins moved to `make long` and the
-  system mutants to one switched build, the system testbench is now compiled
-  with Clang 14 instead of GCC. `make test` then took 5,546 s of processor
-  time against 7,592 s in the final CI run, and `make mutants` 1,582 s
-  against 1,972 s. Both were taken on 8 cores shared with other runs (load
-  about 18), which inflates them: the unchanged unit tests took about 860 s
-  against about 730 s before. With the final run's lint, elaboration and
-  proofs (about 155 s) the stages sum to about 7,300 s, still over the
-  target. The whole `make ci` was not run after this change, on 8 cores or
-  pinned to 2, so its own total is not measured.
+- CI misses its 6,000 s processor-time target after three attempts. The
+  first moved the four-socket twins to `make long`, the second put the system
+  mutants behind plusargs in one switched build, and the third compiles the
+  system testbench with Clang 14 instead of GCC. The final run used 6,822 s on
+  8 cores in 31 minutes, against 9,722 s and 41 minutes with GCC, so a 2-core
+  machine would need about 57 minutes if nothing else slowed it. The run
+  pinned to 2 cores was not measured in this release, and the 30-minute aim on
+  8 cores is missed by one minute on a machine shared with a layout.
 - Clang compiled the four-socket model in 1,110 s against 2,550 s with GCC,
   and the same tests ran 25 to 34% faster on its build when both ran side by
   side. It compiles the testbench's coroutines about three times slower than
@@ -276,12 +271,6 @@ Targets missed or not yet measured:
   register file's eight macros of 32-bit tallies use half of theirs, so at
   least 40% of the 30 macros' bits are unused. The platform's other shapes
   are 32 x 46 and 128 x 64, and pairs of 32 x 46 macros were not tried.
-- The test counts, coverage figures and CI times above predate the system
-  lines `status_stale_flush` and `restart_unsent` and the functional coverage
-  bin `restart.faulted_without_lockreq` (a request answered `RspFaultAbort`
-  across the master's `Init` with no `LockReq` of its own on the link), so
-  `make ci` and `make coverage` have not been run with them. Of the
-  lines run, only `restart_unsent` hits that bin (4 times at two sockets).
 - `make pnr` stops detailed routing after 16 iterations, and a unit whose last
   violations take longer ends with them in its DRC column.
 
