@@ -260,11 +260,16 @@ class tb_ref;
     return int'(cfg.master);
   endfunction
 
-  // TIMERS
-  function int unsigned reset_value(string name);
-    for (int i = 0; i < TbNumRegs; i++) if (TbRegName[i] == name) return int'(TbRegReset[i]);
+  // REGISTER TABLE
+  function int reg_index(string name);
+    for (int i = 0; i < TbNumRegs; i++) if (TbRegName[i] == name) return i;
     env.error($sformatf("register %s is not in the register table", name));
     return 0;
+  endfunction
+
+  // TIMERS
+  function int unsigned reset_value(string name);
+    return int'(TbRegReset[reg_index(name)]);
   endfunction
 
   function void reset_timers(int unsigned socket);

@@ -22,9 +22,7 @@ class tb_test_regs;
 
   // REGISTER TABLE
   function int reg_index(string name);
-    for (int i = 0; i < TbNumRegs; i++) if (TbRegName[i] == name) return i;
-    env.error($sformatf("register %s is not in the register table", name));
-    return 0;
+    return env.model.reg_index(name);
   endfunction
 
   function int unsigned offset(string name);
