@@ -12,24 +12,27 @@ rm -rf "$out"
 mkdir -p "$out"
 out=$(cd "$out" && pwd)
 bash scripts/mutant_apply.sh "$out" "$file" "$line" "$old" "$new"
-# Wrappers give a unit with interface ports the plain ports that eqy needs
 cp -r rtl "$out/gold"
-for wrapper in dv/mutants/eqy/*.sv; do
-  cp "$wrapper" "$out/gold/"
-  cp "$wrapper" "$out/rtl/"
-  basename "$wrapper" >> "$out/gold/pls.f"
-  basename "$wrapper" >> "$out/rtl/pls.f"
-done
+
+# Extra sources go into both copies and their file lists
+add_to_both() {
+  local file
+  for file in "$@"; do
+    cp "$file" "$out/gold/"
+    cp "$file" "$out/rtl/"
+    basename "$file" >> "$out/gold/pls.f"
+    basename "$file" >> "$out/rtl/pls.f"
+  done
+}
+
+# Wrappers give a unit with interface ports the plain ports that eqy needs
+add_to_both dv/mutants/eqy/*.sv
+
 # MACROS=1 reads both copies with the RAM macros on and their behavioural models
 defines=
 if [ "${MACROS:-0}" = 1 ]; then
   defines="-D PLS_RAM_MACROS"
-  for model in syn/models/*.sv; do
-    cp "$model" "$out/gold/"
-    cp "$model" "$out/rtl/"
-    basename "$model" >> "$out/gold/pls.f"
-    basename "$model" >> "$out/rtl/pls.f"
-  done
+  add_to_both syn/models/*.sv
 fi
 sed -e "s|GOLD|$out/gold|" -e "s|GATE|$out/rtl|" -e "s|TOP|$top|g" -e "s|DEFINES|$defines|" \
   dv/mutants/eqy/unit.eqy.in > "$out/$id.eqy"
