@@ -486,8 +486,11 @@ The executor therefore orders the reads of a split lock with an MMIO line:
   the master does meanwhile.
 
 Every MMIO access of the executor (read, write and confirming read) has its own
-limit, ``access_timeout``, counted from the cycle in which the fabric takes the
-request. When it expires the access is abandoned and the operation ends:
+limit, counted from the cycle in which the fabric takes the request. The limit
+is the smaller of ``access_timeout`` and 2,048 cycles, the hardware maximum of
+the access limit. ``TIMER_ACCESS`` keeps the value written to it, and a larger
+value is used as 2,048. When the limit expires the access is abandoned and the
+operation ends:
 
 * No further access of the operation is issued. An expired read writes nothing,
   and after an expired write or confirming read the other line of a split lock
@@ -702,7 +705,8 @@ stopped and its messenger sends ``Init`` to every peer.
 * The master restarts. Every other socket stops its executor as in an abort,
   answers with ``RspFaultAbort`` every locked request whose ``LockReq`` was sent
   before the master's ``Init`` arrived and that has not reached its executor,
-  stops its agents and answers ``InitAck``. A request whose ``LockReq`` leaves
+  stops its agents and answers ``InitAck`` once its executor is idle. An
+  executor past its MMIO commit point finishes its operation first. A request whose ``LockReq`` leaves
   after that is queued at the restarted master. While the link to the master is
   down, every request that waits for a grant is answered the same way, whether
   its ``LockReq`` has left or not, and no ``LockReq`` is sent. The master sends ``Resume`` to every socket
@@ -772,25 +776,34 @@ The master runs a stop watchdog (``StopReq`` to the last ``StopAck``), a hold
 watchdog (``Grant`` to ``Unlock``), a flush watchdog (``Flush`` to the last
 ``FlushAck``) and an abort-ack timeout. Every socket runs a local watchdog that
 releases its own agents if no ``Resume`` arrives, and logs it. The executor
-bounds each MMIO access by ``access_timeout``.
+bounds each MMIO access by its access limit (see MMIO lines).
 
 The master latches its stop, hold, flush and abort-ack limits in the cycle in
 which it queues ``StopReq``, and uses the latched values until the next
 ``StopReq``. A register write applies to every ``StopReq`` queued after the
 cycle in which the write completes (``pready`` high), so an open epoch keeps
-its limits. The
-abort-ack limit in use is the larger of ``abort_ack_timeout`` and six times
-``access_timeout`` plus ``link_timeout``, all of the master. ``StopReq`` carries
-in ``local_limit`` the sum of the stop and hold limits, ``abort_ack_timeout``,
-twice the flush limit, six times ``access_timeout`` and four times
-``link_timeout``, all as latched, saturated at 2\ :sup:`20` - 1. The flush
-limit counts twice for a flush phase run again after an abort, and
-``abort_ack_timeout`` plus six access timeouts and one ``link_timeout`` cover
-the abort-ack limit in use. Because ``link_timeout`` exceeds two link
-latencies, this sum meets the rule for ``local_timeout`` below. Each socket arms
-its local watchdog with the larger of the ``local_limit`` of the last
-``StopReq`` it took and its own ``local_timeout``. Until its first ``StopReq``
-after a reset it uses its own.
+its limits.
+
+The abort-ack limit in use is the larger of ``abort_ack_timeout`` and the tail
+floor, six times the hardware maximum of the access limit plus
+``link_timeout``, that is 6 x 2,048 + ``link_timeout`` (12,800 cycles with the
+default ``link_timeout``). The init timeout in use is the larger of
+``init_timeout`` and the same floor. Both take ``abort_ack_timeout``,
+``init_timeout`` and ``link_timeout`` from the master's own registers. The floor
+itself needs no register of any other copy, so it holds whatever the other
+copies' ``TIMER_ACCESS`` say, and in the first cycle after the master's own
+reset, when its registers hold their defaults.
+
+``StopReq`` carries in ``local_limit`` the sum of the stop and hold limits,
+``abort_ack_timeout``, twice the flush limit, six times 2,048 and four times
+``link_timeout``, all as latched, saturated at 2\ :sup:`20` - 1. The flush limit
+counts twice for a flush phase run again after an abort, and
+``abort_ack_timeout`` plus six times 2,048 and one ``link_timeout`` cover the
+abort-ack limit in use. Because ``link_timeout`` exceeds two link latencies,
+this sum meets the rule for ``local_timeout`` below. Each socket arms its local
+watchdog with the larger of the ``local_limit`` of the last ``StopReq`` it took
+and its own ``local_timeout``. Until its first ``StopReq`` after a reset it uses
+its own.
 
 ================== ================== ========= =========================================================
 timer              register           default   rule
@@ -802,13 +815,16 @@ stop_timeout       TIMER_STOP         4,096     Above ``link_timeout`` plus one 
 hold_timeout       TIMER_HOLD         4,096     As above.
 flush_timeout      TIMER_FLUSH        4,096     As above.
 access_timeout     TIMER_ACCESS       1,024     Above the longest MMIO access, device included.
+                                                Used as at most 2,048.
 abort_ack_timeout  TIMER_ABORT_ACK    4,096     Above ``link_timeout`` plus one link latency. The
-                                                master raises the limit in use to six access
-                                                timeouts plus ``link_timeout`` (see below).
+                                                master raises the limit in use to the tail floor,
+                                                6 x 2,048 + ``link_timeout``.
 local_timeout      TIMER_LOCAL        32,768    Above the sum of the stop and hold limits, twice the
                                                 flush limit and the abort-ack limit in use, plus six
                                                 link latencies.
 init_timeout       TIMER_INIT         4,096     Master waits this long for ``InitAck`` after its reset.
+                                                The master raises the wait in use to the tail
+                                                floor.
 settle_time        TIMER_SETTLE       1,024     Above the longest completion latency in the fabric.
 link_down_replays  LINK_DOWN_REPLAYS  8         Replays without progress before a link is down.
 ================== ================== ========= =========================================================
@@ -816,15 +832,22 @@ link_down_replays  LINK_DOWN_REPLAYS  8         Replays without progress before 
 The defaults assume a link latency of at most 200 cycles one way. The abort-ack
 limit must cover the committed tail of an MMIO lock. ``Abort`` can reach the
 holder just after its first MMIO read was issued, and every timed access that
-follows may take up to ``access_timeout`` before ``AbortAck`` travels back. A
+follows may take up to the access limit before ``AbortAck`` travels back. A
 single MMIO line has three (the read, the write and the confirming read), and a
 split lock across two MMIO lines has six (two reads, then a write and its
-confirming read per line). With the defaults the tail is 6 x 1,024 + 2 x 200 =
-6,544 cycles, more than the 4,096 of ``abort_ack_timeout``, so the master uses
-6 x 1,024 + 512 = 6,656 cycles. The floor uses the master's own
-``access_timeout``, so no copy may have a larger ``access_timeout`` than the
-master. The abort-ack and init timeouts must also exceed the longest fabric
-access other than MMIO, because only MMIO accesses have their own limit, so that
+confirming read per line). With the hardware maximum the tail is 6 x 2,048 + 2
+x 200 = 12,688 cycles, less than the floor of 12,800.
+
+The init timeout has the same floor for the same reason. When the master
+restarts, a peer's executor may be in such a tail, and it answers ``InitAck``
+only once its executor has finished (see Restart of one socket). A ``Resume``
+sent to the others before then would let another agent write a locked line
+between the executor's read and its write. The master's own access limit plays
+no part in either floor, so a peer may have a larger ``access_timeout`` than the
+master.
+
+The abort-ack and init timeouts must also exceed the longest fabric access
+other than MMIO, because only MMIO accesses have their own limit, so that
 ``Resume`` never leaves while an executor still has a write outstanding. The local watchdog releases a socket's agents only while its own
 executor is idle.
 
