@@ -242,3 +242,89 @@ it.
        timeouts plus the link timeout, and the local limit carried in
        ``StopReq`` adds that floor.
      - ``abort_tail``
+
+Review of the eight-socket plan
+-------------------------------
+
+The plan for eight sockets under a two-level lock master, and for the floor of
+the init timeout, was reviewed by one reviewer who had only the requirements
+and the plan. It recomputed the eight-socket latency target (12 x 100 + 6 x 8 +
+120 = 1,368 of 1,400 cycles) and the 128-tenure bound and found both sound. It
+found five faults. H1 applies to the four-socket build and is fixed in it. H2
+to H5 concern the relay and the two-bank arbiter, whose RTL follows the
+model check of the two-level protocol, so their covering tests are planned
+and have not run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 38 7 30 20
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covering test or run
+   * - H1
+     - A copy's ``TIMER_ACCESS`` is programmed to four times its reset value.
+       It commits a locked MMIO read, and the master resets and comes back at
+       its reset values. Its init floor, taken from its own register, expires
+       during the peer's committed tail. Its ``Resume`` releases another
+       cluster, which writes the register before the locked write. The same
+       happens without a restart when the master's own access timeout is the
+       smaller one, and after a relay's reset.
+     - high
+     - The executor uses at most 2,048 cycles as its access limit, and the
+       master takes the abort-ack and init floors from that maximum, 6 x 2,048
+       plus its ``link_timeout``. The floors then hold whatever the registers
+       of any copy say, and in the first cycle after a reset.
+     - ``init_floor`` at 2 sockets (flat). The relayed member's case is
+       planned with the relay.
+   * - H2
+     - A member link of the relayed group is out of credits after a dropped
+       message while 16 ``Deny`` messages queue for it. The relay cannot take
+       the system master's next ``StopReq``, the link between the group masters
+       is not acknowledged, and the system master replays it and aborts an
+       epoch for a loss that did not happen, or declares that link down.
+     - medium
+     - The relay takes every message from the system master in its cycle.
+       Downward copies wait in one queue per member, sized for its
+       requesters' ``Grant`` and ``Deny`` messages plus the broadcasts that
+       arrive while its link is being declared down, with an overflow
+       assertion, and the queue is emptied when the link goes down.
+     - Planned: a dropped message on a relayed member's link during a burst of
+       ``Deny`` messages, then a ``StopReq``, on the two-groups-of-two build.
+   * - H3
+     - About 64 ``LockReq`` messages wait in the relay's upward queue when the
+       system master resets. The members fault those requests on the relay's
+       ``Init`` and issue them again, so two ``LockReq`` messages per
+       requester arrive, the queue overflows its bound, acknowledgements wait
+       behind stale requests, and each stale one costs a full tenure.
+     - medium
+     - The relay drops every queued ``LockReq`` on its master's ``Init`` or
+       when its upward link goes down, drops a member's ``LockReq`` messages
+       sent before that member's ``InitAck``, and keeps two upward credits for
+       acknowledgements, ``Unlock`` and ``Fault``.
+     - Planned: a burst of ``LockReq`` messages from the relayed group, then a
+       reset of the system master, on the two-groups-of-two build.
+   * - H4
+     - A throttled tenant's request in bank 0 waits past the range of the
+       arrival stamp. When the tenant becomes eligible, the modular compare
+       reads it as newer than every fresh head of bank 1, and bank 1 wins
+       every pick while 63 eligible requesters of bank 0 wait.
+     - medium
+     - Each slot counts the tenures its request has waited, saturating. A
+       saturated head is older than any unsaturated one, and two saturated
+       heads rotate.
+     - Planned: the two-bank arbiter's unit test and SymbiYosys proof at a
+       reduced counter width, with a saturated head in each bank and in one.
+   * - H5
+     - A relay's link timeout is set above the system master's. A ``StopReq``
+       lost on a member link is replayed late, and the system master's stop
+       watchdog fires first, so the error log names a stop timeout, not link
+       loss. The same holds for a lost ``Grant`` or ``Flush``, and for a
+       member's link in a single group.
+     - low
+     - ``StopReq`` carries the master's latched link timeout, and every copy
+       uses the smaller of that and its own register on its links.
+     - Planned: a relay with a larger link timeout register and a lost
+       ``StopReq`` on a member link, on the two-groups-of-two build.
