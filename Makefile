@@ -109,7 +109,8 @@ pnr:
 	@mkdir -p $(PNR_WORK)
 	$(PNR_FLOW) synth
 	box="$$(python3 syn/pnr_die.py $(PNR_REPORTS)/synth_stat.txt $(PNR_DESIGN))" && \
-	  $(PNR_FLOW) PLS_DIE_AREA="$$(echo "$$box" | sed -n 1p)" PLS_CORE_AREA="$$(echo "$$box" | sed -n 2p)"
+	  $(PNR_FLOW) PLS_DIE_AREA="$$(echo "$$box" | sed -n 1p)" PLS_CORE_AREA="$$(echo "$$box" | sed -n 2p)" \
+	  PLS_PIN_TRACKS="$$(echo "$$box" | sed -n 3p)"
 	@$(MAKE) --no-print-directory pnr_report
 
 # The flow reports slack as the worst over both corners, so the routed design

@@ -782,9 +782,11 @@ square die whose side is the larger of:
 - the side whose perimeter holds every port bit at one pin per M4 or M5 track
   (0.048 um), with 15% spare for the corners.
 
-The pin placer's default spacing is two tracks. We place pins on every track,
-which halves the perimeter the ports need. The pins set the die of the cluster
-shim and the intake, and the cells set it for the other units. The port bits
+The pin placer's default spacing is two tracks. Where the pins set the die
+(the cluster shim and the intake), we place them on every track, which halves
+the perimeter the ports need. Where the cells set it, the pins keep the
+default spacing, so the router has a free track beside every pin. The units
+laid out before this rule (the table below) had every pin on every track. The port bits
 of the shells, counted by Yosys after elaboration (``stat``), are listed
 below.
 

@@ -44,9 +44,11 @@ export CORE_UTILIZATION = 40
 endif
 export PLACE_DENSITY = 0.55
 
-# Pins go on every M4 and M5 track instead of every second one, which halves
-# the perimeter the ports need.
-export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+# Where the ports set the die, pins go on every M4 and M5 track instead of
+# every second one, which halves the perimeter they need. make pnr passes the
+# spacing that syn/pnr_die.py picks.
+PLS_PIN_TRACKS ?= 1
+export PLACE_PINS_ARGS = -min_distance $(PLS_PIN_TRACKS) -min_distance_in_tracks
 
 # ROUTING
 # Detailed routing stops after 16 of its 64 iterations. On the cluster shim the

@@ -40,10 +40,16 @@ def main():
     side = snap(max(cell_side, pin_side))
     core_high = side - CORE_MARGIN
 
+    # Pins go on every track only where they set the die. Elsewhere a free
+    # track beside each pin leaves the router room to jog, which the
+    # regulator's clk pin needed.
+    pin_tracks = 1 if pin_side * 2 > side else 2
+
     print(f"0 0 {side:.2f} {side:.2f}")
     print(f"{CORE_MARGIN:.2f} {CORE_MARGIN:.2f} {core_high:.2f} {core_high:.2f}")
+    print(pin_tracks)
     print(f"{args.design}: {port_bits} port bits, {area:.1f} um2 of cells, "
-          f"die {side:.2f} um square", file=sys.stderr)
+          f"die {side:.2f} um square, pins every {pin_tracks} track(s)", file=sys.stderr)
 
 
 if __name__ == "__main__":
