@@ -1,36 +1,40 @@
 // Bound assertions for the far-atomics engine of one home slice.
 module pls_far_chk
   import pls_pkg::*;
+  import pls_far_pkg::*;
 (
     input logic  clk,
     input logic  rst_n,
     input node_t node,
 
-    input logic     req_valid,
-    input logic     req_ready,
-    input fab_req_t req_flit,
-    input logic     rsp_valid,
-    input logic     rsp_ready,
-    input fab_rsp_t rsp_flit,
-    input logic     rd_valid,
-    input logic     rd_ready,
-    input far_rd_t  rd_flit,
-    input logic     rdata_valid,
-    input logic     rdata_ready,
-    input logic     wb_valid,
-    input logic     wb_ready,
-    input far_wb_t  wb_flit,
+    input logic       req_valid,
+    input logic       req_ready,
+    input fab_req_t   req_flit,
+    input logic       rsp_valid,
+    input logic       rsp_ready,
+    input fab_rsp_t   rsp_flit,
+    input logic       rd_valid,
+    input logic       rd_ready,
+    input far_rd_t    rd_flit,
+    input logic       rdata_valid,
+    input logic       rdata_ready,
+    input far_rdata_t rdata_flit,
+    input logic       wb_valid,
+    input logic       wb_ready,
+    input far_wb_t    wb_flit,
 
     // Internal state
-    input logic       [FarTrackers-1:0] open,
-    input line_addr_t                   tags       [FarTrackers],
-    input logic                         store_valid,
-    input far_id_t                      store_entry,
-    input logic                         chain_new,
-    input line_addr_t                   chain_line,
-    input logic                         step_valid,
-    input far_id_t                      step_entry,
-    input line_addr_t                   step_line
+    input logic         [FarTrackers-1:0] open,
+    input line_addr_t                     tags         [FarTrackers],
+    input logic                           store_valid,
+    input far_id_t                        store_entry,
+    input far_payload_t                   store_payload,
+    input logic                           chain_new,
+    input line_addr_t                     chain_line,
+    input logic                           step_valid,
+    input far_id_t                        step_entry,
+    input line_addr_t                     step_line,
+    input logic                           stall
 );
 
   localparam int unsigned KeyW = NodeW + TagW;
@@ -105,7 +109,7 @@ module pls_far_chk
       end else begin
         bad_status = rsp_flit.status != RspOk && rsp_flit.status != RspFaultPoison;
         wide_result = rsp_flit.status == RspOk &&
-            (rsp_flit.result & ~pls_far_pkg::size_mask(expect_sz[rsp_key])) != '0;
+            (rsp_flit.result & ~size_mask(expect_sz[rsp_key])) != '0;
       end
       if (rsp_flit.status == RspFaultPoison && rsp_flit.result != '0) begin
         bad_status = 1'b1;
@@ -178,6 +182,184 @@ module pls_far_chk
     end
   end
 
+  // RESPONSE BOUND
+  // Every accepted atomic has a wait count. A valid atomic starts at its
+  // chain's read data, or at its join if that data is already back, and counts
+  // only cycles in which the execute pipeline moves until it leaves the ALU
+  // stage. From then on, and for a rejected atomic from its acceptance, only
+  // cycles in which the response port is not held count.
+  localparam int unsigned ResultBound = 145;
+  localparam int unsigned RejectBound = 6;
+  localparam int unsigned StandBound = 2;  // stalls with no port held
+  localparam int unsigned NumSlots = 8;  // at most six are in use
+  localparam int unsigned WaitW = 8;
+
+  typedef logic [WaitW-1:0] wait_t;
+  typedef logic [$clog2(NumSlots)-1:0] slot_id_t;
+
+  logic                       moving;
+  logic                       rsp_held;
+  logic                       port_held;
+  logic                       rdata_fire;
+
+  // Tracker entries
+  logic     [FarTrackers-1:0] busy;
+  logic     [FarTrackers-1:0] armed;
+  far_id_t                    chain_head        [FarTrackers];
+  key_t                       entry_key         [FarTrackers];
+  wait_t                      entry_wait        [FarTrackers];
+  far_id_t                    join_tail;
+  logic                       join_armed;
+
+  // Atomics past the ALU stage and rejects
+  logic     [   NumSlots-1:0] slot_valid;
+  logic     [   NumSlots-1:0] slot_reject;
+  key_t                       slot_key          [   NumSlots];
+  wait_t                      slot_wait         [   NumSlots];
+  logic                       new_reject;
+  logic                       result_slot_found;
+  logic                       reject_slot_found;
+  slot_id_t                   result_slot;
+  slot_id_t                   reject_slot;
+  logic                       answer_found;
+  slot_id_t                   answer_slot;
+  logic                       slot_overflow;
+
+  logic                       result_late;
+  logic                       reject_late;
+  logic                       step_early;
+  wait_t                      stand_q;
+
+  assign moving     = !stall;
+  assign rsp_held   = rsp_valid && !rsp_ready;
+  assign port_held  = rsp_held || (wb_valid && !wb_ready);
+  assign rdata_fire = rdata_valid && rdata_ready;
+  assign new_reject = req_fire && reject_status(req_flit) != RspOk;
+
+  // Chain tail that an arrival joins
+  always_comb begin
+    join_tail = '0;
+    for (int unsigned e = 0; e < FarTrackers; e++) begin
+      if (open[e] && tags[e] == chain_line) begin
+        join_tail = far_id_t'(e);
+      end
+    end
+  end
+
+  assign join_armed = armed[join_tail] || (rdata_fire && rdata_flit.id == chain_head[join_tail]);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      busy  <= '0;
+      armed <= '0;
+    end else begin
+      for (int unsigned e = 0; e < FarTrackers; e++) begin
+        if (busy[e] && !armed[e] && rdata_fire && chain_head[e] == rdata_flit.id) begin
+          armed[e]      <= 1'b1;
+          entry_wait[e] <= '0;
+        end else if (busy[e] && armed[e] && moving && entry_wait[e] != '1) begin
+          entry_wait[e] <= entry_wait[e] + 1'b1;
+        end
+      end
+
+      if (step_valid) begin
+        busy[step_entry] <= 1'b0;
+      end
+
+      if (store_valid) begin
+        busy[store_entry]       <= 1'b1;
+        armed[store_entry]      <= !chain_new && join_armed;
+        chain_head[store_entry] <= chain_new ? store_entry : chain_head[join_tail];
+        entry_key[store_entry]  <= {store_payload.src, store_payload.tag};
+        entry_wait[store_entry] <= '0;
+      end
+    end
+  end
+
+  // Free slots and the slot answered
+  always_comb begin
+    result_slot_found = 1'b0;
+    reject_slot_found = 1'b0;
+    result_slot       = '0;
+    reject_slot       = '0;
+    answer_found      = 1'b0;
+    answer_slot       = '0;
+    for (int unsigned s = 0; s < NumSlots; s++) begin
+      if (!slot_valid[s] && !result_slot_found) begin
+        result_slot_found = 1'b1;
+        result_slot       = slot_id_t'(s);
+      end else if (!slot_valid[s] && !reject_slot_found) begin
+        reject_slot_found = 1'b1;
+        reject_slot       = slot_id_t'(s);
+      end
+      if (rsp_fire && slot_valid[s] && slot_key[s] == rsp_key) begin
+        answer_found = 1'b1;
+        answer_slot  = slot_id_t'(s);
+      end
+    end
+    slot_overflow = (step_valid && !result_slot_found) || (new_reject && !reject_slot_found);
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      slot_valid <= '0;
+    end else begin
+      for (int unsigned s = 0; s < NumSlots; s++) begin
+        if (slot_valid[s] && !rsp_held && slot_wait[s] != '1) begin
+          slot_wait[s] <= slot_wait[s] + 1'b1;
+        end
+      end
+
+      if (answer_found) begin
+        slot_valid[answer_slot] <= 1'b0;
+      end
+
+      if (step_valid) begin
+        slot_valid[result_slot] <= 1'b1;
+        slot_reject[result_slot] <= 1'b0;
+        slot_key[result_slot] <= entry_key[step_entry];
+        slot_wait[result_slot]   <= (entry_wait[step_entry] != '1) ? entry_wait[step_entry] + 1'b1 :
+            entry_wait[step_entry];
+      end
+
+      if (new_reject) begin
+        slot_valid[reject_slot]  <= 1'b1;
+        slot_reject[reject_slot] <= 1'b1;
+        slot_key[reject_slot]    <= req_key;
+        slot_wait[reject_slot]   <= '0;
+      end
+    end
+  end
+
+  always_comb begin
+    result_late = 1'b0;
+    reject_late = 1'b0;
+    for (int unsigned e = 0; e < FarTrackers; e++) begin
+      if (busy[e] && armed[e] && entry_wait[e] > wait_t'(ResultBound)) begin
+        result_late = 1'b1;
+      end
+    end
+    for (int unsigned s = 0; s < NumSlots; s++) begin
+      if (slot_valid[s] && !slot_reject[s] && slot_wait[s] > wait_t'(ResultBound)) begin
+        result_late = 1'b1;
+      end
+      if (slot_valid[s] && slot_reject[s] && slot_wait[s] > wait_t'(RejectBound)) begin
+        reject_late = 1'b1;
+      end
+    end
+  end
+
+  assign step_early = step_valid && !(busy[step_entry] && armed[step_entry]);
+
+  // Stalls not explained by a held port
+  always_ff @(posedge clk) begin
+    if (!rst_n || moving) begin
+      stand_q <= '0;
+    end else if (!port_held && stand_q != '1) begin
+      stand_q <= stand_q + 1'b1;
+    end
+  end
+
   always_ff @(posedge clk) begin
     in_reset_q <= !rst_n;
   end
@@ -247,6 +429,27 @@ module pls_far_chk
   assert property (step_valid |-> tags[step_entry] == step_line)
   else $error("executing atomic and its tracker tag disagree");
 
+  // RESPONSE TIME
+  a_rsp_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) !result_late)
+  else $error("far atomic not answered within %0d counted cycles", ResultBound);
+
+  a_reject_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) !reject_late)
+  else $error("rejected far atomic not answered within %0d counted cycles", RejectBound);
+
+  a_stand_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) stand_q <= wait_t'(StandBound))
+  else $error("far pipeline stalled with no port held");
+
+  a_step_armed :
+  assert property (@(posedge clk) disable iff (!rst_n) !step_early)
+  else $error("atomic left the ALU stage before its chain's read data");
+
+  a_slot_room :
+  assert property (@(posedge clk) disable iff (!rst_n) !slot_overflow)
+  else $error("more atomics between the ALU stage and the response port than its queues hold");
+
   // COVERAGE
   c_poison :
   cover property (rsp_fire && rsp_flit.status == RspFaultPoison);
@@ -260,30 +463,33 @@ module pls_far_chk
 endmodule
 
 bind pls_far pls_far_chk u_chk (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .node       (node),
-    .req_valid  (far_req.valid),
-    .req_ready  (far_req.ready),
-    .req_flit   (far_req.flit),
-    .rsp_valid  (far_rsp.valid),
-    .rsp_ready  (far_rsp.ready),
-    .rsp_flit   (far_rsp.flit),
-    .rd_valid   (far_rd.valid),
-    .rd_ready   (far_rd.ready),
-    .rd_flit    (far_rd.flit),
-    .rdata_valid(far_rdata.valid),
-    .rdata_ready(far_rdata.ready),
-    .wb_valid   (far_wb.valid),
-    .wb_ready   (far_wb.ready),
-    .wb_flit    (far_wb.flit),
-    .open       (u_track.open_q),
-    .tags       (u_track.tag_q),
-    .store_valid(chain.store_valid),
-    .store_entry(chain.store_entry),
-    .chain_new  (rd_push.valid),
-    .chain_line (rd_push.flit.line),
-    .step_valid (chain.step_valid),
-    .step_entry (chain.step_entry),
-    .step_line  (chain.step_line)
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .node         (node),
+    .req_valid    (far_req.valid),
+    .req_ready    (far_req.ready),
+    .req_flit     (far_req.flit),
+    .rsp_valid    (far_rsp.valid),
+    .rsp_ready    (far_rsp.ready),
+    .rsp_flit     (far_rsp.flit),
+    .rd_valid     (far_rd.valid),
+    .rd_ready     (far_rd.ready),
+    .rd_flit      (far_rd.flit),
+    .rdata_valid  (far_rdata.valid),
+    .rdata_ready  (far_rdata.ready),
+    .rdata_flit   (far_rdata.flit),
+    .wb_valid     (far_wb.valid),
+    .wb_ready     (far_wb.ready),
+    .wb_flit      (far_wb.flit),
+    .open         (u_track.open_q),
+    .tags         (u_track.tag_q),
+    .store_valid  (chain.store_valid),
+    .store_entry  (chain.store_entry),
+    .store_payload(chain.store_payload),
+    .chain_new    (rd_push.valid),
+    .chain_line   (rd_push.flit.line),
+    .step_valid   (chain.step_valid),
+    .step_entry   (chain.step_entry),
+    .step_line    (chain.step_line),
+    .stall        (u_exec.stall)
 );
