@@ -276,6 +276,21 @@ The engine holds ``hs_far_req`` ready low while the arrival stage is occupied an
 cannot move on: no free entry, a full read or reject queue, or a head waiting as
 above.
 
+Response time
+~~~~~~~~~~~~~
+
+An atomic that takes a tracker entry is answered within 145 counted cycles of the
+return of its chain's read data, or of its join if that data was already back.
+We count only cycles in which the pipeline moves until the atomic leaves the ALU
+stage, and after that only cycles in which ``hs_far_rsp`` is not held (valid with
+ready low). A head waits behind at most one other head, each for 8 cycles before
+arrivals are held and then for one forward per other entry in use, and an atomic
+p places down its chain leaves 2p cycles after its head. With 64 entries this
+gives 141 cycles to the ALU step, and rejects sharing the response register
+add 4. A rejected atomic is answered within 6 cycles of its acceptance, counted
+the same way. The pipeline never stands still for more than 2 cycles in which
+neither ``hs_far_rsp`` nor ``hs_far_wb`` is held.
+
 Storage
 ~~~~~~~
 

@@ -979,6 +979,11 @@ With the home answering reads in fixed latency and taking one read and one
 write-back per cycle, each engine accepts one atomic per cycle on distinct lines,
 and a stream of back-to-back ``AmoAdd`` to one line one every 2 cycles.
 
+While ``hs_far_rsp`` is ready whenever it is valid, the home takes every
+write-back at once and no rejected atomic is in flight, every atomic is answered
+at most 145 cycles after the read data of its chain returns, or after it joins a
+chain whose read data has already returned.
+
 Reset
 ~~~~~
 
