@@ -126,6 +126,34 @@ was presented. A response leaves after its atomic executes, so this check is nev
 stricter than the specification's. Each rate is printed on a line that starts
 with ``RATE``.
 
+The engine's bound checker (``pls_far_chk``) is bound into every unit and system
+simulation. It asserts:
+
+* the handshake rules of the response, read and write-back channels, and that
+  nothing is taken or offered in reset
+* one response per accepted atomic, with its ``dst``, ``tag``, status class and a
+  result no wider than the size
+* at most one open chain per line, no read of a line with an open chain, a closed
+  chain before every write-back, and a tag that matches the atomic leaving the
+  ALU stage
+* no atomic leaving the ALU stage before its chain's read data returned
+* the response bounds of the design notes: 145 counted cycles for an atomic with
+  a tracker entry, 6 for a rejected one, and at most 2 stalled cycles with
+  neither ``hs_far_rsp`` nor ``hs_far_wb`` held between two moves of the
+  pipeline
+
+In the far unit tests (``dv/unit/run_unit.sh far``, seeds 1 and 2, with a copy of
+the checker that printed its largest counts) the largest count at a response was
+128, in chain and ops, where an atomic joins behind 63 others, and 5 for a
+reject, in errors. No test builds the worst case of two heads behind two long
+chains with all 64 entries in use, so the bound above 128 rests on the
+derivation. In a copy of the RTL that held one head back from selection, the
+assertion stayed quiet in rate with a hold of 142 cycles (the test then failed
+only its throughput check), and ``a_rsp_bound`` fired with a hold of 143 cycles.
+Hiding one response for 150 cycles fired ``a_stand_bound`` in ops, rate and
+errors (``a_reject_bound`` on one seed of errors), and ``a_rsp_bound`` once the
+stall check was switched off.
+
 The testbench itself is checked against a behavioural engine
 (``dv/unit/far/behav``). Each planted fault below is switched on by a plusarg, and
 the last column names the test meant to catch it. On seed 1, eleven of the twelve
