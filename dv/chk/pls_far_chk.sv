@@ -224,6 +224,7 @@ module pls_far_chk
   logic                       answer_found;
   slot_id_t                   answer_slot;
   logic                       slot_overflow;
+  wait_t                      step_wait;
 
   logic                       result_late;
   logic                       reject_late;
@@ -235,6 +236,7 @@ module pls_far_chk
   assign port_held  = rsp_held || (wb_valid && !wb_ready);
   assign rdata_fire = rdata_valid && rdata_ready;
   assign new_reject = req_fire && reject_status(req_flit) != RspOk;
+  assign step_wait  = entry_wait[step_entry] + wait_t'(entry_wait[step_entry] != '1);
 
   // Chain tail that an arrival joins
   always_comb begin
@@ -315,11 +317,10 @@ module pls_far_chk
       end
 
       if (step_valid) begin
-        slot_valid[result_slot] <= 1'b1;
+        slot_valid[result_slot]  <= 1'b1;
         slot_reject[result_slot] <= 1'b0;
-        slot_key[result_slot] <= entry_key[step_entry];
-        slot_wait[result_slot]   <= (entry_wait[step_entry] != '1) ? entry_wait[step_entry] + 1'b1 :
-            entry_wait[step_entry];
+        slot_key[result_slot]    <= entry_key[step_entry];
+        slot_wait[result_slot]   <= step_wait;
       end
 
       if (new_reject) begin
