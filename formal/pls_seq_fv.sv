@@ -17,7 +17,7 @@ module pls_seq_fv
     input logic                          abort_req,
     input abort_cause_e                  abort_cause,
     input socket_mask_t                  link_up,
-    input timer_t                        init_timeout
+    input timer_t                        init_limit
 );
   // RESET
   logic rst_n = 1'b0;
@@ -51,7 +51,7 @@ module pls_seq_fv
       .rst_n           (rst_n),
       .socket_id       ('0),
       .master_socket   ('0),
-      .init_timeout    (init_timeout),
+      .init_limit      (init_limit),
       .rx_valid        (rx_valid),
       .rx_msg          (rx_msg),
       .tx_valid        (tx_valid),

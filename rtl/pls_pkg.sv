@@ -44,6 +44,8 @@ package pls_pkg;
   localparam int unsigned TimerW = 20;
   localparam int unsigned ApbAddrW = 12;
   localparam int unsigned QuiesceCountW = 24;
+  localparam int unsigned AccessLimitMax = 2048;  // hardware maximum of the MMIO access limit
+  localparam int unsigned TailAccesses = 6;  // timed accesses after the commit of an MMIO pair
 
   typedef logic [SocketW-1:0] socket_t;
   typedef logic [MaxSockets-1:0] socket_mask_t;

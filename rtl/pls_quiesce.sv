@@ -38,7 +38,7 @@ module pls_quiesce
       .rst_n           (rst_n),
       .socket_id       (socket_id),
       .master_socket   (master_socket),
-      .init_timeout    (timers.init_timeout),
+      .init_limit      (watch.init_limit),
       .rx_valid        (msg_rx.valid),
       .rx_msg          (msg_rx.msg),
       .tx_valid        (seq_msg_tx.valid),
@@ -118,8 +118,8 @@ module pls_quiesce
 
   assign local_msg_tx.flit = local_tx_flit;
 
-  // The flags are read by the bound checker. The other timers run in the
-  // recovery unit.
+  // The flags and the timers are read by the bound checker. The timers
+  // themselves run in the recovery unit.
   logic unused;
   assign unused = ^{seq_illegal, local_illegal, timers};
 

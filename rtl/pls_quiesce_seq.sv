@@ -8,7 +8,7 @@ module pls_quiesce_seq
     input logic    rst_n,
     input socket_t socket_id,
     input socket_t master_socket,
-    input timer_t  init_timeout,
+    input timer_t  init_limit,  // init timeout in use
 
     // MESSAGES
     input  logic      [MaxSockets-1:0] rx_valid,
@@ -188,7 +188,7 @@ module pls_quiesce_seq
 
   assign all_got = (got_q & AllSockets) == AllSockets;
   assign peers_got = (got_q & peers) == peers;
-  assign init_done = peers_got || init_count_q >= init_timeout;
+  assign init_done = peers_got || init_count_q >= init_limit;
   assign flush_owed = ((unlock_q && debt_q) || abort_debt_q) && !again_q;
 
   always_comb begin
@@ -464,7 +464,7 @@ module pls_quiesce_seq
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       init_count_q <= '0;
-    end else if (phase_q == PhaseInit && is_master && init_count_q < init_timeout) begin
+    end else if (phase_q == PhaseInit && is_master && init_count_q < init_limit) begin
       init_count_q <= init_count_q + timer_t'(1);
     end
   end

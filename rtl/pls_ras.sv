@@ -35,15 +35,15 @@ module pls_ras
     return !(mtype inside {MsgLockReq, MsgDeny, MsgUnlock, MsgInit, MsgInitAck});
   endfunction
 
-  // The init and settle timers belong to the messenger and the stop
-  // controller. The holder reaches the log through the Abort message, and the
-  // log keeps only the first line of a torn pair.
+  // The settle timer belongs to the stop controller and the access timer to
+  // the executor. The holder reaches the log through the Abort message, and
+  // the log keeps only the first line of a torn pair.
   logic unused_inputs;
 
   assign unused_inputs = ^{
     timers.ack_interval,
     timers.link_down_replays,
-    timers.init_timeout,
+    timers.access_timeout,
     timers.settle_time,
     watch.holder,
     holder.torn_addr1
@@ -59,35 +59,39 @@ module pls_ras
   // StopReq is queued, so the StopReq and the watchdogs see one setting.
   typedef logic [SumW-1:0] sum_t;
 
-  localparam timer_t TailDefault = timer_t'(6 * int'(TimerCfgDefault.access_timeout) +
-                                            int'(TimerCfgDefault.link_timeout));
-  localparam timer_t AbortDefault = TailDefault > TimerCfgDefault.abort_ack_timeout ?
-      TailDefault : TimerCfgDefault.abort_ack_timeout;
+  localparam int unsigned TailBase = TailAccesses * AccessLimitMax;
+  localparam timer_t FloorDefault = timer_t'(TailBase + int'(TimerCfgDefault.link_timeout));
+  localparam timer_t AbortDefault = FloorDefault > TimerCfgDefault.abort_ack_timeout ?
+      FloorDefault : TimerCfgDefault.abort_ack_timeout;
+  localparam timer_t InitDefault = FloorDefault > TimerCfgDefault.init_timeout ?
+      FloorDefault : TimerCfgDefault.init_timeout;
 
   timer_t copy_stop_q;
   timer_t copy_hold_q;
   timer_t copy_flush_q;
   timer_t copy_abort_q;
-  timer_t copy_tail_q;
+  timer_t copy_init_q;
+  timer_t copy_floor_q;
   timer_t copy_local_q;
   timer_t epoch_stop_q;
   timer_t epoch_hold_q;
   timer_t epoch_flush_q;
   timer_t epoch_abort_q;
-  sum_t   tail_sum;
+  timer_t init_limit_q;
+  sum_t   floor_sum;
   sum_t   derived_sum;
 
   // A committed pair of MMIO lines has six timed accesses after its commit
-  // point, so the abort-ack limit never falls below six access timeouts plus
-  // link_timeout. The local limit adds that floor to the programmed abort-ack
-  // limit instead of taking the larger of the two, to keep the sum in one
-  // cycle, and counts the flush twice for a flush run again after an abort.
-  assign tail_sum = sum_t'({timers.access_timeout, 2'b00}) +
-      sum_t'({timers.access_timeout, 1'b0}) + sum_t'(timers.link_timeout);
+  // point, each bounded by the hardware maximum, so the floor needs no
+  // register of another copy. The local limit adds the floor to the
+  // programmed abort-ack limit instead of taking the larger of the two, to
+  // keep the sum in one cycle, and counts the flush twice for a flush run
+  // again after an abort.
+  assign floor_sum = sum_t'(TailBase) + sum_t'(timers.link_timeout);
 
   assign derived_sum = sum_t'(timers.stop_timeout) + sum_t'(timers.hold_timeout) +
-      sum_t'({timers.flush_timeout, 1'b0}) + sum_t'(timers.abort_ack_timeout) + tail_sum +
-      sum_t'({timers.link_timeout, 1'b0}) + sum_t'(timers.link_timeout);
+      sum_t'({timers.flush_timeout, 1'b0}) + sum_t'(timers.abort_ack_timeout) +
+      sum_t'(TailBase) + sum_t'({timers.link_timeout, 2'b00});
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -95,7 +99,8 @@ module pls_ras
       copy_hold_q   <= TimerCfgDefault.hold_timeout;
       copy_flush_q  <= TimerCfgDefault.flush_timeout;
       copy_abort_q  <= TimerCfgDefault.abort_ack_timeout;
-      copy_tail_q   <= TailDefault;
+      copy_init_q   <= TimerCfgDefault.init_timeout;
+      copy_floor_q  <= FloorDefault;
       copy_local_q  <= TimerCfgDefault.local_timeout;
       epoch_stop_q  <= TimerCfgDefault.stop_timeout;
       epoch_hold_q  <= TimerCfgDefault.hold_timeout;
@@ -106,17 +111,29 @@ module pls_ras
       copy_hold_q  <= timers.hold_timeout;
       copy_flush_q <= timers.flush_timeout;
       copy_abort_q <= timers.abort_ack_timeout;
-      copy_tail_q  <= tail_sum[SumW-1:TimerW] != '0 ? '1 : tail_sum[TimerW-1:0];
+      copy_init_q  <= timers.init_timeout;
+      copy_floor_q <= floor_sum[SumW-1:TimerW] != '0 ? '1 : floor_sum[TimerW-1:0];
       copy_local_q <= derived_sum[SumW-1:TimerW] != '0 ? '1 : derived_sum[TimerW-1:0];
       if (watch.stop_latch) begin
         epoch_stop_q  <= copy_stop_q;
         epoch_hold_q  <= copy_hold_q;
         epoch_flush_q <= copy_flush_q;
-        epoch_abort_q <= copy_tail_q > copy_abort_q ? copy_tail_q : copy_abort_q;
+        epoch_abort_q <= copy_floor_q > copy_abort_q ? copy_floor_q : copy_abort_q;
       end
     end
   end
 
+  // The init phase starts in the first cycle after reset, so the limit
+  // resets to the one of the default registers.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      init_limit_q <= InitDefault;
+    end else begin
+      init_limit_q <= copy_floor_q > copy_init_q ? copy_floor_q : copy_init_q;
+    end
+  end
+
+  assign watch.init_limit  = init_limit_q;
   assign watch.local_limit = copy_local_q;
 
   // SEQUENCER WATCHDOGS

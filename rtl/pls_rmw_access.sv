@@ -250,14 +250,19 @@ module pls_rmw_access
   // ACCESS TIMER
   // At most one MMIO access is outstanding at a time, so one timer covers
   // them. An expired access is dropped from the outstanding set, and its
-  // late completion is stray.
+  // late completion is stray. The register keeps any value, and the master's
+  // abort-ack and init floors count on no access lasting past the maximum.
   logic   issue_fire;
   logic   expired_pulse_q;
   paddr_t expired_addr_q;
+  timer_t access_limit;
+
+  assign access_limit = access_timeout > timer_t'(AccessLimitMax) ?
+      timer_t'(AccessLimitMax) : access_timeout;
 
   assign issue_fire = req_valid_q && fb_req.ready;
   assign expire_now = timed_q && outstanding_q[timed_slot_q] && !done_vec[timed_slot_q] &&
-      access_count_q >= access_timeout;
+      access_count_q >= access_limit;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

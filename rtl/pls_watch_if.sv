@@ -10,6 +10,7 @@ interface pls_watch_if;
   abort_cause_e abort_cause;
   logic         stop_latch;  // StopReq queued, latch the limits of the epoch
   timer_t       local_limit;  // local watchdog limit that StopReq carries
+  timer_t       init_limit;  // init timeout in use, floor applied
 
   modport seq(
       output phase,
@@ -19,7 +20,8 @@ interface pls_watch_if;
       output stop_latch,
       input abort_req,
       input abort_cause,
-      input local_limit
+      input local_limit,
+      input init_limit
   );
   modport ras(
       input phase,
@@ -29,6 +31,7 @@ interface pls_watch_if;
       input stop_latch,
       output abort_req,
       output abort_cause,
-      output local_limit
+      output local_limit,
+      output init_limit
   );
 endinterface

@@ -7,7 +7,8 @@ module pls_quiesce_chk
     input logic    clk,
     input logic    rst_n,
     input socket_t socket_id,
-    input socket_t master_socket,
+    input socket_t    master_socket,
+    input timer_cfg_t timers,
 
     input logic      [MaxSockets-1:0] rx_valid,
     input lock_msg_t [MaxSockets-1:0] rx_msg,
@@ -39,6 +40,7 @@ module pls_quiesce_chk
 );
 
   localparam socket_mask_t AllSockets = socket_mask_t'((1 << NUM_SOCKETS) - 1);
+  localparam int unsigned TailCycles = 6 * 2048;  // six MMIO accesses at their maximum
 
   default clocking cb @(posedge clk);
   endclocking
@@ -74,6 +76,72 @@ module pls_quiesce_chk
       tenure_open_q <= 1'b0;
     end
   end
+
+  // INIT PHASE
+  // The init timeout in use is the larger of init_timeout and the tail floor,
+  // 6 x 2,048 + link_timeout. A register written during the phase reaches the
+  // sequencer a few cycles later, so the lower bound takes the smallest and
+  // the upper bound the largest setting seen since reset.
+  socket_mask_t peers;
+  socket_mask_t init_acked_q;
+  logic         peers_acked;
+  timer_t       init_cycles_q;
+  timer_t       init_low_q;
+  timer_t       init_high_q;
+  timer_t       link_low_q;
+  timer_t       link_high_q;
+  int unsigned  floor_low;
+  int unsigned  floor_high;
+  int unsigned  wait_low;
+  int unsigned  wait_high;
+
+  assign peers = AllSockets & ~(socket_mask_t'(1) << master_socket);
+  assign peers_acked = (init_acked_q & peers) == peers;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      init_acked_q  <= '0;
+      init_cycles_q <= '0;
+      init_low_q    <= TimerCfgDefault.init_timeout;
+      init_high_q   <= TimerCfgDefault.init_timeout;
+      link_low_q    <= TimerCfgDefault.link_timeout;
+      link_high_q   <= TimerCfgDefault.link_timeout;
+    end else begin
+      init_cycles_q <= init_cycles_q + timer_t'(init_cycles_q != '1);
+      if (timers.init_timeout < init_low_q) init_low_q <= timers.init_timeout;
+      if (timers.init_timeout > init_high_q) init_high_q <= timers.init_timeout;
+      if (timers.link_timeout < link_low_q) link_low_q <= timers.link_timeout;
+      if (timers.link_timeout > link_high_q) link_high_q <= timers.link_timeout;
+      for (int s = 0; s < MaxSockets; s++) begin
+        if (rx_valid[s] && rx_msg[s].mtype == MsgInitAck && phase == PhaseInit) begin
+          init_acked_q[s] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    floor_low  = TailCycles + int'(link_low_q);
+    floor_high = TailCycles + int'(link_high_q);
+    if (floor_low > int'(timer_t'('1))) floor_low = int'(timer_t'('1));
+    if (floor_high > int'(timer_t'('1))) floor_high = int'(timer_t'('1));
+    wait_low  = int'(init_low_q) > floor_low ? int'(init_low_q) : floor_low;
+    wait_high = int'(init_high_q) > floor_high ? int'(init_high_q) : floor_high;
+  end
+
+  a_init_floor :
+  assert property (is_master && $past(
+      phase
+  ) == PhaseInit && phase != PhaseInit && !$past(
+      peers_acked
+  ) |-> $past(
+      int'(init_cycles_q) >= wait_low
+  ))
+  else $error("init phase ended by timeout before the tail floor elapsed");
+
+  a_init_bounded :
+  assert property (is_master && phase == PhaseInit |-> int'(init_cycles_q) <= wait_high)
+  else $error("init phase outlasted its timeout");
 
   // HANDSHAKES
   a_seq_hold :
@@ -222,6 +290,13 @@ module pls_quiesce_chk
   c_watchdog_release :
   cover property (release_agents && stop == '1);
 
+  c_init_timeout :
+  cover property (is_master && $past(
+      phase
+  ) == PhaseInit && phase != PhaseInit && !$past(
+      peers_acked
+  ));
+
 endmodule
 
 bind pls_quiesce pls_quiesce_chk #(
@@ -231,6 +306,7 @@ bind pls_quiesce pls_quiesce_chk #(
     .rst_n         (rst_n),
     .socket_id     (socket_id),
     .master_socket (master_socket),
+    .timers        (timers),
     .rx_valid      (msg_rx.valid),
     .rx_msg        (msg_rx.msg),
     .seq_tx_valid  (seq_msg_tx.valid),

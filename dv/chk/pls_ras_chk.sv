@@ -60,11 +60,14 @@ module pls_ras_chk
     end
   end
 
-  // The abort-ack limit in use covers six access timeouts and link_timeout
+  // Six MMIO accesses at their maximum of 2,048 cycles
+  localparam int unsigned TailCycles = 6 * 2048;
+
+  // The abort-ack limit in use is the larger of abort_ack_timeout and the tail floor
   int unsigned tail_cycles;
 
   always_comb begin
-    tail_cycles = 6 * int'(epoch_timers_q.access_timeout) + int'(epoch_timers_q.link_timeout);
+    tail_cycles = TailCycles + int'(epoch_timers_q.link_timeout);
     if (tail_cycles > int'(timer_t'('1))) tail_cycles = int'(timer_t'('1));
     abort_limit = epoch_timers_q.abort_ack_timeout;
     if (tail_cycles > int'(abort_limit)) abort_limit = timer_t'(tail_cycles);
@@ -124,13 +127,13 @@ module pls_ras_chk
                    !requested_q |-> abort_req);
 
   // LOCAL WATCHDOG
-  // StopReq carries stop + hold + 2 x flush + abort-ack + 6 x access + 4 x link, saturated
+  // StopReq carries stop + hold + 2 x flush + abort-ack + 6 x 2,048 + 4 x link, saturated
   int unsigned carried_cycles;
 
   always_comb begin
     carried_cycles = int'(timers_q.stop_timeout) + int'(timers_q.hold_timeout) +
         2 * int'(timers_q.flush_timeout) + int'(timers_q.abort_ack_timeout) +
-        6 * int'(timers_q.access_timeout) + 4 * int'(timers_q.link_timeout);
+        TailCycles + 4 * int'(timers_q.link_timeout);
     if (carried_cycles > int'(timer_t'('1))) carried_cycles = int'(timer_t'('1));
   end
 

@@ -7,6 +7,7 @@ module pls_rmw_chk
     input logic    clk,
     input logic    rst_n,
     input socket_t socket_id,
+    input timer_t  access_timeout,
 
     input logic        start_valid,
     input logic        start_ready,
@@ -34,10 +35,12 @@ module pls_rmw_chk
     input logic     [1:0] stray,
 
     // Internal state
-    input logic [NUM_SLOTS-1:0] outstanding
+    input logic [NUM_SLOTS-1:0] outstanding,
+    input logic                 expire
 );
 
   localparam int unsigned SlotW = $clog2(NUM_SLOTS);
+  localparam int unsigned AccessMax = 2048;  // hardware maximum of the access limit
 
   default clocking cb @(posedge clk);
   endclocking
@@ -99,6 +102,54 @@ module pls_rmw_chk
       last_write_q <= req_flit.addr[PaW-1:LineOffsetW];
     end
   end
+
+  // MMIO ACCESS LIMIT
+  // The limit is the smaller of access_timeout and 2,048 cycles, counted from
+  // the cycle in which the fabric takes the request.
+  logic                    mmio_open_q;
+  logic        [SlotW-1:0] mmio_slot_q;
+  timer_t                  mmio_age_q;
+  int unsigned             access_limit;
+  logic                    mmio_waiting;
+
+  assign access_limit = int'(access_timeout) < AccessMax ? int'(access_timeout) : AccessMax;
+  assign mmio_waiting = mmio_open_q && outstanding[mmio_slot_q];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      mmio_open_q <= 1'b0;
+      mmio_age_q  <= '0;
+    end else if (req_fire && req_flit.attr == AttrMmio) begin
+      mmio_open_q <= 1'b1;
+      mmio_age_q  <= timer_t'(1);
+    end else if (mmio_waiting) begin
+      mmio_age_q <= mmio_age_q + timer_t'(mmio_age_q != '1);
+    end else begin
+      mmio_open_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (req_fire && req_flit.attr == AttrMmio) begin
+      mmio_slot_q <= req_flit.tag[SlotW-1:0];
+    end
+  end
+
+  a_mmio_access_max :
+  assert property (mmio_waiting |-> int'(mmio_age_q) <= AccessMax)
+  else $error("MMIO access outstanding past 2,048 cycles");
+
+  a_mmio_access_ends :
+  assert property (mmio_waiting && int'(mmio_age_q) >= access_limit |=> !outstanding[mmio_slot_q])
+  else $error("MMIO access outstanding past its access limit");
+
+  a_mmio_expire_not_early :
+  assert property (expire |-> mmio_waiting && int'(mmio_age_q) >= access_limit)
+  else $error("MMIO access expired before its access limit");
+
+  a_mmio_single :
+  assert property (req_fire && req_flit.attr == AttrMmio |-> !mmio_waiting)
+  else $error("second MMIO access while one is timed");
 
   // HANDSHAKES
   a_req_hold :
@@ -224,32 +275,40 @@ module pls_rmw_chk
   c_fault_done :
   cover property (done_fire && done.status != RspOk);
 
+  c_mmio_expire :
+  cover property (expire);
+
+  c_mmio_expire_max :
+  cover property (expire && int'(mmio_age_q) == AccessMax);
+
 endmodule
 
 bind pls_rmw pls_rmw_chk u_chk (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .socket_id  (socket_id),
-    .start_valid(exec.start_valid),
-    .start_ready(exec.start_ready),
-    .start_class(exec.start_op.lclass),
-    .done_valid (exec.done_valid),
-    .done_ready (exec.done_ready),
-    .done       (exec.done),
-    .tx_valid   (msg_tx.valid),
-    .tx_ready   (msg_tx.ready),
-    .tx_flit    (msg_tx.flit),
-    .idle       (holder.idle),
-    .abort_done (holder.abort_done),
-    .torn_valid (holder.torn_valid),
-    .req_valid  (fb_req.valid),
-    .req_ready  (fb_req.ready),
-    .req_flit   (fb_req.flit),
-    .rsp_ready  (fb_rsp.ready),
-    .din_valid  (fb_din.valid),
-    .din_ready  (fb_din.ready),
-    .din_debt   (fb_din.flit.debt),
-    .din_hit    (u_access.din_hit),
-    .stray      (events.rmw_stray),
-    .outstanding(u_access.outstanding_q)
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .socket_id     (socket_id),
+    .access_timeout(access_timeout),
+    .start_valid   (exec.start_valid),
+    .start_ready   (exec.start_ready),
+    .start_class   (exec.start_op.lclass),
+    .done_valid    (exec.done_valid),
+    .done_ready    (exec.done_ready),
+    .done          (exec.done),
+    .tx_valid      (msg_tx.valid),
+    .tx_ready      (msg_tx.ready),
+    .tx_flit       (msg_tx.flit),
+    .idle          (holder.idle),
+    .abort_done    (holder.abort_done),
+    .torn_valid    (holder.torn_valid),
+    .req_valid     (fb_req.valid),
+    .req_ready     (fb_req.ready),
+    .req_flit      (fb_req.flit),
+    .rsp_ready     (fb_rsp.ready),
+    .din_valid     (fb_din.valid),
+    .din_ready     (fb_din.ready),
+    .din_debt      (fb_din.flit.debt),
+    .din_hit       (u_access.din_hit),
+    .stray         (events.rmw_stray),
+    .outstanding   (u_access.outstanding_q),
+    .expire        (u_access.expire_now)
 );
