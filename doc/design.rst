@@ -159,9 +159,11 @@ Result). It holds the operation's registers, the ALU stage, the abort and
 release handling, ``Unlock`` and the outcome. The fabric side is in
 ``pls_rmw_access``, behind ``pls_rmw_access_if``: one request register towards
 the fabric, an 8-bit set of outstanding accesses, completion matching, the
-stray reports and the MMIO access timer. The state machine hands it the first
-read in the cycle the operation is accepted and each later access by kind and
-line, and it reports completions per kind and line. A tag is a 3-bit
+stray reports and the MMIO access timer. The timer compares against the
+smaller of ``access_timeout`` and ``AccessLimitMax`` (2,048 cycles, in
+``pls_pkg``), so the register keeps any value written. The state machine hands
+it the first read in the cycle the operation is accepted and each later access
+by kind and line, and it reports completions per kind and line. A tag is a 3-bit
 generation, one per operation, followed by the access kind and the line, so a
 completion of an earlier operation is recognised and dropped.
 ``pls_rmw_lanes``, inside the access engine, places the operand's bytes across
@@ -351,9 +353,10 @@ Sequencer and local stop controller
 masks. Each cycle one action reads them and puts one message into a 2-entry
 ``pls_fifo``, so a broadcast and the message after it leave back to back. It
 keeps the epoch, the phase published to the recovery unit, the quiesced-cycle
-count of each tenure, its own init timeout and counters of stale and unexpected
-messages. ``pls_quiesce_local`` raises all 24 stops in one cycle and collects
-the acknowledgements through a two-stage AND tree. An acknowledgement counts only
+count of each tenure, the init phase's cycle count and counters of stale and
+unexpected messages. The init timeout in use comes from the recovery unit.
+``pls_quiesce_local`` raises all 24 stops in one cycle and collects the
+acknowledgements through a two-stage AND tree. An acknowledgement counts only
 if stop was high in its cycle and the one before, so a stop that falls for one
 cycle cannot read a stale one. StopAck also waits for an idle executor, and
 AbortAck for the executor's answer to that ``Abort``. The epoch of the last
@@ -381,13 +384,15 @@ with the link-loss cause, except for ``Unlock``. A replayed ``Unlock`` is the
 commit itself, and aborting on it would make the outcome depend on whether the
 hold ended in a flush, so it is only logged, like a replayed ``LockReq`` or
 ``Deny``. A replay during the repeated flush after an abort is logged and
-requests nothing. The abort-ack limit latched for an epoch is the larger of the
-register and six access timeouts plus ``link_timeout``, because a split lock
-across two MMIO lines has six timed accesses after its commit point. The floor
-is registered from the timer registers and compared when ``StopReq`` latches the
-limits. The local limit carried by ``StopReq`` adds the floor to the programmed
-abort-ack limit rather than taking the larger one, which keeps the seven-operand
-sum in a single cycle, and it counts the flush limit twice. The local watchdog
+requests nothing. A split lock across two MMIO lines has six timed accesses
+after its commit point, so the recovery unit builds a tail floor of six times
+``AccessLimitMax`` plus ``link_timeout``. It uses no ``access_timeout``, so the
+floor holds whatever the other copies have programmed. The floor is registered
+from the timer registers, and the abort-ack limit latched for an epoch is the
+larger of the register and the floor. The local limit carried by ``StopReq``
+adds the floor to the programmed abort-ack limit rather than taking the larger
+one, which keeps the six-operand sum in a single cycle, and it counts the flush
+limit twice. The local watchdog
 releases the agents once the socket has been stopped for the local limit and the
 executor has no access outstanding. The
 error log keeps the first error in full and counts the rest. When several errors
@@ -398,6 +403,12 @@ file keeps that mark beside the logged entry, because cause and socket do not
 tell an abort from a replay or a torn write of the same epoch. A stuck agent
 fills in only a marked entry of its epoch that has no agent yet, and otherwise
 counts as a later error.
+
+The init timeout in use, the larger of ``init_timeout`` and the same floor, is
+built in ``pls_ras`` as well and reaches the sequencer as ``init_limit`` on
+``pls_watch_if``. It takes two register stages after a write to the timers. Its
+reset value is the floor of the default registers (12,800 cycles), because the
+sequencer counts the init phase from the first cycle after reset.
 
 Regulator
 ---------
