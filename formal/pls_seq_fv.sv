@@ -114,6 +114,37 @@ module pls_seq_fv
       end
     end
     if (!rst_n) assume (rx_valid == '0);
+    assume (init_limit < timer_t'(16));
+  end
+
+  // INIT PHASE TRACKING
+  // The peer's InitAck ends the phase early. Without it the phase lasts at
+  // least the init limit shown in its last cycle. The limit is kept below 16
+  // so that the proof closes, and the counter saturates above it.
+  localparam int unsigned InitCountW = 5;
+
+  typedef logic [InitCountW-1:0] init_count_t;
+
+  logic        init_acked;
+  init_count_t init_cycles;
+  logic        was_init;
+  logic        was_acked;
+  init_count_t was_cycles;
+  timer_t      was_limit;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      init_acked  <= 1'b0;
+      init_cycles <= '0;
+      was_init    <= 1'b0;
+    end else begin
+      init_cycles <= init_cycles + init_count_t'(init_cycles != '1);
+      if (rx_valid[1] && rx_msg[1].mtype == MsgInitAck && phase == PhaseInit) init_acked <= 1'b1;
+      was_init <= phase == PhaseInit;
+    end
+    was_acked  <= init_acked;
+    was_cycles <= init_cycles;
+    was_limit  <= init_limit;
   end
 
   // PROPERTIES
@@ -123,6 +154,7 @@ module pls_seq_fv
       if (take) assert (phase == PhaseIdle);
       if (take) assert (!taken);
       if (sent_stop) assert (!open);
+      if (was_init && phase != PhaseInit && !was_acked) assert (timer_t'(was_cycles) >= was_limit);
     end
   end
 endmodule
