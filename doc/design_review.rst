@@ -174,7 +174,7 @@ it.
      - Issuing the MMIO read is the commit point. The executor finishes the lock
        under an abort, each MMIO access has its own timeout with an error status
        and a log entry, and the master's abort-ack limit is at least six access
-       timeouts plus the link timeout (DR20).
+       limits plus the link timeout (DR20, H1).
      - ``mmio_commit``, ``mmio_dead``
    * - DR14
      - A committed MMIO lock whose completion passed a held posted write meets
@@ -240,7 +240,9 @@ it.
      - high
      - The master latches the larger of ``TIMER_ABORT_ACK`` and six access
        timeouts plus the link timeout, and the local limit carried in
-       ``StopReq`` adds that floor.
+       ``StopReq`` adds that floor. Since H1 the floor takes the access
+       limit's hardware maximum of 2,048 cycles in place of the master's
+       ``TIMER_ACCESS``.
      - ``abort_tail``
 
 Review of the eight-socket plan
