@@ -824,7 +824,8 @@ Invariants
 The system testbench checks at every cycle that at most one lock is held, that no
 new request enters the fabric from a stopped agent, that no write reaches either
 line of a locked operation between its read and its write, that every stop ends
-in ``Resume``, and that every locked request is answered exactly once.
+in ``Resume``, and that every locked request is answered exactly once. The
+write check covers writes at the homes and MMIO writes at the devices.
 
 A root port must not reuse a fabric tag while a request with that tag is still
 in the fabric. This includes a DMA read forwarded before its socket was reset.
@@ -856,7 +857,7 @@ specification's Abort section:
 * After an abort, ``Resume`` leaves before a peer's ``AbortAck`` only if that
   peer restarted during the abort, or if the abort-ack limit in use has passed
   and a cut of that peer's link to the master kept the answer back. The limit
-  is the larger of ``abort_ack_timeout`` and six access timeouts plus
+  is the larger of ``abort_ack_timeout`` and the tail floor, 6 x 2,048 plus
   ``link_timeout`` of the master, which the model follows from the APB writes
   and takes as latched at ``StopReq``. It is counted from the first ``Abort``
   on a link, with 8 cycles of slack. A cut keeps the answer back if it began
@@ -871,8 +872,25 @@ specification's Abort section:
   reaches this excuse. On a copy of the testbench that ignores the cut, or that
   adds 100,000 cycles to the limit, that test fails on the matching rule.
 
+The model also checks the master's init phase after its reset, and the local
+limit of every ``StopReq``:
+
+* A peer answers the master's ``Init`` only with its executor idle, that is
+  with no access open and with an MMIO lock past its commit point ended. An
+  access within 2 cycles of its limit counts as expired.
+* The master's first ``Resume`` to a socket leaves before a peer's ``InitAck``
+  has reached it only once the init timeout in use has run from the end of the
+  reset, with 8 cycles of slack. That timeout is the larger of ``init_timeout``
+  and the tail floor. A peer that restarted since the master's reset is left
+  out.
+* Every ``StopReq`` carries in ``local_limit`` the sum that the specification
+  builds from the master's timers, and every copy of one ``StopReq`` carries
+  the same value. A timer written within 10 cycles before the first copy may
+  leave the value from before the write.
+
 An MMIO access of the executor (read, write or confirming read) with no
-completion within the access timeout (1,024 cycles after reset) must end in
+completion within its socket's access limit, the smaller of ``access_timeout``
+and 2,048 (1,024 cycles after reset), must end in
 ``RspError`` with result 0 and no further access, and its late completion is a
 stray that owes no flush. The master's own ``AbortAck`` and ``Unlock``
 stay in its loopback and are not checked. An epoch that is open when a peer restarts counts as aborted, because

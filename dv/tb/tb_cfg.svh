@@ -138,8 +138,8 @@ class tb_cfg;
   int unsigned rmw_write_latency = 0;  // home latency of executor writes, when not zero
   int unsigned rmw_mmio_latency = 0;  // device latency of executor reads with bytes, when not zero
   int unsigned rmw_confirm_latency = 0;  // device latency of zero-length executor reads
+  int unsigned rmw_post_latency = 0;  // device holds executor MMIO writes this long, when not zero
   bit rmw_mmio_dead = 1'b0;  // the device never completes an executor read with bytes
-  int unsigned access_timeout = 1024;  // executor MMIO access limit, the register's reset value
   int unsigned flush_timeout = 4096;  // master's flush watchdog, the register's reset value
   int unsigned dir_capacity = 12;
   int unsigned scrub_permille = 2;

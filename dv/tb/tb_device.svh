@@ -21,6 +21,7 @@ endclass
 class tb_target;
   fab_req_t req;
   bit sent = 1'b0;  // left on the device side
+  longint taken;  // on fr_tgt
   int shim_tag = -1;
   bit completion_created = 1'b0;
   bit completion_accepted = 1'b0;
@@ -67,6 +68,11 @@ class tb_device;
   int unsigned dma_reads = 0;
   int unsigned mmio_reads = 0;
   int unsigned mmio_writes = 0;
+
+  // MMIO WRITES AS THEY REACH THE DEVICE
+  longint write_cycle[$];
+  node_t write_source[$];
+  paddr_t write_address[$];
 
   function new(tb_env env, int unsigned socket, int unsigned index);
     this.env = env;
@@ -354,6 +360,7 @@ class tb_device;
     tb_target target;
     target = new();
     target.req = req;
+    target.taken = env.cycle;
     targets.push_back(target);
     if (req.op != OpReadNoSnoop && req.op != OpWriteNoSnoop)
       env.error($sformatf("root port %0d.%0d: MMIO %s", socket, index, req.op.name()));
@@ -376,7 +383,11 @@ class tb_device;
                     "root port %0d.%0d: MMIO write sent out of order or altered", socket, index));
         targets[i].sent = 1'b1;
         if (is_rmw_node(targets[i].req.src)) env.model.rmw_write(targets[i].req);
+        else env.model.note_write(tb_line_of(tlp.addr), targets[i].req.src);
         register_write(tlp.addr, tlp.data, tlp.byte_en);
+        write_cycle.push_back(env.cycle);
+        write_source.push_back(targets[i].req.src);
+        write_address.push_back(tlp.addr);
         mmio_writes++;
         return;
       end
@@ -424,6 +435,18 @@ class tb_device;
     if (is_rmw_node(req.src) && tlp.byte_en == '0 && cfg.rmw_confirm_latency != 0)
       return cfg.rmw_confirm_latency;
     return $urandom_range(cfg.device_latency_max, cfg.device_latency_min);
+  endfunction
+
+  // A device short of posted credits takes an executor's MMIO write only
+  // once it has waited at the port for the set latency.
+  function bit post_ready();
+    if (cfg.rmw_post_latency == 0) return 1'b1;
+    foreach (targets[i])
+    if (!targets[i].sent && targets[i].req.op == OpWriteNoSnoop)
+      return !is_rmw_node(
+          targets[i].req.src
+      ) || env.cycle >= targets[i].taken + cfg.rmw_post_latency;
+    return 1'b1;
   endfunction
 
   function tb_target find_target(node_t dst, tag_t tag, fab_op_e op);

@@ -647,7 +647,7 @@ class tb_env;
       `TB_PRESENT_DQ(v, fr_rsp, r, fr_rsp_q[s][r])
       `TB_PRESENT_DQ(v, fr_din, r, fr_din_q[s][r])
       `TB_PRESENT_DQ(v, fr_tgt, r, fr_tgt_q[s][r])
-      v.rp_out_p_ready[r] = open && ready_draw();
+      v.rp_out_p_ready[r] = open && ready_draw() && dev.post_ready();
       v.rp_out_np_ready[r] = open && ready_draw();
       v.rp_out_cpl_ready[r] = open && ready_draw();
       v.fr_req_ready[r] = open && ready_draw();

@@ -22,6 +22,14 @@ localparam int unsigned LinkUpSlack = 4;
 // A link drop shows on the link only when the socket's Init leaves, three cycles
 // after the drop, and the intake may answer its waiting requests before that.
 localparam int unsigned DropSeenSlack = 6;
+// The init timer starts in the first cycle after the master's reset, and its
+// Resume is queued a few cycles before the link carries it.
+localparam int unsigned InitSlack = 8;
+
+// ACCESS LIMIT AND TAIL FLOOR
+localparam int unsigned AccessLimitMax = 2048;  // hardware maximum of the access limit
+localparam int unsigned TailAccesses = 6;  // timed accesses of a lock across two MMIO lines
+localparam int unsigned LocalLimitMax = (1 << 20) - 1;
 
 class tb_lock;
   int unsigned socket;
@@ -69,7 +77,9 @@ class tb_lock;
   longint mmio_open[int];  // MMIO accesses taken by the fabric and not completed, by tag
   longint read_issue_cycle[line_addr_t];  // at the executor port
   longint read_return_cycle[line_addr_t];
+  longint last_completion = -1;  // at the executor port
   bit write_done[line_addr_t];
+  longint write_cycle[line_addr_t];  // at the home or the device
   int write_tag[line_addr_t];
   bit write_complete[line_addr_t];
   int unsigned confirms = 0;
@@ -172,13 +182,20 @@ class tb_ref;
   bit cut_now[MaxSockets];
 
   // TIMERS AS WRITTEN OVER APB
-  int unsigned timer_link[MaxSockets];
-  int unsigned timer_abort_ack[MaxSockets];
-  int unsigned timer_access[MaxSockets];
-  longint limit_changed = -1;  // last change of the master's abort-ack limit
+  int unsigned timer[MaxSockets][string];  // by register name
+  longint limit_changed = -1;  // last change of the master's abort-ack or local limit
   int unsigned limit_before;
+  int unsigned local_before;
   int unsigned abort_ack_limit[int];  // by epoch, latched at StopReq
+  int unsigned local_limit_sent[int];  // by epoch, as the first StopReq carried it
   int unsigned abort_link_timeout[MaxSockets];  // largest link timeout since the open abort began
+
+  // INIT PHASE OF THE MASTER
+  longint master_reset = -1;
+  int unsigned init_limit;  // smallest init timeout in use since the master's reset
+  bit init_open[MaxSockets];  // master reset, its first Resume to the socket not yet sent
+  longint init_ack_cycle[MaxSockets];  // InitAck delivered at the master since its reset
+  longint init_resume[MaxSockets];  // first Resume to the socket after the master's reset
   // LINK DOWN AT A PEER
   // The socket's end of its link to the master went down. Its Init leaves two
   // cycles after its agents stop, and the link is back once the master's
@@ -236,11 +253,15 @@ class tb_ref;
       stale_allowed[i] = 1'b0;
       cut_now[i] = 1'b0;
       reset_timers(i);
-      link_down[i]  = 1'b0;
-      down_stop[i]  = -1;
+      init_open[i] = 1'b0;
+      init_ack_cycle[i] = -1;
+      init_resume[i] = -1;
+      link_down[i] = 1'b0;
+      down_stop[i] = -1;
       link_up_at[i] = -1;
     end
     limit_before = abort_ack_limit_of_master();
+    local_before = local_limit_of_master();
     foreach (policy[s, t, k]) policy[s][t][k] = PolicyAllow;
     foreach (frozen_deny[t]) begin
       frozen_deny[t] = 1'b0;
@@ -272,16 +293,62 @@ class tb_ref;
     return int'(TbRegReset[reg_index(name)]);
   endfunction
 
+  function bit is_timer(string name);
+    case (name)
+      "TIMER_LINK", "TIMER_STOP", "TIMER_HOLD", "TIMER_FLUSH", "TIMER_ABORT_ACK", "TIMER_INIT",
+          "TIMER_ACCESS":
+      return 1'b1;
+      default: return 1'b0;
+    endcase
+  endfunction
+
   function void reset_timers(int unsigned socket);
-    timer_link[socket] = reset_value("TIMER_LINK");
-    timer_abort_ack[socket] = reset_value("TIMER_ABORT_ACK");
-    timer_access[socket] = reset_value("TIMER_ACCESS");
+    for (int i = 0; i < TbNumRegs; i++)
+    if (is_timer(TbRegName[i])) timer[socket][TbRegName[i]] = int'(TbRegReset[i]);
+  endfunction
+
+  function int unsigned larger(int unsigned a, int unsigned b);
+    return a > b ? a : b;
+  endfunction
+
+  // Limit of each MMIO access of a socket's executor
+  function int unsigned access_limit(int unsigned socket);
+    return timer[socket]["TIMER_ACCESS"] < AccessLimitMax ? timer[socket]["TIMER_ACCESS"] :
+        AccessLimitMax;
+  endfunction
+
+  // The floor holds whatever the other copies' access limits are, so it takes
+  // only the master's link timeout.
+  function int unsigned tail_floor();
+    return TailAccesses * AccessLimitMax + timer[master()]["TIMER_LINK"];
   endfunction
 
   function int unsigned abort_ack_limit_of_master();
-    int unsigned floor;
-    floor = 6 * timer_access[master()] + timer_link[master()];
-    return timer_abort_ack[master()] > floor ? timer_abort_ack[master()] : floor;
+    return larger(timer[master()]["TIMER_ABORT_ACK"], tail_floor());
+  endfunction
+
+  function int unsigned init_limit_of_master();
+    return larger(timer[master()]["TIMER_INIT"], tail_floor());
+  endfunction
+
+  function int unsigned local_limit(int unsigned stop, int unsigned hold, int unsigned abort_ack,
+                                    int unsigned flush, int unsigned link);
+    longint sum;
+    sum = longint'(stop) + longint'(hold) + longint'(abort_ack) + 2 * longint'(flush) +
+        TailAccesses * AccessLimitMax + 4 * longint'(link);
+    return sum > LocalLimitMax ? LocalLimitMax : int'(sum);
+  endfunction
+
+  function int unsigned local_limit_of_master();
+    int m;
+    m = master();
+    return local_limit(
+        timer[m]["TIMER_STOP"],
+        timer[m]["TIMER_HOLD"],
+        timer[m]["TIMER_ABORT_ACK"],
+        timer[m]["TIMER_FLUSH"],
+        timer[m]["TIMER_LINK"]
+    );
   endfunction
 
   // A write that completed without PSLVERR, seen at the clock edge
@@ -289,38 +356,65 @@ class tb_ref;
                           logic [3:0] strb);
     logic [31:0] value;
     int unsigned old_limit;
+    int unsigned old_local;
     string name;
     name = "";
     for (int i = 0; i < TbNumRegs; i++) if (TbRegOffset[i] == addr) name = TbRegName[i];
-    if (name != "TIMER_LINK" && name != "TIMER_ABORT_ACK" && name != "TIMER_ACCESS") return;
-    case (name)
-      "TIMER_LINK": value = 32'(timer_link[socket]);
-      "TIMER_ABORT_ACK": value = 32'(timer_abort_ack[socket]);
-      default: value = 32'(timer_access[socket]);
-    endcase
+    if (!is_timer(name)) return;
+    value = 32'(timer[socket][name]);
     for (int b = 0; b < 4; b++) if (strb[b]) value[8*b+:8] = data[8*b+:8];
     value = value & 32'hfffff;
     old_limit = abort_ack_limit_of_master();
-    case (name)
-      "TIMER_LINK": timer_link[socket] = int'(value);
-      "TIMER_ABORT_ACK": timer_abort_ack[socket] = int'(value);
-      default: timer_access[socket] = int'(value);
-    endcase
-    if (socket == master() && abort_ack_limit_of_master() != old_limit) begin
+    old_local = local_limit_of_master();
+    timer[socket][name] = int'(value);
+    if (socket == master() && (abort_ack_limit_of_master() != old_limit ||
+                               local_limit_of_master() != old_local)) begin
       limit_before  = old_limit;
+      local_before  = old_local;
       limit_changed = env.cycle;
     end
-    if (name == "TIMER_LINK" && timer_link[socket] > abort_link_timeout[socket])
-      abort_link_timeout[socket] = timer_link[socket];
+    if (socket == master() && master_reset >= 0 && init_limit_of_master() < init_limit)
+      init_limit = init_limit_of_master();
+    if (name == "TIMER_LINK" && timer[socket][name] > abort_link_timeout[socket])
+      abort_link_timeout[socket] = timer[socket][name];
   endfunction
 
   // The master latches the limit when it queues StopReq, a few cycles before the
   // link carries it, so a change in those cycles leaves the smaller one.
+  function bit limit_recent();
+    return limit_changed >= 0 && env.cycle <= limit_changed + GrantSlack + 2;
+  endfunction
+
   function void latch_abort_ack_limit(int epoch);
     abort_ack_limit[epoch] = abort_ack_limit_of_master();
-    if (limit_changed >= 0 && env.cycle <= limit_changed + GrantSlack + 2 &&
-        limit_before < abort_ack_limit[epoch])
+    if (limit_recent() && limit_before < abort_ack_limit[epoch])
       abort_ack_limit[epoch] = limit_before;
+  endfunction
+
+  // Every copy of one StopReq carries the same local limit.
+  function void check_local_limit(int epoch, int unsigned destination, lock_msg_t msg);
+    int unsigned expected;
+    if (local_limit_sent.exists(epoch)) begin
+      if (msg.local_limit != local_limit_sent[epoch])
+        env.error($sformatf(
+                  "StopReq %0d to socket %0d carries local limit %0d, another copy %0d",
+                  epoch,
+                  destination,
+                  msg.local_limit,
+                  local_limit_sent[epoch]
+                  ));
+      return;
+    end
+    local_limit_sent[epoch] = msg.local_limit;
+    expected = local_limit_of_master();
+    if (msg.local_limit != expected && !(limit_recent() && msg.local_limit == local_before))
+      env.error($sformatf(
+                "StopReq %0d to socket %0d carries local limit %0d, expected %0d",
+                epoch,
+                destination,
+                msg.local_limit,
+                expected
+                ));
   endfunction
 
   function int unsigned abort_ack_limit_in_use(int epoch);
@@ -522,6 +616,7 @@ class tb_ref;
       env.error($sformatf("executor of socket %0d got a completion with nothing open", socket));
     else rmw_open[socket]--;
     if (holder != null && holder.socket == socket) begin
+      holder.last_completion = env.cycle;
       holder.mmio_open.delete(int'(tag));
       foreach (holder.write_tag[line])
       if (holder.write_tag[line] == int'(tag)) holder.write_complete[line] = 1'b1;
@@ -639,7 +734,8 @@ class tb_ref;
       env.mem.write_golden(line, expected_data, expected_be);
       lock.write_tag[line] = int'(req.tag);
     end
-    lock.write_done[line] = 1'b1;
+    lock.write_done[line]  = 1'b1;
+    lock.write_cycle[line] = env.cycle;
     lock.writes_seen++;
     check_complete(lock);
   endfunction
@@ -1035,6 +1131,7 @@ class tb_ref;
           link_open[destination] = 1'b1;
           link_epoch[destination] = epoch;
           stop_sent[epoch][destination] = 1'b1;
+          check_local_limit(epoch, destination, msg);
           if (!epoch_holder.exists(epoch)) begin
             epoch_holder[epoch] = msg.requester;
             epoch_tenant[epoch] = int'(msg.tenant);
@@ -1072,10 +1169,11 @@ class tb_ref;
           if (!abort_time.exists(epoch)) begin
             abort_time[epoch] = env.cycle;
             abort_cause_of[epoch] = msg.cause;
-            foreach (abort_link_timeout[i]) abort_link_timeout[i] = timer_link[i];
+            foreach (abort_link_timeout[i]) abort_link_timeout[i] = timer[i]["TIMER_LINK"];
           end
         end
         MsgResume: begin
+          if (init_open[destination]) check_init_resume(destination);
           if (aborted.exists(epoch) && open_epoch == epoch) check_abort_acked(epoch, destination);
           if (link_open[destination] && link_epoch[destination] != epoch)
             env.error($sformatf(
@@ -1104,6 +1202,7 @@ class tb_ref;
     end else if (destination == master()) begin
       if (msg.mtype == MsgLockReq && active.exists(int'(msg.requester))) note_lockreq(source, msg);
       if (msg.mtype == MsgInitAck) begin
+        if (master_resync[source]) check_init_ack(source);
         master_resync[source] = 1'b0;
         old_session[source]   = 1'b0;
       end
@@ -1150,6 +1249,7 @@ class tb_ref;
     flush_cycle.delete(epoch);
     abort_ack_last.delete(epoch);
     abort_ack_limit.delete(epoch);
+    local_limit_sent.delete(epoch);
     debt_seq.delete(epoch);
     abort_acked.delete(epoch);
     abort_time.delete(epoch);
@@ -1188,6 +1288,9 @@ class tb_ref;
         MsgInit: begin
           restart_cycle[source] = env.cycle;
           if (open_epoch >= 0) restart_aborted[open_epoch] = 1'b1;
+        end
+        MsgInitAck: begin
+          if (master_reset >= 0 && init_ack_cycle[source] < 0) init_ack_cycle[source] = env.cycle;
         end
         default: ;
       endcase
@@ -1252,6 +1355,51 @@ class tb_ref;
             d
         );
     end
+  endfunction
+
+  // After its own reset the master releases the sockets once every peer has
+  // answered its Init, or once the init timeout in use has run from the
+  // reset. A peer that restarted since is left out, because the master treats
+  // it as a restarted peer.
+  function void check_init_resume(int unsigned destination);
+    longint due;
+    init_open[destination] = 1'b0;
+    init_resume[destination] = env.cycle;
+    due = env.reset_release[master()] + init_limit;
+    for (int d = 0; d < cfg.num_sockets; d++) begin
+      if (d == master() || init_ack_cycle[d] >= 0 || restart_cycle[d] > master_reset) continue;
+      if (env.cycle + InitSlack < due)
+        env.error($sformatf(
+                  "Resume to socket %0d after the master's reset, before InitAck of socket %0d and %0d cycles before the init timeout in use (%0d)",
+                  destination,
+                  d,
+                  due - env.cycle,
+                  init_limit
+                  ));
+    end
+  endfunction
+
+  // A socket answers the master's Init only once its executor is idle, and an
+  // operation past its MMIO commit point has ended first. An access about to
+  // expire in the model may already have expired in the copy.
+  function void check_init_ack(int unsigned socket);
+    bit expiring;
+    bit tail_open;
+    expiring  = 1'b0;
+    tail_open = 1'b0;
+    if (holder != null && holder.socket == socket) begin
+      foreach (holder.mmio_open[tag])
+      if (env.cycle + AccessSlack >= holder.mmio_open[tag] + access_limit(socket)) expiring = 1'b1;
+      tail_open = holder.mmio_read_issued && !holder.complete && !holder.access_lost &&
+          restart_cycle[socket] < holder.grant_cycle;
+    end
+    if ((rmw_open[socket] != 0 && !expiring) || tail_open)
+      env.error($sformatf(
+                "socket %0d answered the master's Init while its executor was busy (%0d accesses open%s)",
+                socket,
+                rmw_open[socket],
+                tail_open ? ", MMIO lock not ended" : ""
+                ));
   endfunction
 
   function int unsigned link_latency_bound(int unsigned socket);
@@ -1635,12 +1783,13 @@ class tb_ref;
   endfunction
 
   // An MMIO access of the executor (read, write or confirming read) with no
-  // completion within the access timeout is given up, and its late completion
-  // is a stray.
+  // completion within its socket's access limit is given up, and its late
+  // completion is a stray. A reset of the master does not stop the holder.
   function void expire_accesses();
-    if (holder == null || holder.access_lost || holder.lost) return;
+    if (holder == null || holder.access_lost) return;
+    if (holder.lost && restart_cycle[holder.socket] >= holder.grant_cycle) return;
     foreach (holder.mmio_open[tag])
-    if (env.cycle > holder.mmio_open[tag] + cfg.access_timeout + AccessSlack) begin
+    if (env.cycle > holder.mmio_open[tag] + access_limit(holder.socket) + AccessSlack) begin
       expired_tag[holder.socket][tag] = 1'b1;
       holder.mmio_open.delete(tag);
       if (rmw_open[holder.socket] != 0) rmw_open[holder.socket]--;
@@ -1699,6 +1848,13 @@ class tb_ref;
     end
     if (socket != master() && open_epoch >= 0) restart_aborted[open_epoch] = 1'b1;
     if (socket == master()) begin
+      master_reset = env.cycle;
+      init_limit   = init_limit_of_master();
+      for (int d = 0; d < MaxSockets; d++) begin
+        init_open[d] = d != master() && d < cfg.num_sockets;
+        init_ack_cycle[d] = -1;
+        init_resume[d] = -1;
+      end
       foreach (old_session[i]) old_session[i] = 1'b1;
       if (holder != null) holder.lost = 1'b1;
       grants_since_reset = 0;
@@ -1718,6 +1874,7 @@ class tb_ref;
       flush_cycle.delete();
       abort_ack_last.delete();
       abort_ack_limit.delete();
+      local_limit_sent.delete();
       debt_seq.delete();
       abort_acked.delete();
       abort_time.delete();

@@ -766,7 +766,6 @@ class tb_test_recovery;
         return;
       end
     end
-    cfg.access_timeout = AccessLimit;
     set_hold_limit(700, limit_set);
     if (!limit_set) return;
 

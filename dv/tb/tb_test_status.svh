@@ -1006,7 +1006,7 @@ class tb_test_status;
 
     link_timeout = 512;
     // Fifteen replays of 4,096 cycles outlast the local limit StopReq carries
-    // with that link timeout (43,008 cycles at the other reset values).
+    // with that link timeout (49,152 cycles at the other reset values).
     if (late_resume) begin
       link_timeout = 4096;
       write_reg(cfg.master, "TIMER_LINK", link_timeout);
@@ -1014,12 +1014,10 @@ class tb_test_status;
     end
 
     // The socket's own limit is lowered below the one StopReq carries, and the
-    // larger one holds. StopReq carries the stop and hold limits,
-    // abort_ack_timeout, twice the flush limit, six access timeouts and four
-    // link timeouts, here at their reset values except the link timeout.
+    // larger one holds. The model gives the master's, with every timer but the
+    // link timeout at its reset value.
     write_reg(target, "TIMER_LOCAL", 8192);
-    limit = reg_reset("TIMER_STOP") + reg_reset("TIMER_HOLD") + reg_reset("TIMER_ABORT_ACK") +
-        2 * reg_reset("TIMER_FLUSH") + 6 * reg_reset("TIMER_ACCESS") + 4 * link_timeout;
+    limit = env.model.local_limit_of_master();
     requester.push_locked(
         base.locked(
         tb_mem_addr(RegionUncached, cfg.master, 11, 0), AttrUncached, AmoAdd, Size8, 128'h41, '0));
@@ -1549,8 +1547,7 @@ class tb_test_status;
 
     // The socket's watchdog uses the larger of its own limit and the one its
     // last StopReq carried, which was sent with every timer at its reset value.
-    limit = reg_reset("TIMER_STOP") + reg_reset("TIMER_HOLD") + reg_reset("TIMER_ABORT_ACK") +
-        2 * reg_reset("TIMER_FLUSH") + 6 * reg_reset("TIMER_ACCESS") + 4 * reg_reset("TIMER_LINK");
+    limit = env.model.local_limit_of_master();
     if (reg_reset("TIMER_LOCAL") > limit) limit = reg_reset("TIMER_LOCAL");
 
     // Fifteen replays of 4,096 cycles keep the master's end up through the
