@@ -336,6 +336,18 @@ abort_tail           A split lock across two lines of one device, with
                      core gets ``RspOk`` before any ``Resume`` of the epoch
                      leaves, four reads and two writes reach the device, and
                      ``AbortAck`` says committed.
+init_floor           A split lock from a cluster of a socket other than the
+                     master across two lines of one device, with
+                     ``access_timeout`` at 2,000 on that socket and 1,024 on
+                     the master, and links of 200 cycles. The device takes
+                     every read, write and confirming read 1,900 cycles. The master is reset as soon as the fabric takes
+                     the first MMIO read, and one of its own clusters then
+                     writes the second line, which waits at the closed port.
+                     The master's ``Resume`` must follow the peer's
+                     ``InitAck`` and the executor's last access, the core gets
+                     ``RspOk`` once, four reads and three writes reach the
+                     device, and the cluster's write lands after the lock's
+                     writes and stays in the register.
 stop_offer           A cluster with nothing outstanding offers an uncached write
                      to the locked line from 4 cycles before to 3 cycles after
                      the stop arrives, while the fabric holds ready low. The

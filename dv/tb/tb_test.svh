@@ -748,6 +748,7 @@ class tb_test;
       "link_loss_stale": recovery.link_loss_stale();
       "flush_abort": recovery.flush_abort($test$plusargs("flush_timeout"));
       "abort_tail": recovery.abort_tail();
+      "init_floor": recovery.init_floor();
       "fairness": regs.fairness();
       "regs_reset_rw": regs.regs_reset_rw();
       "regs_refused": regs.regs_refused();

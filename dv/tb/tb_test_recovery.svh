@@ -831,6 +831,173 @@ class tb_test_recovery;
     while (env.model.open_epoch >= 0 && !env.finished) env.wait_cycles(8);
   endtask
 
+  // MASTER RESET IN A COMMITTED TAIL
+  // A peer holds a lock across two lines of one device when the master is
+  // reset just after the first MMIO read. The peer's access limit is above the
+  // master's and the device takes every access 1,900 cycles, so the tail
+  // outlasts the programmed init timeout. The master's Resume must wait for
+  // the peer's InitAck, and a write of the master's own cluster to the second
+  // line, held at its port since the reset, must land after the lock's writes.
+  task init_floor();
+    localparam int unsigned AccessLimit = 2000;
+    localparam int unsigned DeviceWait = 1900;
+    localparam int unsigned LockReads = 2;
+    tb_device device;
+    tb_cluster requester;
+    tb_cluster writer;
+    tb_lock lock;
+    fab_req_t req;
+    paddr_t second_line;
+    line_t written;
+    line_t value;
+    int unsigned done;
+    int unsigned reads;
+    int unsigned writes;
+    int unsigned waited;
+    int unsigned peer;
+    int epoch;
+    longint tail_end;
+    longint lock_written;
+    longint landed;
+    bit write_done;
+    bit error;
+    logic [31:0] rdata;
+    string what;
+    what = "master reset in the committed tail of a lock across two device lines";
+    peer = base.non_master(0);
+    device = env.devices[peer][1];
+    requester = env.clusters[peer][5];
+    writer = env.clusters[cfg.master][7];
+    second_line = tb_mmio_addr(device.socket, 1, 5, 0);
+    prepare();
+    apb_access(peer, 1'b1, RegTimerAccess, 32'(AccessLimit), rdata, error);
+    if (error) begin
+      env.error("the access limit cannot be raised over APB");
+      return;
+    end
+
+    // Lock up to its first MMIO read
+    reads = device.mmio_reads;
+    writes = device.mmio_writes;
+    done = requester.locks_done;
+    cfg.rmw_mmio_latency = DeviceWait;
+    cfg.rmw_confirm_latency = DeviceWait;
+    cfg.rmw_post_latency = DeviceWait;
+    requester.push_locked(
+        base.locked(tb_mmio_addr(device.socket, 1, 4, 60), AttrMmio, AmoAdd, Size8, 128'h0101, '0));
+    lock   = null;
+    waited = 0;
+    while ((lock == null || !lock.mmio_read_issued) && waited < 4000 && !env.finished) begin
+      env.wait_cycles(1);
+      waited++;
+      lock = env.model.holder;
+      if (lock != null && (lock.socket != peer || lock.cluster != requester.index)) lock = null;
+    end
+    if (lock == null || !lock.mmio_read_issued) begin
+      env.error($sformatf("%s: the lock issued no MMIO read within 4000 cycles", what));
+      return;
+    end
+    epoch = lock.epoch;
+
+    // Master reset, then a write of its own cluster held at the closed port
+    env.reset_socket(cfg.master, 8);
+    req = writer.blank_req();
+    req.op = OpWriteNoSnoop;
+    req.attr = AttrMmio;
+    req.addr = second_line;
+    req.byte_en = 64'hff;
+    req.data = writer.random_line();
+    written = req.data;
+    void'(writer.issue(TxnMmioWrite, req));
+
+    base.wait_locks(requester, done + 1, 30000);
+    waited = 0;
+    while (!writer.quiet() && waited < 30000 && !env.finished) begin
+      env.wait_cycles(8);
+      waited += 8;
+    end
+    write_done = writer.quiet();
+    cfg.rmw_mmio_latency = 0;
+    cfg.rmw_confirm_latency = 0;
+    cfg.rmw_post_latency = 0;
+    env.wait_cycles(500);
+
+    // One answer, the old value from the model
+    if (requester.locks_done != done + 1)
+      env.error($sformatf("%s: the core got %0d answers", what, requester.locks_done - done));
+    if (requester.last_lock_rsp.status != RspOk)
+      env.error($sformatf(
+                "%s: answered %s, expected RspOk", what, requester.last_lock_rsp.status.name()));
+    if (!lock.values_known || !lock.complete)
+      env.error($sformatf("%s: the lock never read both lines or never wrote both", what));
+    if (device.mmio_reads - reads != 2 * LockReads || device.mmio_writes - writes != LockReads + 1)
+      env.error($sformatf(
+                "%s: the device saw %0d reads and %0d writes, expected two locked reads, their zero-length reads and three writes",
+                what,
+                device.mmio_reads - reads,
+                device.mmio_writes - writes
+                ));
+
+    // Resume after the executor's last access, on the peer's InitAck
+    tail_end = lock.last_completion;
+    if (env.model.init_resume[peer] < 0)
+      env.error($sformatf("%s: the master sent socket %0d no Resume after its reset", what, peer));
+    else if (env.model.init_resume[peer] <= tail_end)
+      env.error($sformatf(
+                "%s: Resume to socket %0d in cycle %0d, before the executor's last access ended in cycle %0d",
+                what,
+                peer,
+                env.model.init_resume[peer],
+                tail_end
+                ));
+    else if (env.model.init_ack_cycle[peer] < 0 ||
+             env.model.init_ack_cycle[peer] > env.model.init_resume[peer])
+      env.error($sformatf(
+                "%s: Resume to socket %0d left before its InitAck came in, on the init timeout",
+                what,
+                peer
+                ));
+    if (!write_done)
+      env.error($sformatf("%s: the write of the master's cluster never completed", what));
+    else if (writer.last_accept_cycle <= tail_end)
+      env.error($sformatf(
+                "%s: the master's cluster port took the write in cycle %0d, before the executor's last access ended in cycle %0d",
+                what,
+                writer.last_accept_cycle,
+                tail_end
+                ));
+
+    // The cluster's write lands last and stays
+    lock_written = -1;
+    foreach (lock.write_cycle[line])
+      if (lock.write_cycle[line] > lock_written) lock_written = lock.write_cycle[line];
+    landed = -1;
+    foreach (device.write_source[i])
+      if (device.write_source[i] == writer.node && device.write_address[i] == second_line)
+        landed = device.write_cycle[i];
+    if (landed < 0) env.error($sformatf("%s: the cluster's write never reached the device", what));
+    else if (landed <= lock_written)
+      env.error($sformatf(
+                "%s: the cluster's write landed in cycle %0d, before the lock's last write in cycle %0d",
+                what,
+                landed,
+                lock_written
+                ));
+    value = device.register_value(tb_reg_line_of(second_line));
+    if (value[63:0] != written[63:0])
+      env.error($sformatf(
+                "%s: the second line holds %h in its first eight bytes, expected the cluster's %h",
+                what,
+                value[63:0],
+                written[63:0]
+                ));
+    $display(
+        "init_floor: epoch %0d, master reset to Resume %0d cycles, tail ended at %0d, InitAck at %0d, Resume at %0d, init timeout in use %0d",
+        epoch, env.model.init_resume[peer] - env.reset_release[cfg.master], tail_end,
+        env.model.init_ack_cycle[peer], env.model.init_resume[peer], env.model.init_limit);
+    expect_lock_ok(writer, tb_mem_addr(RegionUncached, peer, 17, 0), what);
+  endtask
+
   // OFFER OPEN AT STOP
   // A cluster with nothing outstanding offers an uncached write to the locked
   // line around the cycle the stop arrives, while the fabric holds ready low (DR12).
@@ -1633,7 +1800,7 @@ class tb_test_recovery;
           "hold_stuck_split", "flush_stuck", "mmio_commit", "mmio_dead", "mmio_debt_abort",
           "split_mmio_abort", "split_mmio_poison", "link_loss_stale", "flush_abort":
       cfg.max_cycles = 60000;
-      "abort_tail": begin
+      "abort_tail", "init_floor": begin
         foreach (cfg.link_latency_fixed[i, j]) cfg.link_latency_fixed[i][j] = 200;
         cfg.max_cycles = 80000;
       end
