@@ -136,8 +136,30 @@ class tb_test_status;
     end
     for (int s = 0; s < cfg.num_sockets; s++)
       foreach (names[i]) begin
+        int unsigned low;
+        int unsigned high;
+        expect_link_counts();
+        low = expected_count(s, names[i]);
         read_reg(s, names[i], first);
         read_reg(s, names[i], second);
+
+        // A replay between the reads moves a count taken from the links.
+        expect_link_counts();
+        high = expected_count(s, names[i]);
+        if (from_model[s].exists(names[i]) && high != low) begin
+          if (first < low || second < first || second > high)
+            env.error($sformatf(
+                      "%s: %s of socket %0d read %0d, then %0d, while the links moved it from %0d to %0d",
+                      what,
+                      names[i],
+                      s,
+                      first,
+                      second,
+                      low,
+                      high
+                      ));
+          continue;
+        end
         if (second !== first)
           env.error($sformatf(
                     "%s: %s of socket %0d read %0d, then %0d", what, names[i], s, first, second));
