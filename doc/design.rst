@@ -873,6 +873,65 @@ behind an AND gate. It also counts the checked outputs that are unknown before
 the first clock edge with reset not yet asserted, which shows that the check
 can see an unknown state.
 
+The messenger (``pls_xmsg``) fails this check although all of its control
+state is reset. Its 4 checked outputs are all unknown before reset, and the
+ones below stay unknown in reset and after it (``link_tx_valid`` is known). The
+synthesized netlist (``1_2_yosys.v``) fails in the same way as the routed one.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 15 15 40
+
+   * - output
+     - inputs at 0
+     - inputs at 1
+     - traced to
+   * - ``msg_tx_ready``
+     - unknown
+     - unknown
+     - ``rr_q[1]``
+   * - ``msg_rx.valid``
+     - known
+     - unknown
+     - ``rr_q[1]`` through ``loop_valid_q``
+   * - ``linkstat.replay_valid``
+     - unknown
+     - unknown
+     - ``report_rr_q[1]`` through ``replay_valid_q``
+
+``rr_q`` is the producer arbiter's round-robin pointer and ``report_rr_q`` the
+replay report arbiter's. Synthesis merges the synchronous reset of bit 1 of
+each into the pointer's next-state logic, ahead of a gate that combines the bit
+with its own complement. In the report arbiter an OA21x2 gets
+``report_rr_q[1]`` on A1, 0 on A2 and the complement of that bit (ORed with a
+term that reset clears) on B. Its output is 0 for either value of the bit, but
+the cell model gives X when the bit is X. The flop's input therefore stays
+unknown while reset is asserted, and the X holds itself. In the producer
+arbiter an AND2x2 takes two terms of ``rr_q[1]``, one of them 1 only when the
+bit is 0 and the other 1 only when it is 1. A real flop holds 0 or 1 and takes
+0 at the first reset edge.
+
+We confirmed this on both netlists of the run:
+
+- With ``rr_q[1]`` and ``report_rr_q[1]`` forced to 0 across one reset edge and
+  nothing else changed, the testbench written by ``make pnr_gate`` finds every
+  checked output known in and after reset, with inputs at 0 and at 1.
+- A bounded proof in Yosys (``sat -seq 11``) on a miter of the netlist with a
+  copy of itself, each copy starting from its own free state and both driven by
+  the same free inputs, finds no difference on the checked outputs or on
+  ``linkstat.link_up``. Reset is asserted in the first 5 cycles, free in the
+  6th and released in the last 5, and the outputs are compared from the 6th
+  cycle on. With ``linkstat.replay_type``, which is not reset, added to the
+  miter the proof fails, so it can see a missing reset.
+
+The unknown outputs are therefore X pessimism of the cell models and not a
+missing reset. The RTL is unchanged and ``make pnr_gate`` still fails for the
+messenger. We did not add a waiver by flop name, because it would also hide a
+real missing reset on the same flops. The check could settle such outputs
+soundly by running the miter above on every unit it reports and failing when
+the proof fails or does not finish. This has not been done, and the miter is
+not part of the repository.
+
 Layout results
 ~~~~~~~~~~~~~~
 
