@@ -96,17 +96,16 @@ Results
 configuration   events per run                             states     time
 =============== ========================================== ========== ========
 lock_base       3 requests, 1 denial                       64,422     2 s
-lock_loss       3 requests, 1 link loss                    1,924,642  111 s
-lock_timer      3 requests, 1 watchdog expiry              1,906,395  129 s
-lock_restart    3 requests, 1 socket restart               2,506,371  149 s
+lock_loss       3 requests, 1 link loss                    1,924,642  135 s
+lock_timer      3 requests, 1 watchdog expiry              1,906,395  119 s
+lock_restart    3 requests, 1 socket restart               2,490,424  115 s
 link_faults     2 messages each way, 2 link faults         9,014      1 s
 link_restart    2 messages each way, 1 fault, 1 restart    480,583    29 s
 link_restart2   2 messages each way, one end restarts      100,616    5 s
                 twice, no fault
 =============== ========================================== ========== ========
 
-The times are on 8 shared threads and vary with load. The four lock rows are
-of the model in which a peer answers ``Init`` without waiting for its executor. The three link rows are
+The times are on 8 shared threads and vary with load. The three link rows are
 from ``model/run.sh`` with rule 6 and the shared replay buffer in place, which
 cut ``link_restart`` from 5,947,183 states. Without rule 6, ``link_restart2``
 fails within 400 states (counterexample 7). The lock runs cover a
@@ -167,14 +166,10 @@ Decisions
 
 These points are not fixed by the architecture. Each is modeled as written here.
 
-* A socket answers the master's ``Init`` with ``InitAck`` without waiting for
-  its executor. The master's init phase ends on the last ``InitAck`` only once
-  no executor is busy, which stands for the tail floor of the init phase, or on
-  the init timeout under the same condition. An earlier model held
-  ``InitAck`` until the executor was idle. That hold is gone, because held for
-  a whole committed tail it lets the restarted master's messenger replay its
-  ``Init`` until the link goes down, which this model does not show (it has no
-  link-down timing).
+* A socket answers the master's ``Init`` with ``InitAck`` only once its executor
+  has no access outstanding, for the same reason as ``AbortAck``. The interface
+  specification names the messenger as the sender of ``InitAck``. The local
+  stop controller decides when, and the messenger sends it.
 * ``Flush(E)`` is accepted by a socket that is still stopping in E or that is
   stopped since its own reset, because after an abort the flush reaches every
   socket. Such a socket answers ``FlushAck(E)`` once its root ports have sent

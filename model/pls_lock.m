@@ -364,6 +364,7 @@ begin
     if ms.ph = MInit then
       assert !ms.got[s] "second InitAck";
       ms.got[s] := true;
+      if forall p: peer_t do ms.got[p] end then mresume(); end;
     else
       assert ms.inittimedout "InitAck outside the init phase";
     end;
@@ -643,10 +644,8 @@ ruleset s: sock_t do
     undefine ls[s].abep;
   end;
 
-  -- A peer answers without waiting for its executor, whose committed tail
-  -- the master's init floor covers.
   rule "InitAck"
-    ls[s].initackowed
+    ls[s].initackowed & ls[s].xst = XIdle
   ==>
   begin
     send(s, 0, mk(InitAck, 0, 0, false));
@@ -855,15 +854,6 @@ rule "abort-ack timeout"
 ==>
 begin
   expiries := expiries + 1;
-  mresume();
-end;
-
--- The floor of the init phase outlasts every committed tail, so the phase
--- ends on the last InitAck only once no executor is busy.
-rule "init phase ends on every InitAck"
-  ms.ph = MInit & roomall() & !anybusy() & forall p: peer_t do ms.got[p] end
-==>
-begin
   mresume();
 end;
 
