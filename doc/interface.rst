@@ -705,14 +705,12 @@ stopped and its messenger sends ``Init`` to every peer.
 * The master restarts. Every other socket stops its executor as in an abort,
   answers with ``RspFaultAbort`` every locked request whose ``LockReq`` was sent
   before the master's ``Init`` arrived and that has not reached its executor,
-  stops its agents and answers ``InitAck``. It does not wait for its executor.
-  An executor past its MMIO commit point finishes its operation, and the
-  master's wait covers it (see below). A request whose ``LockReq`` leaves
+  stops its agents and answers ``InitAck`` once its executor is idle. An
+  executor past its MMIO commit point finishes its operation first. A request whose ``LockReq`` leaves
   after that is queued at the restarted master. While the link to the master is
   down, every request that waits for a grant is answered the same way, whether
   its ``LockReq`` has left or not, and no ``LockReq`` is sent. The master sends ``Resume`` to every socket
-  once each peer has answered and the tail floor has passed since it left
-  reset, or after the init timeout in use (see Recovery and timers).
+  once each peer has answered, or after the init timeout.
 * The holder restarts during its operation. The operation is lost (no response
   reaches the core, which was reset with it) and the master logs a possibly torn
   split write.
@@ -826,8 +824,7 @@ local_timeout      TIMER_LOCAL        32,768    Above the sum of the stop and ho
                                                 link latencies.
 init_timeout       TIMER_INIT         4,096     Master waits this long for ``InitAck`` after its reset.
                                                 The master raises the wait in use to the tail
-                                                floor, and ends its init phase no earlier than
-                                                the floor.
+                                                floor.
 settle_time        TIMER_SETTLE       1,024     Above the longest completion latency in the fabric.
 link_down_replays  LINK_DOWN_REPLAYS  8         Replays without progress before a link is down.
 ================== ================== ========= =========================================================
@@ -841,21 +838,13 @@ split lock across two MMIO lines has six (two reads, then a write and its
 confirming read per line). With the hardware maximum the tail is 6 x 2,048 + 2
 x 200 = 12,688 cycles, less than the floor of 12,800.
 
-The master's init phase has the same floor for the same reason. When the
-master restarts, a peer's executor may be in such a tail. Its commit point lies
-before the master's ``Init`` reached it, so when that ``Init`` is not lost the
-tail ends less than one link latency plus six access limits after the master
-left reset. A lost and replayed ``Init`` can move the commit point later by
-up to one ``link_timeout``, and the floor does not cover that combination. A ``Resume`` sent
-before then would let another agent write a locked line between the
-executor's read and its write. So the init phase never ends before the floor
-has passed, even when every peer has answered. The floor is counted from the
-first cycle after the master's reset. A peer answers ``Init`` without waiting
-for its executor, because an answer held for a whole tail would let the
-master replay its ``Init`` ``link_down_replays`` times and take the link down
-(with the defaults after about 8 x 512 cycles, well inside a tail of up to
-12,288). The master's own access limit plays no part in either floor, so a
-peer may have a larger ``access_timeout`` than the master.
+The init timeout has the same floor for the same reason. When the master
+restarts, a peer's executor may be in such a tail, and it answers ``InitAck``
+only once its executor has finished (see Restart of one socket). A ``Resume``
+sent to the others before then would let another agent write a locked line
+between the executor's read and its write. The master's own access limit plays
+no part in either floor, so a peer may have a larger ``access_timeout`` than the
+master.
 
 The abort-ack and init timeouts must also exceed the longest fabric access
 other than MMIO, because only MMIO accesses have their own limit, so that
