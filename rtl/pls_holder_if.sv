@@ -3,7 +3,7 @@ interface pls_holder_if;
   import pls_pkg::*;
 
   logic   idle;  // no operation and no fabric access outstanding
-  logic   access_idle;  // no fabric access outstanding, a held result allowed
+  logic   access_idle;  // no access outstanding or left to issue, a held result or Unlock allowed
   logic   abort_done;  // pulse, the executor has settled after Abort
   logic   abort_committed;  // the aborted epoch's write had completed and Unlock was sent
   logic   abort_debt;  // the aborted epoch's operation took a completion with debt

@@ -638,7 +638,28 @@ module pls_rmw
   assign events.rmw_stray = access.stray;
 
   // HOLDER STATE
-  assign holder.access_idle = access.quiet;
+  // The executor is busy while it has an access outstanding or still to issue,
+  // and an operation past its MMIO commit point keeps issuing after an Abort or
+  // Init. Neither InitAck nor the local watchdog may pass in the gap between two
+  // accesses of such a tail. A result held for Resume and a pending Unlock count
+  // as idle, because both wait for the master.
+  logic accesses_left;
+  logic access_busy_q;
+
+  assign accesses_left = state_q == StWrite || state_q == StPoison ||
+      ((state_q == StRead || state_q == StAlu || state_q == StIssue) && !abort_stop);
+
+  // Registered for timing. A start is the only step from idle to busy, and it
+  // sets the flop directly, so the flop never reports idle early.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      access_busy_q <= 1'b0;
+    end else begin
+      access_busy_q <= (start_fire && !start_aborted) || accesses_left || !access.quiet;
+    end
+  end
+
+  assign holder.access_idle = !access_busy_q;
   assign holder.idle = state_q == StIdle;
   assign holder.abort_done = abort_done_q;
   assign holder.abort_epoch = abort_epoch_q;

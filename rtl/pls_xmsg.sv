@@ -8,7 +8,7 @@ module pls_xmsg
     input logic       rst_n,
     input socket_t    socket_id,
     input socket_t    master_socket,
-    input logic       exec_idle,      // the executor has no access outstanding
+    input logic       exec_idle,      // the executor has no access outstanding or left to issue
     // Only the link timers apply here
     /* verilator lint_off UNUSEDSIGNAL */
     input timer_cfg_t timers,
