@@ -9,6 +9,11 @@ module pls_rmw_chk
     input socket_t socket_id,
     input timer_t  access_timeout,
 
+    // Neighbours of the executor in the same copy
+    input logic       master_link_valid,
+    input link_flit_t master_link_flit,
+    input logic       watchdog_release,
+
     input logic        start_valid,
     input logic        start_ready,
     input lock_class_e start_class,
@@ -102,6 +107,33 @@ module pls_rmw_chk
       last_write_q <= req_flit.addr[PaW-1:LineOffsetW];
     end
   end
+
+  // COMMITTED TAIL
+  // From the cycle the MMIO read is offered until Unlock is offered, the
+  // operation cannot be stopped and will still access the fabric.
+  logic tail_q;
+  logic init_ack_out;  // first transmission of an InitAck to the master
+
+  assign init_ack_out = master_link_valid && master_link_flit.msg_valid &&
+      !master_link_flit.replayed && master_link_flit.msg.mtype == MsgInitAck;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      tail_q <= 1'b0;
+    end else if (tx_valid || start_fire || done_fire) begin
+      tail_q <= 1'b0;
+    end else if (req_valid && mmio_read) begin
+      tail_q <= 1'b1;
+    end
+  end
+
+  a_tail_no_init_ack :
+  assert property (init_ack_out |-> !tail_q)
+  else $error("InitAck sent to the master in the committed tail of an MMIO lock");
+
+  a_tail_no_watchdog_release :
+  assert property (watchdog_release |-> !tail_q)
+  else $error("local watchdog released the agents in the committed tail of an MMIO lock");
 
   // MMIO ACCESS LIMIT
   // The limit is the smaller of access_timeout and 2,048 cycles, counted from
@@ -283,32 +315,37 @@ module pls_rmw_chk
 
 endmodule
 
+// The messenger is a sibling of the executor in pls_top and is reached upward
+// by its instance name, because no executor port carries its flits.
 bind pls_rmw pls_rmw_chk u_chk (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .socket_id     (socket_id),
-    .access_timeout(access_timeout),
-    .start_valid   (exec.start_valid),
-    .start_ready   (exec.start_ready),
-    .start_class   (exec.start_op.lclass),
-    .done_valid    (exec.done_valid),
-    .done_ready    (exec.done_ready),
-    .done          (exec.done),
-    .tx_valid      (msg_tx.valid),
-    .tx_ready      (msg_tx.ready),
-    .tx_flit       (msg_tx.flit),
-    .idle          (holder.idle),
-    .abort_done    (holder.abort_done),
-    .torn_valid    (holder.torn_valid),
-    .req_valid     (fb_req.valid),
-    .req_ready     (fb_req.ready),
-    .req_flit      (fb_req.flit),
-    .rsp_ready     (fb_rsp.ready),
-    .din_valid     (fb_din.valid),
-    .din_ready     (fb_din.ready),
-    .din_debt      (fb_din.flit.debt),
-    .din_hit       (u_access.din_hit),
-    .stray         (events.rmw_stray),
-    .outstanding   (u_access.outstanding_q),
-    .expire        (u_access.expire_now)
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .socket_id        (socket_id),
+    .access_timeout   (access_timeout),
+    .master_link_valid(u_xmsg.link_tx_valid[master_socket]),
+    .master_link_flit (u_xmsg.link_tx_flit[master_socket]),
+    .watchdog_release (holder.watchdog_release),
+    .start_valid      (exec.start_valid),
+    .start_ready      (exec.start_ready),
+    .start_class      (exec.start_op.lclass),
+    .done_valid       (exec.done_valid),
+    .done_ready       (exec.done_ready),
+    .done             (exec.done),
+    .tx_valid         (msg_tx.valid),
+    .tx_ready         (msg_tx.ready),
+    .tx_flit          (msg_tx.flit),
+    .idle             (holder.idle),
+    .abort_done       (holder.abort_done),
+    .torn_valid       (holder.torn_valid),
+    .req_valid        (fb_req.valid),
+    .req_ready        (fb_req.ready),
+    .req_flit         (fb_req.flit),
+    .rsp_ready        (fb_rsp.ready),
+    .din_valid        (fb_din.valid),
+    .din_ready        (fb_din.ready),
+    .din_debt         (fb_din.flit.debt),
+    .din_hit          (u_access.din_hit),
+    .stray            (events.rmw_stray),
+    .outstanding      (u_access.outstanding_q),
+    .expire           (u_access.expire_now)
 );
