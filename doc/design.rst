@@ -181,6 +181,13 @@ without touching the fabric. A start offered after the master's ``Init`` is
 refused the same way, because the ``Grant`` it came from was lost with the
 master.
 
+``access_idle``, on which the answer to the master's ``Init`` and the local
+watchdog's release wait, is low while the executor has an access outstanding or
+still to issue, and an operation past its MMIO commit point keeps it low in the
+gaps between its accesses. The Unlock and Result states count as idle, because
+a result held for ``Resume`` would otherwise wait for the ``InitAck`` that leads
+to that ``Resume``.
+
 Far-atomics engine
 ------------------
 
@@ -328,8 +335,8 @@ only its own copy. ``pls_xmsg_tx`` holds the 8-entry replay buffer in flops, wit
 a send time per entry for the link timeout, and builds acknowledgement-only
 flits after the quiet interval or a duplicate. ``pls_xmsg_rx`` delivers in order
 and drops duplicates and gaps. Both halves carry the resynchronisation rules of
-the messenger model. The answer to the master's ``Init`` waits until the
-executor has no fabric access outstanding. In this design the 8 entries include
+the messenger model. The answer to the master's ``Init`` waits for the
+executor's ``access_idle``. In this design the 8 entries include
 ``Init`` and ``InitAck``, so the data window is 7 while an ``InitAck`` is
 unacknowledged.
 
@@ -394,7 +401,7 @@ adds the floor to the programmed abort-ack limit rather than taking the larger
 one, which keeps the six-operand sum in a single cycle, and it counts the flush
 limit twice. The local watchdog
 releases the agents once the socket has been stopped for the local limit and the
-executor has no access outstanding. The
+executor reports ``access_idle``. The
 error log keeps the first error in full and counts the rest. When several errors
 arrive in one cycle the first is chosen in this order: abort, torn write, local
 watchdog, replay, expired MMIO access, stuck agent.
