@@ -274,12 +274,8 @@ Targets missed or not yet measured:
 - `make pnr` stops detailed routing after 16 iterations, and a unit whose last
   violations take longer ends with them in its DRC column.
 
-Failing tests: `init_floor` at two sockets (`make test`) and at four sockets
-(`make long`) is listed in `dv/tests/cases/known_failures.txt`. A peer answers
-the restarted master's `Init` as soon as its executor has no access
-outstanding, between the accesses of a lock past its MMIO commit point, and
-not once that lock has ended. The master's `Resume` then lets its own cluster
-write a locked line between the lock's read and its write.
+Failing tests: `dv/tests/cases/known_failures.txt` is empty, and no test of
+`make test` is listed as a known failure.
 
 Weaknesses found by probes and reasoning:
 
@@ -288,8 +284,10 @@ Weaknesses found by probes and reasoning:
   because the stopped root port takes no more posted writes. This is the
   specified behaviour, and `traffic_quiesce` at 4 sockets, seed 41, shows it.
 - The init timeout in use has the tail floor of 6 x 2,048 cycles plus the link
-  timeout, but `init_floor` does not reach it on this RTL, because the peer's
-  early `InitAck` ends the master's wait first.
+  timeout, and no test is written to end the init phase on it. In
+  `init_floor` the peer's `InitAck` ends the master's wait 1,110 cycles before
+  the floor would at two sockets and 1,103 cycles before at four
+  (`dv/run_tests.sh` on the lines of `make test` and `make long`).
 - A flush run again after an abort whose flush watchdog expires ends in
   `Resume` with the stalled writes not yet visible, as after the abort-ack
   timeout (`flush_stuck`).
