@@ -846,6 +846,15 @@ between the executor's read and its write. The master's own access limit plays
 no part in either floor, so a peer may have a larger ``access_timeout`` than the
 master.
 
+The executor counts as finished once it has no further access of its operation
+to issue, so a result held for ``Resume`` does not hold back ``InitAck``. While
+a peer holds its answer, the master replays its ``Init`` every
+``link_timeout``, and after ``link_down_replays`` replays the link goes down
+and the master sends ``Init`` again. The peer answers the latest ``Init`` once
+its executor has finished. A link that goes down during the master's init
+phase does not count as an answer, so the phase still ends on the peer's
+``InitAck`` or on the init timeout in use.
+
 The abort-ack and init timeouts must also exceed the longest fabric access
 other than MMIO, because only MMIO accesses have their own limit, so that
 ``Resume`` never leaves while an executor still has a write outstanding. The local watchdog releases a socket's agents only while its own
