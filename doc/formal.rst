@@ -15,7 +15,8 @@ The arbiter is built with ``NUM_SOCKETS = 2``, which gives 32 slots. Only
 clusters 0 and 1 of each socket send ``LockReq``, so four requesters compete
 and the grant bound checked is four takes. The slot logic is the full 32-slot
 array, and the restriction is on the inputs only. The sequencer is built with
-``NUM_SOCKETS = 2``.
+``NUM_SOCKETS = 2``, and its ``init_limit`` input is kept below 16 (see
+Assumptions).
 
 Results
 -------
@@ -37,10 +38,15 @@ seq_holder   ``pls_quiesce_seq`` ``take`` is raised only while ``pick_valid`` is
                                  ``StopReq`` of the first.
 seq_holder   ``pls_quiesce_seq`` Every ``StopReq`` sent follows the ``Resume`` of the
                                  previous one.
+seq_holder   ``pls_quiesce_seq`` Without the peer's ``InitAck``, the init phase ends only
+                                 once it has lasted ``init_limit`` cycles from the first
+                                 cycle after reset, taking the limit shown in the phase's
+                                 last cycle. Proved for ``init_limit`` below 16 only.
 ============ =================== =========================================================
 
 As a check on the harness, the grant bound tightened to three takes fails in
-ten cycles.
+ten cycles. A copy of the sequencer whose init phase ends one cycle early
+(``init_count_q + 1 >= init_limit``) fails the init property at step 5.
 
 Assumptions
 -----------
@@ -59,6 +65,11 @@ Sequencer:
 * A message on receive port ``s`` carries source socket ``s``, and only ports
   below ``NUM_SOCKETS`` are used. Message types, epochs, the pick, ``abort_req``,
   ``link_up`` and ``tx_ready`` are otherwise free.
+* ``init_limit`` is below 16 in every cycle and otherwise free, so it may change
+  during the init phase. The bound is there because the proof did not close
+  at the full 20-bit width. With the assumption removed and the harness counter
+  widened to 21 bits, ``sby seq_holder.sby prove`` had no result when the 900 s
+  limit of ``formal/run.sh`` stopped it, which is no proof.
 
 Not proved
 ----------
@@ -71,3 +82,10 @@ Not proved
   ineligible can still be offered and taken for two cycles.
 * The sequencer at four sockets, and anything past the single holder (stop,
   flush and abort ordering, the watchdogs and the tenure count).
+* The init property at an ``init_limit`` of 16 or more, and the other half of
+  the rule, that the init phase does end once the limit has passed. A sequencer
+  whose init counter never runs keeps the master in the init phase and still
+  passes the proof.
+* The value of ``init_limit`` itself. The larger of ``init_timeout`` and the
+  tail floor is built in ``pls_ras``, outside the harness, and is checked only
+  in simulation by the sequencer's bound checker.
