@@ -749,6 +749,7 @@ class tb_test;
       "flush_abort": recovery.flush_abort($test$plusargs("flush_timeout"));
       "abort_tail": recovery.abort_tail();
       "init_floor": recovery.init_floor();
+      "init_timeout": recovery.init_timeout();
       "fairness": regs.fairness();
       "regs_reset_rw": regs.regs_reset_rw();
       "regs_refused": regs.regs_refused();

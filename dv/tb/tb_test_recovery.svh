@@ -998,6 +998,64 @@ class tb_test_recovery;
     expect_lock_ok(writer, tb_mem_addr(RegionUncached, peer, 17, 0), what);
   endtask
 
+  // MASTER RESET WITH A PEER IN RESET
+  // The master and one peer are reset in the same cycle, and the peer is held
+  // in reset well past the master's init timeout in use, so no InitAck can
+  // come. The master must release its own agents once that timeout has run
+  // from its reset, and not before. Both sockets lock again after the peer's
+  // reset.
+  task init_timeout();
+    localparam int unsigned PeerReset = 20000;
+    localparam int unsigned ReleaseSlack = 64;
+    string what;
+    int unsigned peer;
+    int unsigned limit;
+    longint reset_at;
+    longint released_at;
+    what = "master reset with a peer held in reset";
+    peer = base.non_master(0);
+    prepare();
+
+    // Both resets start together, and the peer's outlasts the init timeout
+    fork
+      env.reset_socket(peer, PeerReset);
+    join_none
+    env.reset_socket(cfg.master, 8);
+    reset_at = env.reset_release[cfg.master];
+    limit = env.model.init_limit_of_master();
+    while (env.vif[cfg.master].hs_stop == '0 && env.cycle < reset_at + 16 && !env.finished)
+      env.wait_cycles(1);
+    if (env.vif[cfg.master].hs_stop == '0) begin
+      env.error($sformatf("%s: the master left reset with its home slices running", what));
+      return;
+    end
+    while (env.vif[cfg.master].hs_stop != '0 && env.cycle < reset_at + 2 * limit && !env.finished)
+      env.wait_cycles(1);
+    released_at = env.cycle;
+    $display("%s: master out of reset at %0d, released at %0d, init timeout in use %0d", what,
+             reset_at, released_at, limit);
+    if (env.vif[cfg.master].hs_stop != '0) begin
+      env.error($sformatf("%s: the master never released its own agents", what));
+      return;
+    end
+    if (released_at < reset_at + limit || released_at > reset_at + limit + ReleaseSlack)
+      env.error($sformatf(
+                "%s: the master released its agents %0d cycles after its reset, init timeout in use %0d",
+                what,
+                released_at - reset_at,
+                limit
+                ));
+    if (!env.in_reset[peer])
+      env.error($sformatf("%s: socket %0d left reset before the master's release", what, peer));
+
+    // Locks on both sockets once the peer is back
+    while (env.in_reset[peer] && !env.finished) env.wait_cycles(8);
+    env.wait_cycles(2000);
+    expect_lock_ok(env.clusters[peer][3], tb_mem_addr(RegionUncached, peer, 21, 0), what);
+    expect_lock_ok(env.clusters[cfg.master][4], tb_mem_addr(RegionUncached, cfg.master, 22, 0),
+                   what);
+  endtask
+
   // OFFER OPEN AT STOP
   // A cluster with nothing outstanding offers an uncached write to the locked
   // line around the cycle the stop arrives, while the fabric holds ready low (DR12).
@@ -1798,7 +1856,8 @@ class tb_test_recovery;
     case (cfg.test_name)
       "stop_stuck_cluster", "stop_stuck_root_port", "stop_stuck_home", "hold_stuck_single",
           "hold_stuck_split", "flush_stuck", "mmio_commit", "mmio_dead", "mmio_debt_abort",
-          "split_mmio_abort", "split_mmio_poison", "link_loss_stale", "flush_abort":
+          "split_mmio_abort", "split_mmio_poison", "link_loss_stale", "flush_abort",
+          "init_timeout":
       cfg.max_cycles = 60000;
       "abort_tail", "init_floor": begin
         foreach (cfg.link_latency_fixed[i, j]) cfg.link_latency_fixed[i][j] = 200;
