@@ -376,6 +376,14 @@ init_floor           A split lock from a cluster of a socket other than the
                      ``RspOk`` once, four reads and three writes reach the
                      device, and the cluster's write lands after the lock's
                      writes and stays in the register.
+init_timeout         The master and a peer are reset in the same cycle, and the
+                     peer is held in reset for 20,000 cycles, so no ``InitAck``
+                     can reach the master. The master's home slices must stay
+                     stopped until the init timeout in use has passed since
+                     its reset (12,800 cycles at the reset values, taken from
+                     the reference model) and be released within 64 cycles
+                     after it. Both sockets lock once the peer is back.
+                     Two sockets only.
 stop_offer           A cluster with nothing outstanding offers an uncached write
                      to the locked line from 4 cycles before to 3 cycles after
                      the stop arrives, while the fabric holds ready low. The
@@ -1514,6 +1522,48 @@ mutants``: 25 s for the build and plain run of the ``pls_far_reject`` testbench,
 21 s for M62's build and run, 21 s for M65's test, 2 s for M64's, and under a
 second for the rest. The plain runs of both system tests are already in the run
 for other rows.
+
+The draw after the access limit's maximum and the tail floor took the lines
+changed since ``44046ec~1`` with ``--seed pls-floor``. Only ``pls_ras`` (10
+candidate lines, one on a control line) and ``pls_quiesce_seq`` (2, one on a
+control line) hold candidates. The clamp in ``pls_rmw_access``, the new package
+constants and the ``init_limit`` signal of ``pls_watch_if`` give none, so rmw
+and pkg drew no row. Each of the two units draws one row, and the sequencer,
+whose changed lines hold the larger share of control candidates, draws the
+control row. At the table's density the 12 lines would give less than one row,
+so the draw has the one row per unit that the rule asks for. Both rows built
+and were switched. The draw commands were::
+
+   python3 scripts/mutant_draw.py --changed-since 44046ec~1 --seed pls-floor --control 1 quiesce 1 system:mutant_floor.list rtl/pls_quiesce.sv rtl/pls_quiesce_seq.sv rtl/pls_quiesce_local.sv
+   python3 scripts/mutant_draw.py --changed-since 44046ec~1 --seed pls-floor --control 0 ras 1 system:mutant_floor.list rtl/pls_ras.sv
+
+=== ======= ============================================================ ==========================
+id  unit    fault                                                        caught by
+=== ======= ============================================================ ==========================
+M67 quiesce the master's init counter stands still in the init phase     init_timeout (quiesce
+            and runs outside it                                          checker)
+M68 ras     the tail floor reads as 2\ :sup:`20` - 1 whenever the sum    status_stale_resume (ras
+            fits, so the abort-ack and init limits in use reach it       checker)
+=== ======= ============================================================ ==========================
+
+``mutant_floor.list`` holds ``abort_tail``, ``status_stale_resume``,
+``status_local_watchdog``, ``status_late_resume`` and ``init_timeout``. The
+``init_floor`` test was meant for it but is a known failure, and a failing
+plain run would keep both rows from counting. The rows were run with the
+script of ``make mutants`` on a copy of the table that holds only M67 and M68::
+
+   MUTANT_TABLE=build/mutfloor/floor.tsv MUTANT_JOBS=2 bash scripts/mutants.sh build/mutfloor/run2
+
+M67 survived the first four tests of the list. Each of them ends the master's
+init phase on ``InitAck``, so a counter that never runs changes nothing, and
+the sequencer's formal proof misses it as well (see the formal notes). The
+``init_timeout`` test was added for it from the specification, and the
+sequencer's checker fires (``a_init_bounded``) once the master has stayed in
+the init phase past the limit. M68 only raises limits, and ``abort_tail``
+passes with it because its ``AbortAck`` comes before the floor. It fails in
+``status_stale_resume``, whose epoch ends at the abort-ack timeout, on the
+recovery checker's ``a_timeout_not_late``. That run took 8 minutes 40 seconds
+of wall time, the build of the switched system testbench included.
 
 ``dv/mutants/planted.tsv`` has the same format and holds faults placed by hand to
 show that a named unit test catches them. It is run with ``MUTANT_TABLE`` set to
