@@ -84,8 +84,11 @@ Not proved
   flush and abort ordering, the watchdogs and the tenure count).
 * The init property at an ``init_limit`` of 16 or more, and the other half of
   the rule, that the init phase does end once the limit has passed. A sequencer
-  whose init counter never runs keeps the master in the init phase and still
-  passes the proof.
+  whose init counter stands still in the init phase keeps the master there and
+  still passes the proof.
+* The rule that the init phase lasts at least the tail floor even when every
+  peer has answered. No property bounds the phase once the peer's ``InitAck``
+  has come.
 * The value of ``init_limit`` itself. The larger of ``init_timeout`` and the
   tail floor is built in ``pls_ras``, outside the harness, and is checked only
   in simulation by the sequencer's bound checker.
