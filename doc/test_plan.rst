@@ -1565,6 +1565,12 @@ passes with it because its ``AbortAck`` comes before the floor. It fails in
 recovery checker's ``a_timeout_not_late``. That run took 8 minutes 40 seconds
 of wall time, the build of the switched system testbench included.
 
+The same change moved the lines of M19, M39, M40 and M58. They take their new
+line numbers, and a run of those four rows in the same way killed each again
+with the test named above. It also rewrote the line of M44 (the flush term of
+the local-limit sum), which now fails as line gone. M44 was neither dropped nor
+replaced.
+
 ``dv/mutants/planted.tsv`` has the same format and holds faults placed by hand to
 show that a named unit test catches them. It is run with ``MUTANT_TABLE`` set to
 that file. Every row was killed by its unit test.
