@@ -2,8 +2,12 @@
 package pls_pkg;
 
   // SYSTEM SIZES
+`ifdef PLS_MAX_SOCKETS
+  localparam int unsigned MaxSockets = `PLS_MAX_SOCKETS;  // 4 or 8
+`else
   localparam int unsigned MaxSockets = 4;
-  localparam int unsigned SocketW = 2;
+`endif
+  localparam int unsigned SocketW = $clog2(MaxSockets);
   localparam int unsigned NumClusters = 16;
   localparam int unsigned NumRootPorts = 4;
   localparam int unsigned NumHomeSlices = 4;
