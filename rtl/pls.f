@@ -27,6 +27,7 @@ pls_intake.sv
 pls_xmsg_tx.sv
 pls_xmsg_rx.sv
 pls_xmsg.sv
+pls_arb_bank.sv
 pls_arb.sv
 pls_quiesce_seq.sv
 pls_quiesce_local.sv
