@@ -3,7 +3,8 @@ module pls_arb_chk
   import pls_pkg::*;
 #(
     parameter int unsigned NUM_SOCKETS = 4,
-    parameter int unsigned SLOTS = NUM_SOCKETS * NumClusters
+    parameter int unsigned SLOTS = NUM_SOCKETS * NumClusters,
+    parameter int unsigned WAIT_W = 8
 ) (
     input logic    clk,
     input logic    rst_n,
@@ -35,6 +36,9 @@ module pls_arb_chk
   localparam int unsigned SlotsPerSocket = SLOTS / NUM_SOCKETS;
   localparam int unsigned LocalW = $clog2(SlotsPerSocket);
   localparam int unsigned CycleW = 40;
+  localparam int unsigned NumBanks = NUM_SOCKETS > 4 ? 2 : 1;
+  localparam int unsigned BankSlots = SLOTS / NumBanks;
+  localparam int unsigned WaitMax = (1 << WAIT_W) - 1;
 
   typedef logic [CycleW+SocketW-1:0] stamp_t;
 
@@ -61,12 +65,17 @@ module pls_arb_chk
   logic [2:0] all_eligible_q;
   logic [NumTenants-1:0] eligible_d1_q;
   logic [NumTenants-1:0] eligible_d2_q;
+  logic [NumTenants-1:0] eligible_d3_q;
+  logic [NumTenants-1:0] eligible_at_pick;  // eligibility the pick was computed from
+  tenant_t tenant_q[SLOTS];
+  logic last_bank_q;  // bank of the last take
   logic all_eligible_recent;
   socket_t priority_now;
   logic [SLOTS-1:0] arriving;
   int unsigned pick_slot;
 
   assign pick_slot = slot_of(pick_requester);
+  assign eligible_at_pick = NumBanks > 1 ? eligible_d3_q : eligible_d2_q;
   assign priority_now = !take ? priority_q :
       (priority_q == socket_t'(NUM_SOCKETS - 1)) ? '0 : priority_q + 1'b1;
   assign all_eligible_recent = all_eligible_q == '1 && eligible == '1;
@@ -90,6 +99,7 @@ module pls_arb_chk
       priority_q     <= '0;
       all_eligible_q <= '0;
       bound_lost_q   <= '0;
+      last_bank_q    <= 1'b1;
       for (int unsigned i = 0; i < SLOTS; i++) begin
         takes_waited_q[i] <= 0;
       end
@@ -99,6 +109,10 @@ module pls_arb_chk
       all_eligible_q <= {all_eligible_q[1:0], eligible == '1};
       eligible_d1_q  <= eligible;
       eligible_d2_q  <= eligible_d1_q;
+      eligible_d3_q  <= eligible_d2_q;
+      if (take) begin
+        last_bank_q <= pick_slot >= BankSlots;
+      end
       for (int unsigned i = 0; i < SLOTS; i++) begin
         if (take && queued[i]) begin
           takes_waited_q[i] <= takes_waited_q[i] + 1;
@@ -115,6 +129,7 @@ module pls_arb_chk
           };
           takes_waited_q[slot] <= 0;
           bound_lost_q[slot] <= !all_eligible_recent;
+          tenant_q[slot] <= rx_msg[s].tenant;
         end
       end
     end
@@ -164,6 +179,10 @@ module pls_arb_chk
   a_no_pick_after_take :
   assert property (take |=> !pick_valid);
 
+  // A taken request leaves its slot, so it is never granted twice
+  a_taken_leaves :
+  assert property (take |=> !queued[$past(pick_slot)]);
+
   // With every tenant eligible the pick is the oldest queued slot, so a slot
   // is taken within SLOTS takes of its arrival.
   logic older_queued;
@@ -177,15 +196,92 @@ module pls_arb_chk
     end
   end
 
-  a_oldest_when_all_eligible :
-  assert property (take && all_eligible_recent |-> !older_queued);
+  if (NumBanks == 1) begin : g_one_bank
+    a_oldest_when_all_eligible :
+    assert property (take && all_eligible_recent |-> !older_queued);
+  end
 
   a_grant_bound :
   assert property (take && !bound_lost_q[pick_slot] |-> takes_waited_q[pick_slot] < SLOTS);
 
   // The pick reads the eligibility registered one cycle before it is computed
   a_pick_eligible_tenant :
-  assert property (pick_valid |-> eligible_d2_q[pick_tenant]);
+  assert property (pick_valid |-> eligible_at_pick[pick_tenant]);
+
+  // TWO BANKS
+  // Each bank offers its oldest eligible head, and the head that has waited
+  // more takes wins. Counts saturate at WaitMax, and a tie goes to the bank
+  // that did not have the last take.
+  if (NumBanks > 1) begin : g_two_banks
+    int unsigned pick_wait;
+    int unsigned other_best_wait;
+    logic pick_bank;
+    logic other_candidate;
+    logic older_in_bank;
+    logic other_saturated;
+    logic other_unsaturated;
+    logic wait_passed;
+
+    function automatic int unsigned saturated_wait(int unsigned slot);
+      return takes_waited_q[slot] < WaitMax ? takes_waited_q[slot] : WaitMax;
+    endfunction
+
+    always_comb begin
+      pick_bank = pick_slot >= BankSlots;
+      pick_wait = saturated_wait(pick_slot);
+      other_candidate = 1'b0;
+      other_best_wait = 0;
+      other_saturated = 1'b0;
+      other_unsaturated = 1'b0;
+      older_in_bank = 1'b0;
+      wait_passed = 1'b0;
+      for (int unsigned i = 0; i < SLOTS; i++) begin
+        if (queued[i] && i != pick_slot && eligible_at_pick[tenant_q[i]]) begin
+          if (saturated_wait(i) > pick_wait) begin
+            wait_passed = 1'b1;
+          end
+          if ((i >= BankSlots) != pick_bank) begin
+            other_candidate = 1'b1;
+            if (saturated_wait(i) > other_best_wait) begin
+              other_best_wait = saturated_wait(i);
+            end
+            if (saturated_wait(i) == WaitMax) begin
+              other_saturated = 1'b1;
+            end else begin
+              other_unsaturated = 1'b1;
+            end
+          end
+        end
+        if (queued[i] && (i >= BankSlots) == pick_bank && stamp_q[i] < stamp_q[pick_slot]) begin
+          older_in_bank = 1'b1;
+        end
+      end
+    end
+
+    a_bank_oldest_when_all_eligible :
+    assert property (take && all_eligible_recent |-> !older_in_bank);
+
+    a_longest_wait_first :
+    assert property (take |-> !wait_passed);
+
+    // A head that saturated while its tenant was throttled comes first
+    a_saturated_first :
+    assert property (take && pick_wait < WaitMax |-> !other_saturated);
+
+    a_saturated_rotate :
+    assert property (take && pick_wait == WaitMax && other_saturated |-> pick_bank != last_bank_q);
+
+    // A count of one or more means the slot was queued before the pick was computed
+    a_tie_rotates :
+    assert property (take && pick_wait > 0 && other_candidate && other_best_wait == pick_wait |->
+                     pick_bank != last_bank_q);
+
+    c_saturated_both :
+    cover property (take && pick_wait == WaitMax && other_saturated);
+
+    c_saturated_one :
+    cover property (take && pick_wait == WaitMax && other_unsaturated && !other_saturated);
+  end
 
   // COVERAGE
   c_same_cycle :
@@ -207,7 +303,8 @@ endmodule
 
 bind pls_arb pls_arb_chk #(
     .NUM_SOCKETS(NUM_SOCKETS),
-    .SLOTS      (SLOTS)
+    .SLOTS      (SLOTS),
+    .WAIT_W     (WAIT_W)
 ) u_chk (
     .clk           (clk),
     .rst_n         (rst_n),
