@@ -10,6 +10,9 @@ export TMPDIR=/tmp
 proofs=(
   "arb_bound arb_bound.sby prove 0"
   "arb_pick arb_pick.sby - 0"
+  "arb_banks_bound arb_banks_bound.sby - 0"
+  "arb_banks_order arb_banks_order.sby prove 0"
+  "arb_banks_cover arb_banks_order.sby cover 20"
   "seq_holder seq_holder.sby prove 0"
 )
 limit=${FORMAL_TIMEOUT:-900}

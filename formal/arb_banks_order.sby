@@ -1,0 +1,26 @@
+[tasks]
+prove
+cover
+
+[options]
+prove: mode prove
+cover: mode cover
+cover: depth 20
+
+[engines]
+prove: abc pdr
+cover: smtbmc yices
+
+[script]
+read_slang -D PLS_MAX_SOCKETS=8 pls_pkg.sv pls_chan_if.sv pls_msg_rx_if.sv pls_grant_if.sv pls_budget_if.sv pls_arb_bank.sv pls_arb.sv pls_arb_banks_fv.sv --top pls_arb_banks_fv -G WAIT_W=2 -G SENDERS=2 -G ALL_ELIGIBLE=0
+prep -top pls_arb_banks_fv
+
+[files]
+../rtl/pls_pkg.sv
+../rtl/pls_chan_if.sv
+../rtl/pls_msg_rx_if.sv
+../rtl/pls_grant_if.sv
+../rtl/pls_budget_if.sv
+../rtl/pls_arb_bank.sv
+../rtl/pls_arb.sv
+pls_arb_banks_fv.sv
