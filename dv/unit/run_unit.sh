@@ -14,14 +14,21 @@ build=${2:-$root/build/unit}
 mkdir -p "$build"
 build=$(cd "$build" && pwd)
 work=$build/$unit
-tb_dir=$root/dv/unit/$unit
 rtl=$(cd "${PLS_RTL:-$root/rtl}" && pwd)
 time_limit=${UNIT_TIME_LIMIT:-300}
 opt_fast=${OPT_FAST:--Os}
 
+# A unit named after a build of another one shares its folder, RTL and checker
+module=$unit
+defines=()
 case $unit in
   ioshim) tests="order drain_hold drain_push hold_debt link_order mmio reset_settle" ;;
   arb) tests="order same_cycle deny eligible drop_init fairness non_master back_to_back" ;;
+  arb_banks)
+    tests="saturate stale_head stale_both mixed"
+    module=arb
+    defines=(+define+PLS_MAX_SOCKETS=8)
+    ;;
   far) tests="ops errors random backpressure rate chain close same_cycle reset" ;;
   xmsg) tests="deliver loss dup replay credits broadcast idle_ack link_down per_source init_wait both_restart" ;;
   reg) tests="refill debit charge eligibility collide reprogram share" ;;
@@ -53,11 +60,12 @@ fail_all() {
 
 # UNIT PRESENCE
 # A file whose only statement is its port list has no logic yet.
-unit_file=$rtl/pls_$unit.sv
+tb_dir=$root/dv/unit/$module
+unit_file=$rtl/pls_$module.sv
 [ -f "$unit_file" ] || fail_all "missing $unit_file"
 if sed -e 's://.*$::' "$unit_file" | tr -s ' \t' ' ' | grep -v '^ *$' | tr '\n' ' ' |
   sed -e 's/import [^;]*;//g' | grep -Eq '^[^;]*\) *; *endmodule *$'; then
-  fail_all "pls_$unit has no body yet"
+  fail_all "pls_$module has no body yet"
 fi
 
 # BUILD
@@ -65,12 +73,11 @@ sources=("$rtl/pls_pkg.sv")
 for f in "$rtl"/pls_*_pkg.sv; do [ -f "$f" ] && sources+=("$f"); done
 for f in "$rtl"/pls_*_if.sv; do sources+=("$f"); done
 sources+=("$unit_file")
-defines=()
 if [ "${UNIT_MACROS:-0}" = 1 ]; then
-  defines=(+define+PLS_RAM_MACROS)
+  defines+=(+define+PLS_RAM_MACROS)
   sources+=("$root"/syn/models/*.sv)
 fi
-checker=$root/dv/chk/pls_${unit}_chk.sv
+checker=$root/dv/chk/pls_${module}_chk.sv
 [ -f "$checker" ] && sources+=("$checker")
 sources+=("$tb_dir/tb_pls_$unit.sv")
 
