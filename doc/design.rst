@@ -361,6 +361,62 @@ dropped is killed. Denied requests wait in a 64-bit vector indexed by requester,
 because ``msg_rx`` has no ready and the message output can stall. The slot count
 is a parameter, which the formal proofs use.
 
+Two banks
+~~~~~~~~~
+
+A build for eight sockets is compiled with ``+define+PLS_MAX_SOCKETS=8``, which
+widens the socket number to three bits and the requester to seven. With
+``NUM_SOCKETS`` at 8 the arbiter holds 128 slots in two ``pls_arb_bank``
+instances. Bank 0 holds the slots of sockets 0 to 3 and bank 1 those of sockets
+4 to 7, so the slot index stays socket times 16 plus cluster and its top bit
+names the bank. With four sockets or fewer the one-bank logic above is built
+unchanged, and the package keeps four sockets when the define is absent.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 15 65
+
+   * - parameter
+     - default
+     - use
+   * - ``NUM_SOCKETS``
+     - 4
+     - two banks above 4, where only 8 is allowed
+   * - ``SLOTS``
+     - ``NUM_SOCKETS`` x 16
+     - slots in all, split evenly between the banks
+   * - ``WAIT_W``
+     - 8
+     - width of the wait count of each slot, two-bank build only
+
+Each bank keeps its own age matrix (2,016 flops at 64 slots) and a wait count
+per slot. The count is cleared when a request is written and goes up by one at
+every ``take`` while the slot stays queued, up to 255. With every tenant
+eligible a request waits for at most 63 older requests of its bank and 64 of
+the other bank from the same or an earlier tenure, so it is granted within 128
+tenures and its count never passes 127. Only a request held back by throttling
+saturates. We compare wait counts rather than arrival stamps because a stamp of
+limited range wraps while a throttled request waits, and the wrapped request
+would then lose to every fresh head of the other bank.
+
+The pick takes three cycles from the eligibility input:
+
+* eligibility is registered once, as in the one-bank build,
+* each bank reduces its candidates to the oldest eligible slot and registers it
+  with its tenant, class and wait count as the bank's head,
+* the head with the larger count is registered as the pick.
+
+Inside a bank the oldest eligible slot also has the largest count, because a
+younger slot starts at zero and counts the same takes, so the second stage
+needs only the two heads. Equal counts go to the bank that did not have the
+last ``take``, and bank 0 wins the first tie after reset. Two saturated heads
+always tie, so they alternate. Same-cycle arrivals are ranked by the socket
+priority, which rotates over all eight sockets after each grant. A ``take``, a
+drop or an ``Init`` clears both stages, so the pick is invalid for the two
+cycles after it. A head chosen before a slot left could otherwise be compared
+against a bank whose head has already moved on. A change of eligibility reaches
+the pick within three cycles. The Deny store and its scan cover all 128 slots.
+
 Sequencer and local stop controller
 -----------------------------------
 

@@ -252,10 +252,10 @@ The plan for eight sockets under a two-level lock master, and for the floor of
 the init timeout, was reviewed by one reviewer who had only the requirements
 and the plan. It recomputed the eight-socket latency target (12 x 100 + 6 x 8 +
 120 = 1,368 of 1,400 cycles) and the 128-tenure bound and found both sound. It
-found five faults. H1 applies to the four-socket build and is fixed in it. H2
-to H5 concern the relay and the two-bank arbiter, whose RTL follows the
-model check of the two-level protocol, so their covering tests are planned
-and have not run.
+found five faults. H1 applies to the four-socket build and is fixed in it. H4
+concerns the two-bank arbiter, which is built and tested at eight sockets. H2,
+H3 and H5 concern the relay, whose RTL follows the model check of the two-level
+protocol, so their covering tests are planned and have not run.
 
 .. list-table::
    :header-rows: 1
@@ -317,8 +317,8 @@ and have not run.
      - Each slot counts the tenures its request has waited, saturating. A
        saturated head is older than any unsaturated one, and two saturated
        heads rotate.
-     - Planned: the two-bank arbiter's unit test and SymbiYosys proof at a
-       reduced counter width, with a saturated head in each bank and in one.
+     - Unit tests ``stale_head`` and ``stale_both`` of ``arb_banks``, and the
+       proofs ``arb_banks_order`` and ``arb_banks_cover`` at a 2-bit count.
    * - H5
      - A relay's link timeout is set above the system master's. A ``StopReq``
        lost on a member link is replayed late, and the system master's stop

@@ -5,8 +5,8 @@ We prove the lock arbiter and the global sequencer with SymbiYosys, each in its
 own harness under ``formal/``. A harness drives the unit's inputs freely within
 the assumptions below and keeps a small shadow model of the requests and
 tenures, so every property is a single expression over the unit's outputs and
-the shadow. All three proofs are unbounded (abc pdr) and ``formal/run.sh`` runs
-them.
+the shadow. The proofs are unbounded (abc pdr) and the cover run is bounded, and
+``formal/run.sh`` runs them all.
 
 Sizes
 -----
@@ -17,30 +17,67 @@ and the grant bound checked is four takes. The slot logic is the full 32-slot
 array, and the restriction is on the inputs only. The sequencer is built with
 ``NUM_SOCKETS = 2``.
 
+The two-bank arbiter has its own harness (``pls_arb_banks_fv``), read with
+``PLS_MAX_SOCKETS = 8``. It is built with ``NUM_SOCKETS = 8`` and ``SLOTS = 16``,
+which gives two slots per socket and eight per bank, and with ``WAIT_W = 2``, so
+a wait count saturates at three takes. The input restrictions are as follows.
+
+* In ``arb_banks_bound`` only sockets 0 and 4 send ``LockReq``, so two
+  requesters per bank compete and the grant bound checked is four takes.
+* In ``arb_banks_order`` and ``arb_banks_cover`` sockets 0, 1, 4 and 5 send, so
+  four requesters per bank compete. Requests carry tenants 0 to 3, and the
+  eligibility of those four tenants is free in every cycle.
+
 Results
 -------
 
-============ =================== =========================================================
-proof        unit                property
-============ =================== =========================================================
-arb_bound    ``pls_arb``         With every tenant eligible, a queued request is taken
-                                 within four takes of its arrival, and ``pick_valid`` is
-                                 raised within two cycles while a request is queued and
-                                 none is taken.
-arb_bound    ``pls_arb``         ``pick_valid`` names a queued requester with the tenant
-                                 and class of its ``LockReq``, never the requester taken
-                                 in the previous cycle.
-arb_pick     ``pls_arb``         The same pick properties with free eligibility. The
-                                 picked tenant was eligible two cycles earlier.
-seq_holder   ``pls_quiesce_seq`` ``take`` is raised only while ``pick_valid`` is high and
-                                 the phase is ``PhaseIdle``, and never twice before the
-                                 ``StopReq`` of the first.
-seq_holder   ``pls_quiesce_seq`` Every ``StopReq`` sent follows the ``Resume`` of the
-                                 previous one.
-============ =================== =========================================================
+================ =================== =========================================================
+proof            unit                property
+================ =================== =========================================================
+arb_bound        ``pls_arb``         With every tenant eligible, a queued request is taken
+                                     within four takes of its arrival, and ``pick_valid`` is
+                                     raised within two cycles while a request is queued and
+                                     none is taken.
+arb_bound        ``pls_arb``         ``pick_valid`` names a queued requester with the tenant
+                                     and class of its ``LockReq``, never the requester taken
+                                     in the previous cycle.
+arb_pick         ``pls_arb``         The same pick properties with free eligibility. The
+                                     picked tenant was eligible two cycles earlier.
+arb_banks_bound  ``pls_arb``         With every tenant eligible, a queued request is taken
+                 (two banks)         within four takes of its arrival, and ``pick_valid`` is
+                                     raised within two cycles while a request is queued and
+                                     none is taken. ``pick_valid`` names a queued requester
+                                     with the tenant and class of its ``LockReq``, never the
+                                     requester taken in the previous cycle.
+arb_banks_order  ``pls_arb``         The pick properties with free eligibility, where the
+                 (two banks)         picked tenant was eligible three cycles earlier. At a
+                                     ``take`` no request whose tenant was eligible then has
+                                     waited more takes than the pick, counting to the
+                                     saturation value only. An unsaturated pick never passes
+                                     a saturated request of the other bank. An equal nonzero
+                                     count in the other bank means the pick's bank did not
+                                     have the last ``take``.
+arb_banks_cover  ``pls_arb``         Cover, depth 20. A saturated pick against an unsaturated
+                 (two banks)         head of the other bank, and a saturated pick against a
+                                     saturated head, won by each bank. All four are reached
+                                     in 14 cycles.
+seq_holder       ``pls_quiesce_seq`` ``take`` is raised only while ``pick_valid`` is high and
+                                     the phase is ``PhaseIdle``, and never twice before the
+                                     ``StopReq`` of the first.
+seq_holder       ``pls_quiesce_seq`` Every ``StopReq`` sent follows the ``Resume`` of the
+                                     previous one.
+================ =================== =========================================================
 
 As a check on the harness, the grant bound tightened to three takes fails in
-ten cycles.
+ten cycles. The two-bank harness was checked the same way on altered copies:
+
+* the grant bound of ``arb_banks_bound`` tightened to three takes fails at step 15,
+* a tie given to the bank of the last ``take`` fails ``arb_banks_order`` at step 8,
+* a wait count that wraps instead of saturating fails ``arb_banks_order`` at
+  step 18.
+
+A wait count of zero is left out of the tie check, because such a request may
+have arrived after the pick was computed.
 
 Assumptions
 -----------
@@ -52,6 +89,10 @@ Arbiter:
   a legal class, and a requester sends a new one only after its last was taken.
 * ``take`` is raised only while ``pick_valid`` is high.
 * No drops and no ``Deny`` (``deny`` is zero).
+
+Two-bank arbiter:
+
+* As for the arbiter, with the sending sockets and tenants given under Sizes.
 
 Sequencer:
 
@@ -66,8 +107,15 @@ Not proved
 * ``Init``, slot drops and ``Deny`` in the arbiter.
 * The bound with the full 64 requesters, and the bound under weighted budgets,
   where it does not hold.
+* The two-bank grant bound with more than two requesters per bank. abc pdr did
+  not finish within 400 s with four per bank (3-bit and 4-bit counts), nor
+  within 15 minutes with eight per bank, so the bound at those sizes rests on
+  the order properties of ``arb_banks_order`` and on the unit tests at 128
+  slots.
+* Drops, ``Init`` and ``Deny`` in the two-bank arbiter, and its 64-slot banks.
 * The pick against the current cycle's eligibility. The arbiter samples
   eligibility and registers its pick, so a tenant that has just become
-  ineligible can still be offered and taken for two cycles.
+  ineligible can still be offered and taken for two cycles, or three with two
+  banks.
 * The sequencer at four sockets, and anything past the single holder (stop,
   flush and abort ordering, the watchdogs and the tenure count).

@@ -26,6 +26,8 @@ pls_ioshim     order, drain_hold, drain_push, hold_debt, link_order, mmio,
                reset_settle
 pls_arb        order, same_cycle, deny, eligible, drop_init, fairness,
                non_master, back_to_back
+pls_arb at     saturate, stale_head, stale_both, mixed (unit ``arb_banks``,
+8 sockets      built with ``+define+PLS_MAX_SOCKETS=8``)
 pls_xmsg       deliver, loss, dup, replay, credits, broadcast, idle_ack,
                link_down, per_source, init_wait
 pls_reg        refill, debit, charge, eligibility, collide, reprogram, share,
@@ -47,6 +49,50 @@ also lets an executor read outlive its epoch and complete after ``Resume``,
 either while the port is open or in the next stop behind held writes. The shim
 must drop that completion without debt, and the next executor completion of the
 stop must still carry debt.
+
+The eight-socket arbiter testbench keeps one queue per bank in arrival order,
+with same-cycle arrivals ranked by the rotating socket priority, and counts the
+takes each request has waited. Its reference pick is the oldest eligible request
+of each bank, the one with the larger count winning (counts taken up to 255),
+and a tie going to the bank that did not have the last grant. Every cycle the
+pick must equal the reference pick of the inputs three cycles earlier, or be
+absent in the two cycles after a take, a drop or an ``Init``. A request whose
+tenant stayed eligible while it waited must be granted within 128 tenures of its
+arrival. The tests are as follows.
+
+* saturate: all 128 requesters keep a request outstanding with every tenant
+  eligible, for 40,000 cycles. The run fails if no request waited at least 112
+  tenures, since the queues would then never have filled.
+* stale_head: one request of a throttled tenant waits in bank 0 until it has
+  waited 275 tenures while the other requesters saturate. Its tenant then becomes
+  eligible, with bank 1 holding only fresh heads, and it must be the next grant.
+* stale_both: three throttled requests in each bank saturate together. Once
+  eligible they must be the next six grants, alternating between the banks.
+* mixed: random Deny, drops, ``Init``, eligibility changes and a reset in the
+  middle of traffic, with every Deny checked for its requester, tenant and
+  destination.
+
+.. list-table:: Results of ``dv/unit/run_unit.sh arb_banks`` (seeds 1 and 2)
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - test
+     - seed 1
+     - seed 2
+   * - saturate
+     - 5,447 grants, longest wait 128 tenures
+     - 5,457 grants, longest wait 128 tenures
+   * - stale_head
+     - 799 grants, throttled request granted after 277 tenures
+     - 797 grants, throttled request granted after 276 tenures
+   * - stale_both
+     - 812 grants, throttled requests granted after 275 tenures
+     - 804 grants, throttled requests granted after 275 tenures
+   * - mixed
+     - 1,250 grants, 3,801 Denies
+     - 1,264 grants, 2,875 Denies
+
+Each test takes about a second of simulation, and the build about a minute.
 
 The regulator testbench keeps its own model of both buckets of every tenant: the
 refill of one tenant per cycle by its rate up to 64 times its depth, the lock
