@@ -670,11 +670,14 @@ the three shapes are in ``syn/models``. They share one parameterised body
 Results
 ~~~~~~~
 
-The ``pls_top`` netlist is of the RTL with the executor and intake splits and
-the registered regulator writes. It predates the move of the register file's
-tallies into ten more ``fakeregfile_64x64`` macros and was not run again after
-it. Synthesis of the whole block took 67 minutes of Yosys, 53 of them in ABC,
-and the timing 4 minutes.
+The ``pls_top`` netlist is of commit ``4200e8c``, the RTL with the access
+limit's maximum and the tail floor, and with the regulator's and the register
+file's tables in ``fakeregfile_64x64`` macros. It predates two later changes
+of the executor and the arbiter: ``access_idle`` from a flop in ``pls_rmw`` (one
+flop and its next-state logic), and the arbiter's two-bank path, which is not
+built at four sockets and whose one-bank path Yosys proved equivalent to the
+arbiter of that commit. Synthesis of the whole block took 35 minutes of Yosys
+and the timing 3 minutes.
 
 .. list-table::
    :header-rows: 1
@@ -684,13 +687,13 @@ and the timing 4 minutes.
      - value
      - measured by
    * - ``pls_top``: cells, flops, area incl. macros
-     - 743,721, 101,118, 105,536 um²
+     - 575,683, 79,710, 91,650 um²
      - ``make synth``
    * - ``pls_top``: macros
-     - 65 ``fakeregfile_32x46``, 20 ``fakeregfile_64x64``
+     - 65 ``fakeregfile_32x46``, 50 ``fakeregfile_64x64``
      - ``make synth``
    * - ``pls_top``: worst and total negative slack
-     - +342 ps, 0 ps
+     - +331 ps, 0 ps
      - ``make sta``
 
 The worst paths start at input ports. The worst runs from a root-port
@@ -708,17 +711,25 @@ in use. The worst slack of each class of path, as ``make sta`` prints it:
    * - paths
      - worst slack
    * - input port to output port (``rp_in_cpl_i`` to ``rp_in_cpl_ready_o``)
-     - +342 ps
+     - +331 ps
    * - input port to register (``socket_id_i`` to the messenger's replay entries)
-     - +473 ps
-   * - register to output port
-     - +715 ps
-   * - register to register
-     - +999 ps
+     - +389 ps
+   * - register to output port (the root-port shim's ``posted_order_q`` to
+       ``rp_in_cpl_ready_o``)
+     - +951 ps
+   * - register to register (the root-port shim's ``mark_q`` to its hold
+       buffer's ``stored_q``)
+     - +905 ps
 
-The finer classes of the earlier netlist (regulator refill, register file to
-regulator, APB inputs to the regulator and register file flops) were not
-measured again.
+The regulator's charge read addresses its level and flag tables straight from
+the sequencer's tenure tenant flops. We timed its paths in the same netlist
+with OpenSTA (the ring of ``make sta``, with ``report_checks -to`` and
+``-from`` the regulator's 1,352 flops and 20 macros). The worst path into a
+regulator flop runs from ``tenure_tenant_q`` to ``level_positive_q`` with
++968 ps, the worst into a regulator macro from ``tenure_tenant_q`` to a level
+macro's write data with +1,045 ps, and the worst out of a regulator macro ends
+at ``level_positive_q`` with +1,160 ps, so the path needs no register of its
+own.
 
 Units synthesized alone, each behind its shell and with the same port
 budgets:
@@ -1040,16 +1051,27 @@ the tool's default switching activity. Cells exclude tap and filler cells.
      - 0
      - 0.257 mW
    * - ``pls_ras``
-     - +745 ps
+     - +1,002 ps
      - 0 ps
      - +31 ps
-     - 1,270 um²
-     - 46.5%
-     - 4,802
-     - 408
+     - 1,139 um²
+     - 48.4%
+     - 4,408
+     - 449
      - 0
      - 0
-     - 0.577 mW
+     - 0.446 mW
+   * - ``pls_xmsg``
+     - +426 ps
+     - 0 ps
+     - +44 ps
+     - 8,981 um²
+     - 42.6%
+     - 28,408
+     - 3,927
+     - 0
+     - 0
+     - 9.23 mW
    * - ``pls_arb``
      - +1,209 ps
      - 0 ps
@@ -1108,12 +1130,29 @@ The register file took 57 minutes with 8 threads, 39 of them in detailed
 routing, which cleared its 4,650 violations by the 7th iteration. Its worst
 hold slack, +5 ps, is at the fast corner, and its 10 macros take 19.2 mW of
 its 21.1 mW.
+The messenger (commit ``60ad1d2``, whose messenger RTL is that of ``4200e8c``)
+took 46 minutes with 4 threads, 30 of them in detailed routing, with a peak of
+9.5 GB, and had every pin on every track. The recovery unit was laid out again
+on commit ``4200e8c``, after the tail floor changed it, in 15 minutes with 6
+threads and with the pins on every second track. Its worst hold slack over
+both corners is +9 ps, at the slow corner. The earlier recovery row (+745 ps
+setup, 4,802 cells) was of an older RTL.
 
 The reset check (``make pnr_gate``) finds every checked output known in and
 after reset, with inputs at 0 and at 1: 19 outputs of the cluster shim (1 and
 7 of them unknown before reset), 64 of the stop controller (42 unknown
 before reset), 5 of the arbiter (all 5 unknown before reset), 2 of the
 regulator and 4 of the register file (all unknown before reset).
+
+It fails on the messenger and on the recovery unit. The messenger's unknown
+outputs are the X pessimism described above. The recovery unit has 8 checked
+outputs (6 unknown before reset with inputs at 0, 7 with inputs at 1), and
+with inputs at 0 its ``events.error_entry`` stays unknown in and after reset.
+That output is the error log's payload, which is written only with
+``events.error_valid`` and is not reset. ``error_valid`` is known. The check
+counts it as a control output only because its name contains ``error``. We
+left the check and the RTL as they are, so the recovery unit's check still
+fails.
 
 The regulator and the register file were too large to lay out with their
 per-tenant tables in flops (91,972 and 106,720 cells). The regulator now keeps
@@ -1124,6 +1163,6 @@ under Regulator, and the register file places its tally copies in
 they synthesize to 12,638 and 15,793 cells (the unit table above), so both fit
 the machine.
 
-The whole ``pls_top`` is synthesized and timed but not laid out. At 743,721
-cells it is about twelve times the largest unit that fits the machine, and its
+The whole ``pls_top`` is synthesized and timed but not laid out. At 575,683
+cells it is about ten times the largest unit that fits the machine, and its
 77,848 input ports kept the flow's timing step running for hours.
