@@ -11,10 +11,13 @@ memory without stopping anything, and the master's regulator budgets each
 tenant's locks and quiesced cycles. The block runs on one 333 MHz fabric clock
 and is written in SystemVerilog for the open ASAP7 flow.
 
-This is release 1.0. Every feature below is in the RTL of `rtl/`, wired into
-`pls_top` and tested at the top level. The measured results name the make
-target that measured each figure, and the figures that miss their target are
-listed under known issues.
+Release 1.0 is not yet stated. Every feature below is in the RTL of `rtl/`,
+wired into `pls_top` and tested at the top level, and the whole block is
+synthesized and timed, but four of the eleven units (the root-port shim, the
+far-atomics engine, the executor and the intake) have no layout yet, and the
+regulator's layout still has one DRC violation. The measured results name the
+make target that measured each figure, and the figures that miss their target
+are listed under known issues.
 
 ```
              cluster ports (16)        root ports (4)        home slices (4)
@@ -46,10 +49,15 @@ listed under known issues.
 - Locked read-modify-writes to uncacheable memory and to memory split across two
   lines or two pages, with add, and, or, xor, signed and unsigned min and max,
   swap and compare-and-swap at 1 to 16 bytes. An MMIO lock commits when its read
-  is issued, and every executor MMIO access has its own timeout.
+  is issued, and every executor MMIO access has its own timeout, bounded by a
+  hardware maximum of 2,048 cycles so that the master's abort-ack and init
+  floors hold whatever any copy's registers say.
 - Per-tenant lock policy per class (allow, count, trap).
 - Age-ordered arbitration of 64 requesters with a rotating socket priority for
-  ties, and at most one holder.
+  ties, and at most one holder. Built alone with `PLS_MAX_SOCKETS=8`, the
+  arbiter holds 128 requesters in two banks and grants the bank head that has
+  waited more tenures (the first part of the eight-socket feature; the rest of
+  `pls_top` is not built at eight sockets yet).
 - Two token buckets per tenant (locks and quiesced cycles) with throttle and deny
   modes, refilled by a sweep of one tenant per cycle.
 - Stop and drain of 16 clusters, 4 root ports and 4 home slices per socket, with
@@ -85,7 +93,7 @@ The test command is `make ci` (CI runs it through `.ci/run`). It runs:
 | `make elab` | Yosys reads each build with `read_slang` and fails on a latch, a combinational loop, a multiply driven net or an undriven net. |
 | `make test` | Unit tests, and the system tests of `dv/tests/cases/system.list` on fixed seeds. Every rule runs at the socket count that needs it, mostly two; the four-socket lines cover latency, link and flush faults, resets, register access and the cases that need more than one peer. A build without far atomics and one without the regulator run their own lines at two sockets. Prints `N passed, N failed`. A test named in `dv/tests/cases/known_failures.txt` that fails is reported as a known failure and does not count as failed. In CI the two-socket testbench is built with RTL coverage. |
 | `make coverage` | Merges the RTL coverage of the last test run and reports line and branch coverage against 90%, and sums the functional coverage bins that every system test prints (`FCOV` lines, `dv/tb/tb_fcov.svh`). It fails on a bin that no passing test hit, or on a log without its bin table other than that of a listed known failure that failed. |
-| `make formal` | The SymbiYosys proofs of the arbiter's grant bound and single holder. |
+| `make formal` | The SymbiYosys proofs of the arbiter's grant bound and single holder, with one bank and with the two banks of eight sockets, and of the sequencer's single holder and init phase. |
 | `make mutants` | `scripts/mutant_switch.py` writes one copy of the RTL in which every row of the drawn mutant table (`dv/mutants/mutants.tsv`) and of the planted-fault table (`dv/mutants/planted.tsv`), both deliberate test bugs, sits behind its own plusarg (`+mutant=M14`) and keeps its old text without one. The copy is built once as the two-socket system testbench and once per unit testbench, and each build must pass its rows' tests with no plusarg before any row counts. A row whose line no longer matches fails as line gone. A mutant is killed only by a failing check or the cycle watchdog, never by a build error or a wall-clock time-out. Waived rows are listed and not run. |
 
 Outside CI:
@@ -111,9 +119,11 @@ Outside CI:
   (`scripts/pnr_report.py`). `make pnr_gate DESIGN=pls_<unit>` runs the routed
   netlist in Icarus from unknown state and checks that every control output is
   known after reset. The whole `pls_top` is synthesized and timed but not laid
-  out: at 743,721 cells it is about twelve times the largest unit that fits the
+  out: at 575,683 cells it is about ten times the largest unit that fits the
   machine (60,000 cells take 18 GB of its 24 GB), and on a chip its units sit
-  beside the agents they serve.
+  beside the agents they serve. Pins go on every M4 and M5 track only where the
+  ports set the die (the cluster shim and the intake), and on every second
+  track elsewhere.
 
 `make ci` runs lint, elaboration and the proofs beside the test stage's builds,
 starts each build's tests as soon as that build is done, and starts the mutants
