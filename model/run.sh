@@ -6,6 +6,7 @@ here=$(cd "$(dirname "$0")" && pwd)
 build=${1:-/tmp/build_model}
 [ $# -gt 0 ] && shift
 limit=${MODEL_TIME_LIMIT:-300}
+threads=${MODEL_THREADS:-0}
 mkdir -p "$build"
 
 # name, model, constants
@@ -14,6 +15,12 @@ lock_base    pls_lock  Q0=1 Q1=1 Q2=1 MAXF=0 MAXW=0 MAXR=0 MAXD=1
 lock_loss    pls_lock  Q0=1 Q1=1 Q2=1 MAXF=1 MAXW=0 MAXR=0 MAXD=0
 lock_timer   pls_lock  Q0=1 Q1=1 Q2=1 MAXF=0 MAXW=1 MAXR=0 MAXD=0
 lock_restart pls_lock  Q0=1 Q1=1 Q2=1 MAXF=0 MAXW=0 MAXR=1 MAXD=0
+group_base           pls_group Q0=1 Q1=1 Q2=1 MAXF=0 MAXW=0 MAXR=0 MAXD=1 RSOCK=1 NA=2
+group_loss           pls_group Q0=1 Q1=1 Q2=1 MAXF=1 MAXW=0 MAXR=0 MAXD=0 RSOCK=1 NA=2
+group_timer          pls_group Q0=1 Q1=1 Q2=1 MAXF=0 MAXW=1 MAXR=0 MAXD=0 RSOCK=1 NA=2
+group_restart        pls_group Q0=1 Q1=1 Q2=1 MAXF=0 MAXW=0 MAXR=1 MAXD=0 RSOCK=1 NA=2
+group_restart_member pls_group Q0=1 Q1=1 Q2=1 MAXF=0 MAXW=0 MAXR=1 MAXD=0 RSOCK=2 NA=2
+group_restart_master pls_group Q0=1 Q1=1 Q2=1 MAXF=0 MAXW=0 MAXR=1 MAXD=0 RSOCK=0 NA=2
 link_faults   pls_link  MAXMSG=2 MAXF=2 MAXR=0 MAXRE=0 RESTARTERS=2
 link_restart  pls_link  MAXMSG=2 MAXF=1 MAXR=1 MAXRE=1 RESTARTERS=2
 link_restart2 pls_link  MAXMSG=2 MAXF=0 MAXR=2 MAXRE=2 RESTARTERS=1
@@ -32,7 +39,7 @@ echo "$configs" | while read -r name model constants; do
     cat "$here/$model.m"
   } > "$build/$name.m"
 
-  rumur --deadlock-detection stuck --pack-state off --output "$build/$name.c" "$build/$name.m"
+  rumur --threads "$threads" --deadlock-detection stuck --pack-state off --output "$build/$name.c" "$build/$name.m"
   cc -O2 -mcx16 -o "$build/$name" "$build/$name.c" -lpthread
 
   start=$(date +%s)

@@ -1,0 +1,1364 @@
+-- SIZES
+const
+  NS: 3;                              -- sockets: 0 system master, 1 relay, 2 member
+  EM: 4;                              -- epoch modulus
+  CAP: 4;                             -- messages in flight on one link
+  HOLD: 2;                            -- messages waiting for a link to come up
+  LBQ: 6;                             -- loopback of one group master
+  NL: 4;                              -- links
+  UQ: 2;                              -- relay's upward LockReq queue, one per requester of the group
+  SPARE: 2;                           -- upward credits kept for acknowledgements, Unlock and Fault
+
+type
+  sock_t: 0..NS-1;
+  stuck_t: 0..NS;                     -- NS names no socket
+  child_t: 0..1;                      -- children of the system master
+  member_t: 1..2;                     -- members of the relayed group
+  epoch_t: 0..EM-1;
+  link_t: 0..NL-1;
+
+  mtype_t: enum {LockReq, Deny, StopReq, StopAck, Grant, Unlock, Flush,
+                 FlushAck, Abort, AbortAck, Resume, Init, InitAck, Fault};
+
+  msg_t: record
+    mt: mtype_t;
+    epoch: epoch_t;                   -- every message but LockReq, Deny, Init, InitAck
+    who: sock_t;                      -- requester, holder, or far socket of Fault
+    flag: boolean;                    -- debt of Unlock, committed of AbortAck
+    debt: boolean;                    -- AbortAck
+    stuck: stuck_t;                   -- AbortAck
+    lost: mtype_t;                    -- Fault
+  end;
+
+  chan_t: record
+    n: 0..CAP;
+    q: array [0..CAP-1] of msg_t;
+    replayed: array [0..CAP-1] of boolean;
+  end;
+
+  hold_t: record
+    n: 0..HOLD;
+    q: array [0..HOLD-1] of msg_t;
+  end;
+
+  -- One queue per group master carries both directions, so each entry says
+  -- whether it goes up to the master or down to the socket.
+  loop_t: record
+    n: 0..LBQ;
+    q: array [0..LBQ-1] of msg_t;
+    up: array [0..LBQ-1] of boolean;
+  end;
+
+  txmode_t: enum {TxUp, TxInit, TxBlocked};
+
+  lst_t: enum {LRun, LStopping, LStopped, LReset};
+  ist_t: enum {IIdle, IIssued, IWait, ISel, IGrant, IHeld};
+  xst_t: enum {XIdle, XRead, XWrite, XAbortRead, XAbortWrite};
+
+  local_t: record
+    lst: lst_t;
+    lep: epoch_t;
+    acked: 0..NA;
+    ist: ist_t;
+    iep: epoch_t;
+    issued: 0..3;
+    xst: xst_t;
+    xep: epoch_t;
+    xorphan: boolean;                 -- the master restarted under this operation
+    cvalid: boolean;                  -- this socket committed a lock in cep
+    cep: epoch_t;
+    cdebt: boolean;
+    abortowed: boolean;
+    abep: epoch_t;
+    flushowed: boolean;
+    flep: epoch_t;
+    initackowed: boolean;
+  end;
+
+  mph_t: enum {MIdle, MStop, MHold, MFlush, MAbort, MInit};
+
+  master_t: record
+    ph: mph_t;
+    ep: epoch_t;
+    holder: sock_t;
+    pend: array [sock_t] of boolean;
+    got: array [child_t] of boolean;
+    commit: boolean;
+    debt: boolean;
+    flushed: boolean;
+    aborted: boolean;
+    inittimedout: boolean;
+  end;
+
+  -- RHold is any point of an open epoch where the relay collects nothing.
+  rph_t: enum {RIdle, RStop, RHold, RFlush, RAbort};
+
+  relay_t: record
+    ph: rph_t;
+    ep: epoch_t;
+    holder: sock_t;
+    got: array [member_t] of boolean;
+    commit: boolean;
+    debt: boolean;
+    stuck: stuck_t;
+    wait: array [member_t] of boolean;  -- member has not answered the relay's Init
+    owe: boolean;                     -- InitAck owed to the system master
+    inittimedout: boolean;
+    uq: record n: 0..UQ; q: array [0..UQ-1] of sock_t; end;
+  end;
+
+var
+  chan: array [link_t] of chan_t;
+  held: array [link_t] of hold_t;
+  txmode: array [link_t] of txmode_t;
+  rxup: array [link_t] of boolean;
+  last: array [member_t] of msg_t;    -- last message delivered from a socket's master
+  loop: array [child_t] of loop_t;    -- loopback of the system master (0) and the relay (1)
+  ls: array [sock_t] of local_t;
+  ms: master_t;
+  rs: relay_t;
+  reports: 0..8;
+  denials: 0..8;
+  expiries: 0..8;
+  restarts: 0..8;
+  faults: 0..8;                       -- Fault messages taken by the system master
+  answers: array [sock_t] of 0..3;
+
+-- LINK NUMBERING
+-- link 0 runs from the system master to the relay, 1 back, 2 from the relay
+-- to the member, 3 back
+function down(p: member_t): link_t; begin return 2 * (p - 1); end;
+function up(p: member_t): link_t; begin return 2 * (p - 1) + 1; end;
+function rev(l: link_t): link_t; begin if l % 2 = 0 then return l + 1; else return l - 1; end; end;
+
+function parent(s: sock_t): sock_t;
+begin
+  if s = 2 then return 1; else return 0; end;
+end;
+
+function child(s: sock_t): child_t;
+begin
+  if s = 0 then return 0; else return 1; end;
+end;
+
+function epnext(e: epoch_t): epoch_t; begin return (e + 1) % EM; end;
+
+function quota(s: sock_t): 0..3;
+begin
+  if s = 0 then return Q0; elsif s = 1 then return Q1; else return Q2; end;
+end;
+
+function hasepoch(t: mtype_t): boolean;
+begin
+  return t != LockReq & t != Deny & t != Init & t != InitAck & t != Fault;
+end;
+
+function upward(t: mtype_t): boolean;
+begin
+  return t = LockReq | t = StopAck | t = Unlock | t = FlushAck | t = AbortAck | t = Fault;
+end;
+
+-- MESSAGE CONSTRUCTION
+function mk(t: mtype_t; e: epoch_t; w: sock_t; f: boolean): msg_t;
+var m: msg_t;
+begin
+  undefine m;
+  m.mt := t;
+  if hasepoch(t) then m.epoch := e; end;
+  if t = LockReq | t = Deny | t = StopReq | t = Abort | t = Grant then m.who := w; end;
+  if t = Unlock then m.flag := f; end;
+  return m;
+end;
+
+function mkabortack(e: epoch_t; committed: boolean; debt: boolean; stuck: stuck_t): msg_t;
+var m: msg_t;
+begin
+  undefine m;
+  m.mt := AbortAck;
+  m.epoch := e;
+  m.flag := committed;
+  m.debt := debt;
+  m.stuck := stuck;
+  return m;
+end;
+
+-- A restart of a member is a Fault that names Init and no epoch.
+function mkfault(lostmsg: msg_t; far: sock_t): msg_t;
+var m: msg_t;
+begin
+  undefine m;
+  m.mt := Fault;
+  m.lost := lostmsg.mt;
+  if hasepoch(lostmsg.mt) then m.epoch := lostmsg.epoch; end;
+  m.who := far;
+  return m;
+end;
+
+-- LINKS AND LOOPBACKS
+procedure cpush(l: link_t; m: msg_t);
+begin
+  assert chan[l].n < CAP "link overflow";
+  chan[l].q[chan[l].n] := m;
+  chan[l].replayed[chan[l].n] := false;
+  chan[l].n := chan[l].n + 1;
+end;
+
+procedure cpop(l: link_t);
+begin
+  for j: 0..CAP-2 do
+    if j + 1 < chan[l].n then
+      chan[l].q[j] := chan[l].q[j + 1];
+      chan[l].replayed[j] := chan[l].replayed[j + 1];
+    end;
+  end;
+  chan[l].n := chan[l].n - 1;
+  undefine chan[l].q[chan[l].n];
+  undefine chan[l].replayed[chan[l].n];
+end;
+
+procedure linksend(l: link_t; m: msg_t);
+begin
+  if txmode[l] = TxBlocked then
+    assert m.mt = InitAck "message on a link waiting for InitAck";
+    txmode[l] := TxUp;
+    cpush(l, m);
+  elsif txmode[l] = TxInit then
+    assert held[l].n < HOLD "overflow behind Init";
+    held[l].q[held[l].n] := m;
+    held[l].n := held[l].n + 1;
+  else
+    cpush(l, m);
+  end;
+end;
+
+function linkroom(l: link_t): boolean;
+begin
+  if txmode[l] = TxInit then return held[l].n < HOLD; end;
+  return chan[l].n < CAP;
+end;
+
+procedure lpush(g: child_t; m: msg_t; isup: boolean);
+begin
+  assert loop[g].n < LBQ "loopback overflow";
+  loop[g].q[loop[g].n] := m;
+  loop[g].up[loop[g].n] := isup;
+  loop[g].n := loop[g].n + 1;
+end;
+
+procedure lclear(g: child_t);
+begin
+  undefine loop[g];
+  loop[g].n := 0;
+end;
+
+-- A socket sends to its own master.
+procedure sendup(s: sock_t; m: msg_t);
+begin
+  if s = 2 then linksend(up(2), m); else lpush(s, m, true); end;
+end;
+
+function roomup(s: sock_t): boolean;
+begin
+  if s = 2 then return linkroom(up(2)); else return loop[s].n < LBQ; end;
+end;
+
+-- The system master sends to one child.
+procedure msend(c: child_t; m: msg_t);
+begin
+  if c = 0 then lpush(0, m, false); else linksend(down(1), m); end;
+end;
+
+function roomall(): boolean;
+begin
+  return loop[0].n < LBQ & linkroom(down(1));
+end;
+
+procedure bcast(m: msg_t);
+begin
+  msend(0, m);
+  msend(1, m);
+end;
+
+-- The relay takes every message from the system master at once, whatever
+-- the member link's credits.  The link below stands for the member's own
+-- queue, so an overflow there is an overflow of that queue.
+procedure rsend(t: member_t; m: msg_t);
+begin
+  if t = 1 then lpush(1, m, false); else linksend(down(2), m); end;
+end;
+
+procedure rbcast(m: msg_t);
+begin
+  rsend(1, m);
+  rsend(2, m);
+end;
+
+procedure rup(m: msg_t);
+begin
+  linksend(up(1), m);
+end;
+
+-- ANSWERS TO THE CORE
+procedure answer(s: sock_t);
+begin
+  assert ls[s].ist != IIdle "answer without an outstanding request";
+  answers[s] := answers[s] + 1;
+  assert answers[s] <= ls[s].issued "second answer to one request";
+  ls[s].ist := IIdle;
+  undefine ls[s].iep;
+end;
+
+-- LOCAL STOP CONTROLLER
+procedure release(s: sock_t);
+begin
+  ls[s].lst := LRun;
+  undefine ls[s].lep;
+  ls[s].acked := 0;
+  if ls[s].ist = IHeld then answer(s); end;
+end;
+
+procedure execstop(s: sock_t);
+begin
+  if ls[s].xst = XRead then ls[s].xst := XAbortRead;
+  elsif ls[s].xst = XWrite then ls[s].xst := XAbortWrite;
+  end;
+end;
+
+-- SYSTEM MASTER SEQUENCER
+procedure mabort();
+begin
+  bcast(mk(Abort, ms.ep, ms.holder, false));
+  ms.ph := MAbort;
+  ms.aborted := true;
+  for c: child_t do ms.got[c] := false; end;
+end;
+
+procedure mresume();
+begin
+  bcast(mk(Resume, ms.ep, 0, false));
+  ms.ph := MIdle;
+  undefine ms.holder;
+  for c: child_t do ms.got[c] := false; end;
+  ms.commit := false;
+  ms.debt := false;
+  ms.flushed := false;
+  ms.aborted := false;
+end;
+
+procedure mflush();
+begin
+  bcast(mk(Flush, ms.ep, 0, false));
+  ms.ph := MFlush;
+  ms.flushed := true;
+  for c: child_t do ms.got[c] := false; end;
+end;
+
+procedure mabortdone();
+begin
+  if ms.commit & ms.debt & !ms.flushed then mflush(); else mresume(); end;
+end;
+
+function epochopen(): boolean;
+begin
+  return ms.ph = MStop | ms.ph = MHold | ms.ph = MFlush | ms.ph = MAbort;
+end;
+
+-- A replay of a message of the open epoch, seen here or reported in Fault.
+procedure lossof(t: mtype_t; e: epoch_t);
+begin
+  if hasepoch(t) then
+    if (ms.ph = MStop | ms.ph = MHold | ms.ph = MFlush) & e = ms.ep then
+      if ms.ph = MFlush then ms.debt := false; end;
+      ms.commit := ms.ph = MFlush;
+      mabort();
+    end;
+  end;
+end;
+
+procedure report(m: msg_t);
+begin
+  if m.mt != Fault then lossof(m.mt, m.epoch); end;
+end;
+
+-- A socket of the relayed group restarted, its own copy or the relay's.
+procedure mrestart(c: child_t);
+begin
+  if ms.ph = MIdle then
+    msend(c, mk(Resume, ms.ep, 0, false));
+  elsif ms.ph = MStop | ms.ph = MHold | ms.ph = MFlush then
+    if ms.ph = MFlush then ms.debt := false; end;
+    ms.commit := ms.ph = MFlush;
+    mabort();
+  end;
+end;
+
+function allgot(): boolean;
+begin
+  return forall c: child_t do ms.got[c] end;
+end;
+
+procedure master_rx(c: child_t; m: msg_t);
+begin
+  switch m.mt
+  case LockReq:
+    assert child(m.who) = c "LockReq from another child";
+    assert !ms.pend[m.who] "second LockReq from one requester";
+    ms.pend[m.who] := true;
+
+  case StopAck:
+    if epochopen() & m.epoch = ms.ep then
+      if ms.ph = MStop then
+        assert !ms.got[c] "second StopAck";
+        ms.got[c] := true;
+        if allgot() then
+          for d: child_t do ms.got[d] := false; end;
+          ms.ph := MHold;
+          msend(child(ms.holder), mk(Grant, ms.ep, ms.holder, false));
+        end;
+      elsif ms.ph != MAbort then
+        error "StopAck after the stop phase";
+      end;
+    end;
+
+  case Unlock:
+    if epochopen() & m.epoch = ms.ep then
+      assert c = child(ms.holder) "Unlock from a child that is not the holder's";
+      if ms.ph = MHold then
+        ms.commit := true;
+        ms.debt := m.flag;
+        if m.flag then mflush(); else mresume(); end;
+      elsif ms.ph = MAbort then
+        assert !ms.commit "second Unlock";
+        ms.commit := true;
+        ms.debt := m.flag;
+      else
+        error "Unlock outside the hold";
+      end;
+    end;
+
+  case FlushAck:
+    if epochopen() & m.epoch = ms.ep then
+      if ms.ph = MFlush then
+        assert !ms.got[c] "second FlushAck";
+        ms.got[c] := true;
+        if allgot() then mresume(); end;
+      elsif ms.ph != MAbort then
+        error "FlushAck outside the flush";
+      end;
+    end;
+
+  case AbortAck:
+    if epochopen() & m.epoch = ms.ep then
+      assert ms.ph = MAbort "AbortAck outside the abort";
+      assert !ms.got[c] "second AbortAck";
+      ms.got[c] := true;
+      if m.flag then
+        assert c = child(ms.holder) "committed AbortAck from a child that is not the holder's";
+        assert ms.commit "committed AbortAck without Unlock";
+      end;
+      if m.debt then
+        assert m.flag "AbortAck with debt and not committed";
+        if !ms.flushed then ms.debt := true; end;
+      end;
+      assert m.stuck = NS | child(m.stuck) = c "AbortAck names a socket of another child";
+      if allgot() then mabortdone(); end;
+    end;
+
+  case Init:
+    -- The relay's copy restarted.  Every request of its group is gone.
+    assert c = 1 "Init from the system master's own socket";
+    ms.pend[1] := false;
+    ms.pend[2] := false;
+    msend(1, mk(InitAck, 0, 0, false));
+    if ms.ph = MAbort then
+      ms.got[1] := false;
+      msend(1, mk(Abort, ms.ep, ms.holder, false));
+    else
+      mrestart(1);
+    end;
+
+  case InitAck:
+    assert c = 1 "InitAck from the system master's own socket";
+    if ms.ph = MInit then
+      assert !ms.got[1] "second InitAck";
+      ms.got[1] := true;
+      mresume();
+    else
+      assert ms.inittimedout "InitAck outside the init phase";
+    end;
+
+  case Fault:
+    assert c = 1 "Fault from the system master's own socket";
+    faults := faults + 1;
+    if m.lost = Init then
+      -- The relay itself sends that member Abort again if the group is aborting.
+      ms.pend[m.who] := false;
+      mrestart(1);
+    else
+      lossof(m.lost, m.epoch);
+    end;
+
+  else
+    error "message type the system master never receives";
+  end;
+end;
+
+-- RELAY
+procedure rcollect(p: rph_t; e: epoch_t);
+begin
+  rs.ph := p;
+  rs.ep := e;
+  for t: member_t do rs.got[t] := false; end;
+  rs.commit := false;
+  rs.debt := false;
+  rs.stuck := NS;
+end;
+
+procedure ridle();
+begin
+  rs.ph := RIdle;
+  undefine rs.ep;
+  undefine rs.holder;
+  for t: member_t do rs.got[t] := false; end;
+  rs.commit := false;
+  rs.debt := false;
+  rs.stuck := NS;
+end;
+
+function rallgot(): boolean;
+begin
+  return forall t: member_t do rs.got[t] end;
+end;
+
+procedure rcheckinit();
+begin
+  if rs.owe & forall t: member_t do !rs.wait[t] end then
+    rup(mk(InitAck, 0, 0, false));
+    rs.owe := false;
+  end;
+end;
+
+procedure rfault(m: msg_t; far: sock_t);
+begin
+  if !rs.owe & (m.mt = Init | hasepoch(m.mt)) then
+    rup(mkfault(m, far));
+  end;
+end;
+
+-- The relay starts a member's link over, as after link down, so the member
+-- takes the relay's Init as its master's restart.
+procedure linkrestart(l: link_t);
+begin
+  txmode[l] := TxInit;
+  held[l].n := 0;
+  undefine held[l].q;
+  cpush(l, mk(Init, 0, 0, false));
+  rxup[rev(l)] := false;
+end;
+
+procedure relay_init();
+begin
+  rs.owe := true;
+  rs.inittimedout := false;
+  ridle();
+  rs.uq.n := 0;
+  undefine rs.uq.q;
+  rs.wait[1] := true;
+  lpush(1, mk(Init, 0, 0, false), false);
+  rs.wait[2] := true;
+  linkrestart(down(2));
+end;
+
+-- from the system master
+procedure relay_down(m: msg_t);
+begin
+  switch m.mt
+  case StopReq:
+    rbcast(m);
+    rcollect(RStop, m.epoch);
+    rs.holder := m.who;
+
+  case Grant, Deny:
+    assert child(m.who) = 1 "Grant or Deny for another group";
+    rsend(m.who, m);
+
+  case Flush:
+    rbcast(m);
+    rcollect(RFlush, m.epoch);
+
+  case Abort:
+    rbcast(m);
+    rcollect(RAbort, m.epoch);
+    rs.holder := m.who;
+
+  case Resume:
+    rbcast(m);
+    ridle();
+
+  case Init:
+    relay_init();
+
+  case InitAck:
+    -- the system master answered the Init of the relay's new copy
+
+  else
+    error "message type the relay never takes from its master";
+  end;
+end;
+
+-- from a member, the relay's own socket included
+procedure relay_up(t: member_t; m: msg_t);
+begin
+  if rs.wait[t] & m.mt != Init & m.mt != InitAck then
+    -- sent before the member answered the relay's Init
+    return;
+  end;
+
+  switch m.mt
+  case LockReq:
+    assert m.who = t "LockReq for another socket";
+    assert rs.uq.n < UQ "relay upward queue overflow";
+    rs.uq.q[rs.uq.n] := t;
+    rs.uq.n := rs.uq.n + 1;
+
+  case StopAck:
+    if rs.ph != RIdle & m.epoch = rs.ep then
+      if rs.ph = RStop then
+        assert !rs.got[t] "second StopAck at the relay";
+        rs.got[t] := true;
+        if rallgot() then
+          rup(mk(StopAck, rs.ep, 0, false));
+          rs.ph := RHold;
+        end;
+      elsif rs.ph != RAbort then
+        error "StopAck after the stop phase at the relay";
+      end;
+    end;
+
+  case Unlock:
+    rup(m);
+
+  case FlushAck:
+    if rs.ph != RIdle & m.epoch = rs.ep then
+      if rs.ph = RFlush then
+        assert !rs.got[t] "second FlushAck at the relay";
+        rs.got[t] := true;
+        if rallgot() then
+          rup(mk(FlushAck, rs.ep, 0, false));
+          rs.ph := RHold;
+        end;
+      elsif rs.ph != RAbort then
+        error "FlushAck outside the flush at the relay";
+      end;
+    end;
+
+  case AbortAck:
+    if rs.ph != RIdle & m.epoch = rs.ep then
+      assert rs.ph = RAbort "AbortAck outside the abort at the relay";
+      assert !rs.got[t] "second AbortAck at the relay";
+      rs.got[t] := true;
+      rs.commit := rs.commit | m.flag;
+      rs.debt := rs.debt | m.debt;
+      if m.stuck < rs.stuck then rs.stuck := m.stuck; end;
+      if rallgot() then
+        rup(mkabortack(rs.ep, rs.commit, rs.debt, rs.stuck));
+        rs.ph := RHold;
+      end;
+    end;
+
+  case Init:
+    -- The member's copy restarted.
+    assert t = 2 "Init from the relay's own socket";
+    rs.wait[2] := false;
+    rsend(2, mk(InitAck, 0, 0, false));
+    rfault(m, 2);
+    if rs.ph = RAbort then
+      rs.got[2] := false;
+      rsend(2, mk(Abort, rs.ep, rs.holder, false));
+    end;
+    rcheckinit();
+
+  case InitAck:
+    assert rs.wait[t] | rs.inittimedout "InitAck the relay did not ask for";
+    rs.wait[t] := false;
+    rcheckinit();
+
+  else
+    error "message type the relay never takes from a member";
+  end;
+end;
+
+-- LOCAL CONSUMER
+procedure local_rx(s: sock_t; m: msg_t);
+begin
+  alias L: ls[s] do
+  switch m.mt
+  case Deny:
+    assert m.who = s "Deny for another socket";
+    assert L.ist = IWait "Deny without a waiting request";
+    answer(s);
+
+  case StopReq:
+    assert L.lst = LRun | L.lst = LReset "StopReq while stopped";
+    L.lst := LStopping;
+    L.lep := m.epoch;
+    if m.who = s then
+      assert L.ist = IWait "StopReq names a request that is not waiting";
+      L.ist := ISel;
+      L.iep := m.epoch;
+    end;
+
+  case Grant:
+    assert m.who = s "Grant for another socket";
+    assert (L.lst = LStopped) & L.lep = m.epoch "Grant to a socket that is not stopped";
+    assert L.ist = ISel & L.iep = m.epoch "Grant without a selected entry";
+    assert L.xst = XIdle "Grant while the executor is busy";
+    L.ist := IGrant;
+    L.xst := XRead;
+    L.xep := m.epoch;
+    L.xorphan := false;
+
+  case Flush:
+    assert L.lst = LReset | ((L.lst = LStopping | L.lst = LStopped) & L.lep = m.epoch)
+           "Flush to a socket outside the epoch";
+    L.flushowed := true;
+    L.flep := m.epoch;
+
+  case Abort:
+    if L.lst = LReset then
+      -- stopped since reset, any epoch is accepted
+    else
+      assert L.lst != LRun "Abort to a running socket";
+      assert L.lep = m.epoch "Abort of another epoch";
+    end;
+    if L.ist = ISel & L.iep = m.epoch then answer(s); end;
+    if L.ist = IGrant & L.iep = m.epoch then execstop(s); end;
+    L.abortowed := true;
+    L.abep := m.epoch;
+
+  case Resume:
+    if L.lst = LReset | ((L.lst = LStopping | L.lst = LStopped) & L.lep = m.epoch) then
+      release(s);
+      L.flushowed := false;
+      undefine L.flep;
+    elsif L.lst = LRun then
+      -- already released by the local watchdog or by an earlier Resume
+    else
+      error "Resume of another epoch";
+    end;
+
+  case Init:
+    assert s != 0 "Init on the system master's own socket";
+    execstop(s);
+    if L.xst != XIdle then L.xorphan := true; end;
+    if L.ist = IWait | L.ist = ISel then answer(s); end;
+    if L.ist = IHeld then answer(s); end;
+    if L.lst = LRun then L.acked := 0; end;
+    L.lst := LReset;
+    undefine L.lep;
+    L.abortowed := false;
+    undefine L.abep;
+    L.flushowed := false;
+    undefine L.flep;
+    L.initackowed := true;
+
+  case InitAck:
+    assert s = 2 "InitAck on a group master's own socket";
+
+  else
+    error "message type a socket never receives";
+  end;
+  end;
+end;
+
+-- RESTARTS
+procedure linkreset(l: link_t);
+begin
+  txmode[l] := TxInit;
+  held[l].n := 0;
+  undefine held[l].q;
+  cpush(l, mk(Init, 0, 0, false));
+  rxup[rev(l)] := false;
+end;
+
+procedure localreset(s: sock_t);
+var keep: boolean;
+begin
+  alias L: ls[s] do
+  keep := L.lst != LRun;
+  if L.ist != IIdle then
+    answers[s] := answers[s] + 1;
+  end;
+  L.ist := IIdle;
+  undefine L.iep;
+  L.xst := XIdle;
+  undefine L.xep;
+  L.xorphan := false;
+  L.cvalid := false;
+  undefine L.cep;
+  undefine L.cdebt;
+  L.lst := LReset;
+  undefine L.lep;
+  if !keep then L.acked := 0; end;
+  L.abortowed := false;
+  undefine L.abep;
+  L.flushowed := false;
+  undefine L.flep;
+  L.initackowed := false;
+  end;
+end;
+
+-- PROPERTIES
+function busy(s: sock_t): boolean;
+begin
+  return ls[s].xst != XIdle;
+end;
+
+function quiesced(s: sock_t): boolean;
+begin
+  return ls[s].lst != LRun & ls[s].acked = NA;
+end;
+
+function linksidle(): boolean;
+begin
+  return (forall c: child_t do loop[c].n = 0 end) &
+         forall l: link_t do chan[l].n = 0 & held[l].n = 0 & txmode[l] = TxUp & rxup[l] end;
+end;
+
+function relayidle(): boolean;
+begin
+  return rs.ph = RIdle & !rs.owe & rs.uq.n = 0 & forall t: member_t do !rs.wait[t] end;
+end;
+
+function alldone(): boolean;
+begin
+  return ms.ph = MIdle & linksidle() & relayidle() &
+         forall s: sock_t do
+           ls[s].lst = LRun & ls[s].ist = IIdle & ls[s].issued = quota(s) & ls[s].xst = XIdle &
+           !ls[s].abortowed & !ls[s].flushowed & !ls[s].initackowed & !ms.pend[s]
+         end;
+end;
+
+function anybusy(): boolean;
+begin
+  return exists s: sock_t do busy(s) end;
+end;
+
+function groupbusy(): boolean;
+begin
+  return busy(1) | busy(2);
+end;
+
+function epochdist(e: epoch_t): epoch_t;
+begin
+  return (ms.ep + EM - e) % EM;
+end;
+
+-- STARTSTATE
+startstate "all copies out of reset and released"
+begin
+  undefine chan;
+  undefine held;
+  undefine last;
+  for l: link_t do
+    chan[l].n := 0;
+    held[l].n := 0;
+    txmode[l] := TxUp;
+    rxup[l] := true;
+  end;
+  undefine loop;
+  for c: child_t do loop[c].n := 0; end;
+  undefine ls;
+  for s: sock_t do
+    ls[s].lst := LRun;
+    ls[s].acked := 0;
+    ls[s].ist := IIdle;
+    ls[s].issued := 0;
+    ls[s].xst := XIdle;
+    ls[s].xorphan := false;
+    ls[s].cvalid := false;
+    ls[s].abortowed := false;
+    ls[s].flushowed := false;
+    ls[s].initackowed := false;
+    answers[s] := 0;
+  end;
+  undefine ms;
+  ms.ph := MIdle;
+  ms.ep := 0;
+  for s: sock_t do ms.pend[s] := false; end;
+  for c: child_t do ms.got[c] := false; end;
+  ms.commit := false;
+  ms.debt := false;
+  ms.flushed := false;
+  ms.aborted := false;
+  ms.inittimedout := false;
+  undefine rs;
+  ridle();
+  for t: member_t do rs.wait[t] := false; end;
+  rs.owe := false;
+  rs.inittimedout := false;
+  rs.uq.n := 0;
+  reports := 0;
+  denials := 0;
+  expiries := 0;
+  restarts := 0;
+  faults := 0;
+end;
+
+-- REQUESTERS
+-- The relay's own socket waits for its InitAck as a member waits for its link.
+function intakeup(s: sock_t): boolean;
+begin
+  if s = 2 then return txmode[up(2)] = TxUp;
+  elsif s = 1 then return !ls[1].initackowed;
+  else return true;
+  end;
+end;
+
+ruleset s: sock_t do
+  rule "core issues a locked request"
+    ls[s].lst = LRun & ls[s].ist = IIdle & ls[s].issued < quota(s)
+  ==>
+  begin
+    ls[s].ist := IIssued;
+    ls[s].issued := ls[s].issued + 1;
+  end;
+
+  rule "intake sends LockReq"
+    ls[s].ist = IIssued & roomup(s) & intakeup(s)
+  ==>
+  begin
+    sendup(s, mk(LockReq, 0, s, false));
+    ls[s].ist := IWait;
+  end;
+end;
+
+-- LOCAL STOP CONTROLLER AND EXECUTOR
+ruleset s: sock_t do
+  rule "agent acknowledges stop"
+    ls[s].lst != LRun & ls[s].acked < NA
+  ==>
+  begin
+    ls[s].acked := ls[s].acked + 1;
+  end;
+end;
+
+ruleset s: sock_t do
+  rule "StopAck"
+    ls[s].lst = LStopping & ls[s].acked = NA & ls[s].xst = XIdle & roomup(s)
+  ==>
+  begin
+    sendup(s, mk(StopAck, ls[s].lep, 0, false));
+    ls[s].lst := LStopped;
+  end;
+
+  rule "FlushAck"
+    ls[s].flushowed & roomup(s)
+  ==>
+  begin
+    sendup(s, mk(FlushAck, ls[s].flep, 0, false));
+    ls[s].flushowed := false;
+    undefine ls[s].flep;
+  end;
+
+  rule "AbortAck"
+    ls[s].abortowed & ls[s].xst = XIdle & roomup(s)
+  ==>
+  var committed: boolean;
+      stuck: stuck_t;
+  begin
+    committed := ls[s].cvalid & ls[s].cep = ls[s].abep;
+    if ls[s].acked < NA then stuck := s; else stuck := NS; end;
+    sendup(s, mkabortack(ls[s].abep, committed, committed & ls[s].cdebt, stuck));
+    ls[s].abortowed := false;
+    undefine ls[s].abep;
+  end;
+
+  rule "InitAck"
+    ls[s].initackowed & ls[s].xst = XIdle & roomup(s)
+  ==>
+  begin
+    sendup(s, mk(InitAck, 0, 0, false));
+    ls[s].initackowed := false;
+  end;
+
+  rule "executor read completes"
+    ls[s].xst = XRead
+  ==>
+  begin
+    ls[s].xst := XWrite;
+  end;
+
+  rule "executor read completes after abort"
+    ls[s].xst = XAbortRead
+  ==>
+  begin
+    answer(s);
+    ls[s].xst := XIdle;
+    undefine ls[s].xep;
+    ls[s].xorphan := false;
+  end;
+end;
+
+ruleset s: sock_t; debt: boolean do
+  rule "executor write completes, Unlock"
+    ls[s].xst = XWrite & roomup(s)
+  ==>
+  begin
+    sendup(s, mk(Unlock, ls[s].xep, 0, debt));
+    ls[s].cvalid := true;
+    ls[s].cep := ls[s].xep;
+    ls[s].cdebt := debt;
+    if debt then ls[s].ist := IHeld; else answer(s); end;
+    ls[s].xst := XIdle;
+    undefine ls[s].xep;
+  end;
+end;
+
+ruleset s: sock_t; outcome: 0..2 do
+  rule "executor write completes after abort"
+    ls[s].xst = XAbortWrite & roomup(s)
+  ==>
+  begin
+    if outcome > 0 & !ls[s].xorphan then
+      sendup(s, mk(Unlock, ls[s].xep, 0, outcome = 2));
+      ls[s].cvalid := true;
+      ls[s].cep := ls[s].xep;
+      ls[s].cdebt := outcome = 2;
+    end;
+    if outcome = 2 & !ls[s].xorphan then ls[s].ist := IHeld; else answer(s); end;
+    ls[s].xst := XIdle;
+    undefine ls[s].xep;
+    ls[s].xorphan := false;
+  end;
+end;
+
+-- SYSTEM MASTER SEQUENCER
+ruleset r: sock_t do
+  rule "arbiter picks, StopReq"
+    ms.ph = MIdle & ms.pend[r] & roomall()
+  ==>
+  begin
+    ms.ep := epnext(ms.ep);
+    ms.holder := r;
+    ms.pend[r] := false;
+    ms.ph := MStop;
+    for c: child_t do ms.got[c] := false; end;
+    ms.commit := false;
+    ms.debt := false;
+    ms.flushed := false;
+    ms.aborted := false;
+    bcast(mk(StopReq, ms.ep, r, false));
+  end;
+
+  rule "regulator denies"
+    denials < MAXD & ms.pend[r] & (child(r) = 0 -> loop[0].n < LBQ) & (child(r) = 1 -> linkroom(down(1)))
+  ==>
+  begin
+    denials := denials + 1;
+    msend(child(r), mk(Deny, 0, r, false));
+    ms.pend[r] := false;
+  end;
+end;
+
+-- RELAY UPWARD QUEUE
+-- LockReqs leave only while SPARE credits stay free, so an acknowledgement
+-- never waits behind them.
+rule "relay forwards LockReq"
+  rs.uq.n > 0 & txmode[up(1)] = TxUp & chan[up(1)].n + SPARE < CAP
+==>
+begin
+  cpush(up(1), mk(LockReq, 0, rs.uq.q[0], false));
+  for j: 0..UQ-2 do
+    if j + 1 < rs.uq.n then rs.uq.q[j] := rs.uq.q[j + 1]; end;
+  end;
+  rs.uq.n := rs.uq.n - 1;
+  undefine rs.uq.q[rs.uq.n];
+end;
+
+-- LOOPBACKS
+ruleset g: child_t do
+  rule "loopback delivers"
+    loop[g].n > 0
+  ==>
+  var m: msg_t;
+      isup: boolean;
+  begin
+    m := loop[g].q[0];
+    isup := loop[g].up[0];
+    for j: 0..LBQ-2 do
+      if j + 1 < loop[g].n then
+        loop[g].q[j] := loop[g].q[j + 1];
+        loop[g].up[j] := loop[g].up[j + 1];
+      end;
+    end;
+    loop[g].n := loop[g].n - 1;
+    undefine loop[g].q[loop[g].n];
+    undefine loop[g].up[loop[g].n];
+    if !isup then
+      local_rx(g, m);
+    elsif g = 0 then
+      master_rx(0, m);
+    else
+      relay_up(1, m);
+    end;
+  end;
+end;
+
+-- MESSENGER
+procedure deliver(l: link_t; m: msg_t);
+begin
+  if l = down(1) then relay_down(m);
+  elsif l = up(1) then master_rx(1, m);
+  elsif l = down(2) then local_rx(2, m);
+  else relay_up(2, m);
+  end;
+end;
+
+ruleset l: link_t do
+  rule "messenger delivers"
+    chan[l].n > 0
+  ==>
+  var m: msg_t;
+      rep: boolean;
+  begin
+    m := chan[l].q[0];
+    rep := chan[l].replayed[0];
+    cpop(l);
+    if m.mt = Init then
+      rxup[l] := true;
+      if txmode[rev(l)] = TxInit then
+        held[rev(l)].n := 0;
+        undefine held[rev(l)].q;
+      end;
+      txmode[rev(l)] := TxBlocked;
+      deliver(l, m);
+    elsif m.mt = InitAck then
+      rxup[l] := true;
+      if txmode[rev(l)] = TxInit then
+        txmode[rev(l)] := TxUp;
+        for i: 0..HOLD-1 do
+          if i < held[rev(l)].n then cpush(rev(l), held[rev(l)].q[i]); end;
+        end;
+        held[rev(l)].n := 0;
+        undefine held[rev(l)].q;
+      end;
+      deliver(l, m);
+    elsif !rxup[l] then
+      -- restarted end, nothing counts before the peer answers its Init
+    else
+      if l = down(1) then last[1] := m; end;
+      if l = down(2) then last[2] := m; end;
+      if rep & l = up(1) then report(m); end;
+      if rep & l = up(2) then rfault(m, 2); end;
+      deliver(l, m);
+    end;
+  end;
+end;
+
+-- LINK LOSSES
+-- The system master reports losses on its own link.  The relay reports those
+-- on the member's link in Fault.
+rule "message to the relay lost and replayed"
+  reports < MAXF & chan[down(1)].n > 0
+==>
+begin
+  reports := reports + 1;
+  report(chan[down(1)].q[0]);
+end;
+
+rule "acknowledgement from the relay lost, message replayed"
+  reports < MAXF & !isundefined(last[1].mt)
+==>
+begin
+  reports := reports + 1;
+  report(last[1]);
+end;
+
+rule "message from the relay lost and replayed"
+  reports < MAXF & chan[up(1)].n > 0 & !chan[up(1)].replayed[0]
+==>
+begin
+  reports := reports + 1;
+  chan[up(1)].replayed[0] := true;
+end;
+
+rule "message to the member lost and replayed"
+  reports < MAXF & chan[down(2)].n > 0 & linkroom(up(1))
+==>
+begin
+  reports := reports + 1;
+  rfault(chan[down(2)].q[0], 2);
+end;
+
+rule "acknowledgement from the member lost, message replayed"
+  reports < MAXF & !isundefined(last[2].mt) & linkroom(up(1))
+==>
+begin
+  reports := reports + 1;
+  rfault(last[2], 2);
+end;
+
+rule "message from the member lost and replayed"
+  reports < MAXF & chan[up(2)].n > 0 & !chan[up(2)].replayed[0]
+==>
+begin
+  reports := reports + 1;
+  chan[up(2)].replayed[0] := true;
+end;
+
+-- WATCHDOGS
+rule "stop watchdog"
+  expiries < MAXW & ms.ph = MStop & roomall()
+==>
+begin
+  expiries := expiries + 1;
+  ms.commit := false;
+  mabort();
+end;
+
+rule "hold watchdog"
+  expiries < MAXW & ms.ph = MHold & roomall()
+==>
+begin
+  expiries := expiries + 1;
+  mabort();
+end;
+
+rule "flush watchdog"
+  expiries < MAXW & ms.ph = MFlush & roomall()
+==>
+begin
+  expiries := expiries + 1;
+  ms.debt := false;
+  mabort();
+end;
+
+-- The system master's abort-ack and init waits cover the relay's, so they
+-- expire only once no executor has an access outstanding and the relay has
+-- answered its Init.
+rule "abort-ack timeout"
+  expiries < MAXW & ms.ph = MAbort & roomall() & !anybusy()
+==>
+begin
+  expiries := expiries + 1;
+  mresume();
+end;
+
+rule "init timeout"
+  expiries < MAXW & ms.ph = MInit & roomall() & !anybusy() & !rs.owe
+==>
+begin
+  expiries := expiries + 1;
+  ms.inittimedout := true;
+  mresume();
+end;
+
+rule "relay init timeout"
+  expiries < MAXW & rs.owe & !groupbusy()
+==>
+begin
+  expiries := expiries + 1;
+  rs.inittimedout := true;
+  rup(mk(InitAck, 0, 0, false));
+  rs.owe := false;
+end;
+
+ruleset s: sock_t do
+  rule "local watchdog"
+    expiries < MAXW & ls[s].lst != LRun & ms.ph = MIdle & ls[s].xst = XIdle
+  ==>
+  begin
+    expiries := expiries + 1;
+    release(s);
+    ls[s].flushowed := false;
+    undefine ls[s].flep;
+  end;
+end;
+
+-- RESTARTS
+rule "system master copy restarts"
+  restarts < MAXR & RSOCK = 0
+==>
+begin
+  restarts := restarts + 1;
+  undefine ms;
+  ms.ph := MInit;
+  ms.ep := 0;
+  for s: sock_t do ms.pend[s] := false; end;
+  for c: child_t do ms.got[c] := false; end;
+  ms.commit := false;
+  ms.debt := false;
+  ms.flushed := false;
+  ms.aborted := false;
+  ms.inittimedout := false;
+  localreset(0);
+  lclear(0);
+  linkreset(down(1));
+  undefine last[1];
+end;
+
+rule "relay copy restarts"
+  restarts < MAXR & RSOCK = 1
+==>
+begin
+  restarts := restarts + 1;
+  undefine rs;
+  ridle();
+  rs.wait[1] := false;
+  rs.wait[2] := true;
+  rs.owe := false;
+  rs.inittimedout := false;
+  rs.uq.n := 0;
+  localreset(1);
+  lclear(1);
+  linkreset(up(1));
+  linkreset(down(2));
+  undefine last;
+end;
+
+rule "member copy restarts"
+  restarts < MAXR & RSOCK = 2
+==>
+begin
+  restarts := restarts + 1;
+  localreset(2);
+  linkreset(up(2));
+  undefine last[2];
+end;
+
+rule "finished"
+  alldone()
+==>
+begin
+end;
+
+-- PROPERTIES
+invariant "at most one holder"
+  forall s: sock_t do forall t: sock_t do (busy(s) & busy(t)) -> s = t end end;
+
+invariant "executor runs only while every agent is stopped"
+  forall s: sock_t do busy(s) -> forall t: sock_t do quiesced(t) end end;
+
+invariant "no message more than one epoch old"
+  restarts > 0 |
+  forall l: link_t do forall i: 0..CAP-1 do
+    (i < chan[l].n & hasepoch(chan[l].q[i].mt)) -> epochdist(chan[l].q[i].epoch) <= 1
+  end end;
+
+liveness "every request answered and every socket released"
+  alldone();
+
+-- COVERAGE
+cover "member granted" ls[2].xst = XWrite;
+cover "relay's socket granted" ls[1].xst = XWrite;
+cover "flush phase" ms.ph = MFlush;
+cover "three requests outstanding" forall s: sock_t do ls[s].ist != IIdle end;
+cover "request denied" MAXD = 0 | denials > 0;
+cover "abort" MAXF + MAXW + MAXR = 0 | ms.ph = MAbort;
+cover "relay collecting AbortAck" MAXF + MAXW + MAXR = 0 | rs.ph = RAbort;
+cover "commit seen during an abort" MAXF + MAXW + MAXR = 0 | (ms.ph = MAbort & ms.commit);
+cover "flush after an abort" MAXF + MAXW + MAXR = 0 | (ms.ph = MFlush & ms.aborted);
+cover "Fault taken" (MAXF = 0 & (MAXR = 0 | RSOCK != 2)) | faults > 0;
+cover "relay owes InitAck" MAXR = 0 | RSOCK != 0 | rs.owe;
+cover "member waits behind the relay's Init" MAXR = 0 | RSOCK = 2 | txmode[down(2)] = TxInit;
