@@ -98,6 +98,7 @@ type
     ep: epoch_t;
     holder: sock_t;
     got: array [member_t] of boolean;
+    aborted: boolean;                 -- Abort of ep taken
     commit: boolean;
     debt: boolean;
     stuck: stuck_t;
@@ -519,6 +520,7 @@ begin
   rs.ph := RIdle;
   undefine rs.ep;
   undefine rs.holder;
+  rs.aborted := false;
   for t: member_t do rs.got[t] := false; end;
   rs.commit := false;
   rs.debt := false;
@@ -577,6 +579,7 @@ begin
     rbcast(m);
     rcollect(RStop, m.epoch);
     rs.holder := m.who;
+    rs.aborted := false;
 
   case Grant, Deny:
     assert child(m.who) = 1 "Grant or Deny for another group";
@@ -590,6 +593,7 @@ begin
     rbcast(m);
     rcollect(RAbort, m.epoch);
     rs.holder := m.who;
+    rs.aborted := true;
 
   case Resume:
     rbcast(m);
@@ -630,7 +634,7 @@ begin
           rup(mk(StopAck, rs.ep, 0, false));
           rs.ph := RHold;
         end;
-      elsif rs.ph != RAbort then
+      elsif !rs.aborted then
         error "StopAck after the stop phase at the relay";
       end;
     end;
@@ -647,7 +651,7 @@ begin
           rup(mk(FlushAck, rs.ep, 0, false));
           rs.ph := RHold;
         end;
-      elsif rs.ph != RAbort then
+      elsif !rs.aborted then
         error "FlushAck outside the flush at the relay";
       end;
     end;

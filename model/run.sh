@@ -16,8 +16,8 @@ lock_loss    pls_lock  Q0=1 Q1=1 Q2=1 MAXF=1 MAXW=0 MAXR=0 MAXD=0
 lock_timer   pls_lock  Q0=1 Q1=1 Q2=1 MAXF=0 MAXW=1 MAXR=0 MAXD=0
 lock_restart pls_lock  Q0=1 Q1=1 Q2=1 MAXF=0 MAXW=0 MAXR=1 MAXD=0
 group_base           pls_group Q0=1 Q1=1 Q2=1 MAXF=0 MAXW=0 MAXR=0 MAXD=1 RSOCK=1 NA=2
-group_loss           pls_group Q0=1 Q1=1 Q2=1 MAXF=1 MAXW=0 MAXR=0 MAXD=0 RSOCK=1 NA=2
-group_timer          pls_group Q0=1 Q1=1 Q2=1 MAXF=0 MAXW=1 MAXR=0 MAXD=0 RSOCK=1 NA=2
+group_loss           pls_group Q0=1 Q1=1 Q2=1 MAXF=1 MAXW=0 MAXR=0 MAXD=0 RSOCK=1 NA=1
+group_timer          pls_group Q0=1 Q1=1 Q2=1 MAXF=0 MAXW=1 MAXR=0 MAXD=0 RSOCK=1 NA=1
 group_restart        pls_group Q0=1 Q1=1 Q2=1 MAXF=0 MAXW=0 MAXR=1 MAXD=0 RSOCK=1 NA=2
 group_restart_member pls_group Q0=1 Q1=1 Q2=1 MAXF=0 MAXW=0 MAXR=1 MAXD=0 RSOCK=2 NA=2
 group_restart_master pls_group Q0=1 Q1=1 Q2=1 MAXF=0 MAXW=0 MAXR=1 MAXD=0 RSOCK=0 NA=2
