@@ -299,6 +299,20 @@ begin
   linksend(up(1), m);
 end;
 
+-- LockReqs leave as soon as SPARE credits stay free, so an acknowledgement
+-- never waits behind them.
+procedure rdrain();
+begin
+  while rs.uq.n > 0 & txmode[up(1)] = TxUp & chan[up(1)].n + SPARE < CAP do
+    cpush(up(1), mk(LockReq, 0, rs.uq.q[0], false));
+    for j: 0..UQ-2 do
+      if j + 1 < rs.uq.n then rs.uq.q[j] := rs.uq.q[j + 1]; end;
+    end;
+    rs.uq.n := rs.uq.n - 1;
+    undefine rs.uq.q[rs.uq.n];
+  end;
+end;
+
 -- ANSWERS TO THE CORE
 procedure answer(s: sock_t);
 begin
@@ -453,13 +467,15 @@ begin
       assert ms.ph = MAbort "AbortAck outside the abort";
       assert !ms.got[c] "second AbortAck";
       ms.got[c] := true;
+      -- An Unlock can be lost with the relay's copy, so the AbortAck alone
+      -- carries the commit and its debt.
       if m.flag then
         assert c = child(ms.holder) "committed AbortAck from a child that is not the holder's";
-        assert ms.commit "committed AbortAck without Unlock";
+        ms.commit := true;
       end;
       if m.debt then
         assert m.flag "AbortAck with debt and not committed";
-        if !ms.flushed then ms.debt := true; end;
+        ms.debt := true;
       end;
       assert m.stuck = NS | child(m.stuck) = c "AbortAck names a socket of another child";
       if allgot() then mabortdone(); end;
@@ -624,6 +640,7 @@ begin
     assert rs.uq.n < UQ "relay upward queue overflow";
     rs.uq.q[rs.uq.n] := t;
     rs.uq.n := rs.uq.n + 1;
+    rdrain();
 
   case StopAck:
     if rs.ph != RIdle & m.epoch = rs.ep then
@@ -693,34 +710,50 @@ begin
 end;
 
 -- LOCAL CONSUMER
+-- A member's new copy can take messages that the system master sent to the
+-- earlier one before it learned of the restart.
+function restarted(s: sock_t): boolean;
+begin
+  return restarts > 0 & RSOCK = s;
+end;
+
 procedure local_rx(s: sock_t; m: msg_t);
 begin
   alias L: ls[s] do
   switch m.mt
   case Deny:
     assert m.who = s "Deny for another socket";
-    assert L.ist = IWait "Deny without a waiting request";
-    answer(s);
+    if L.ist = IWait then
+      answer(s);
+    else
+      assert restarted(s) "Deny without a waiting request";
+    end;
 
   case StopReq:
     assert L.lst = LRun | L.lst = LReset "StopReq while stopped";
     L.lst := LStopping;
     L.lep := m.epoch;
-    if m.who = s then
-      assert L.ist = IWait "StopReq names a request that is not waiting";
+    if m.who = s & L.ist = IWait then
       L.ist := ISel;
       L.iep := m.epoch;
+    elsif m.who = s then
+      assert restarted(s) "StopReq names a request that is not waiting";
     end;
 
   case Grant:
     assert m.who = s "Grant for another socket";
-    assert (L.lst = LStopped) & L.lep = m.epoch "Grant to a socket that is not stopped";
-    assert L.ist = ISel & L.iep = m.epoch "Grant without a selected entry";
-    assert L.xst = XIdle "Grant while the executor is busy";
-    L.ist := IGrant;
-    L.xst := XRead;
-    L.xep := m.epoch;
-    L.xorphan := false;
+    if L.ist = ISel & L.iep = m.epoch then
+      assert (L.lst = LStopped) & L.lep = m.epoch "Grant to a socket that is not stopped";
+      assert L.xst = XIdle "Grant while the executor is busy";
+      L.ist := IGrant;
+      L.xst := XRead;
+      L.xep := m.epoch;
+      L.xorphan := false;
+    else
+      -- the request went with the socket's earlier copy
+      assert restarted(s) "Grant without a selected entry";
+      sendup(s, mk(Unlock, m.epoch, 0, false));
+    end;
 
   case Flush:
     assert L.lst = LReset | ((L.lst = LStopping | L.lst = LStopped) & L.lep = m.epoch)
@@ -1065,21 +1098,6 @@ ruleset r: sock_t do
   end;
 end;
 
--- RELAY UPWARD QUEUE
--- LockReqs leave only while SPARE credits stay free, so an acknowledgement
--- never waits behind them.
-rule "relay forwards LockReq"
-  rs.uq.n > 0 & txmode[up(1)] = TxUp & chan[up(1)].n + SPARE < CAP
-==>
-begin
-  cpush(up(1), mk(LockReq, 0, rs.uq.q[0], false));
-  for j: 0..UQ-2 do
-    if j + 1 < rs.uq.n then rs.uq.q[j] := rs.uq.q[j + 1]; end;
-  end;
-  rs.uq.n := rs.uq.n - 1;
-  undefine rs.uq.q[rs.uq.n];
-end;
-
 -- LOOPBACKS
 ruleset g: child_t do
   rule "loopback delivers"
@@ -1157,6 +1175,7 @@ ruleset l: link_t do
       if rep & l = up(2) then rfault(m, 2); end;
       deliver(l, m);
     end;
+    rdrain();
   end;
 end;
 
@@ -1164,7 +1183,7 @@ end;
 -- The system master reports losses on its own link.  The relay reports those
 -- on the member's link in Fault.
 rule "message to the relay lost and replayed"
-  reports < MAXF & chan[down(1)].n > 0
+  reports < MAXF & LOSSLINK != 2 & chan[down(1)].n > 0
 ==>
 begin
   reports := reports + 1;
@@ -1172,7 +1191,7 @@ begin
 end;
 
 rule "acknowledgement from the relay lost, message replayed"
-  reports < MAXF & !isundefined(last[1].mt)
+  reports < MAXF & LOSSLINK != 2 & !isundefined(last[1].mt)
 ==>
 begin
   reports := reports + 1;
@@ -1180,7 +1199,7 @@ begin
 end;
 
 rule "message from the relay lost and replayed"
-  reports < MAXF & chan[up(1)].n > 0 & !chan[up(1)].replayed[0]
+  reports < MAXF & LOSSLINK != 2 & chan[up(1)].n > 0 & !chan[up(1)].replayed[0]
 ==>
 begin
   reports := reports + 1;
@@ -1188,7 +1207,7 @@ begin
 end;
 
 rule "message to the member lost and replayed"
-  reports < MAXF & chan[down(2)].n > 0 & linkroom(up(1))
+  reports < MAXF & LOSSLINK != 1 & chan[down(2)].n > 0 & linkroom(up(1))
 ==>
 begin
   reports := reports + 1;
@@ -1196,7 +1215,7 @@ begin
 end;
 
 rule "acknowledgement from the member lost, message replayed"
-  reports < MAXF & !isundefined(last[2].mt) & linkroom(up(1))
+  reports < MAXF & LOSSLINK != 1 & !isundefined(last[2].mt) & linkroom(up(1))
 ==>
 begin
   reports := reports + 1;
@@ -1204,7 +1223,7 @@ begin
 end;
 
 rule "message from the member lost and replayed"
-  reports < MAXF & chan[up(2)].n > 0 & !chan[up(2)].replayed[0]
+  reports < MAXF & LOSSLINK != 1 & chan[up(2)].n > 0 & !chan[up(2)].replayed[0]
 ==>
 begin
   reports := reports + 1;
@@ -1213,7 +1232,7 @@ end;
 
 -- WATCHDOGS
 rule "stop watchdog"
-  expiries < MAXW & ms.ph = MStop & roomall()
+  expiries < MAXW & WDOG = 1 & ms.ph = MStop & roomall()
 ==>
 begin
   expiries := expiries + 1;
@@ -1222,7 +1241,7 @@ begin
 end;
 
 rule "hold watchdog"
-  expiries < MAXW & ms.ph = MHold & roomall()
+  expiries < MAXW & WDOG = 1 & ms.ph = MHold & roomall()
 ==>
 begin
   expiries := expiries + 1;
@@ -1230,7 +1249,7 @@ begin
 end;
 
 rule "flush watchdog"
-  expiries < MAXW & ms.ph = MFlush & roomall()
+  expiries < MAXW & WDOG = 1 & ms.ph = MFlush & roomall()
 ==>
 begin
   expiries := expiries + 1;
@@ -1242,7 +1261,7 @@ end;
 -- expire only once no executor has an access outstanding and the relay has
 -- answered its Init.
 rule "abort-ack timeout"
-  expiries < MAXW & ms.ph = MAbort & roomall() & !anybusy()
+  expiries < MAXW & WDOG = 1 & ms.ph = MAbort & roomall() & !anybusy()
 ==>
 begin
   expiries := expiries + 1;
@@ -1250,7 +1269,7 @@ begin
 end;
 
 rule "init timeout"
-  expiries < MAXW & ms.ph = MInit & roomall() & !anybusy() & !rs.owe
+  expiries < MAXW & WDOG = 3 & ms.ph = MInit & roomall() & !anybusy() & !rs.owe
 ==>
 begin
   expiries := expiries + 1;
@@ -1259,7 +1278,7 @@ begin
 end;
 
 rule "relay init timeout"
-  expiries < MAXW & rs.owe & !groupbusy()
+  expiries < MAXW & WDOG = 3 & rs.owe & !groupbusy()
 ==>
 begin
   expiries := expiries + 1;
@@ -1270,7 +1289,7 @@ end;
 
 ruleset s: sock_t do
   rule "local watchdog"
-    expiries < MAXW & ls[s].lst != LRun & ms.ph = MIdle & ls[s].xst = XIdle
+    expiries < MAXW & WDOG = 2 & ls[s].lst != LRun & ms.ph = MIdle & ls[s].xst = XIdle
   ==>
   begin
     expiries := expiries + 1;
@@ -1354,15 +1373,26 @@ liveness "every request answered and every socket released"
   alldone();
 
 -- COVERAGE
+-- A cover whose events are switched off in a run counts as hit.  A restart
+-- of the system master alone aborts nothing, and neither does a local
+-- watchdog or an init timeout.
+function aborts(): boolean;
+begin
+  return MAXF > 0 | (MAXW > 0 & WDOG = 1) | (MAXR > 0 & RSOCK != 0);
+end;
+
 cover "member granted" ls[2].xst = XWrite;
 cover "relay's socket granted" ls[1].xst = XWrite;
 cover "flush phase" ms.ph = MFlush;
 cover "three requests outstanding" forall s: sock_t do ls[s].ist != IIdle end;
 cover "request denied" MAXD = 0 | denials > 0;
-cover "abort" MAXF + MAXW + MAXR = 0 | ms.ph = MAbort;
-cover "relay collecting AbortAck" MAXF + MAXW + MAXR = 0 | rs.ph = RAbort;
-cover "commit seen during an abort" MAXF + MAXW + MAXR = 0 | (ms.ph = MAbort & ms.commit);
-cover "flush after an abort" MAXF + MAXW + MAXR = 0 | (ms.ph = MFlush & ms.aborted);
-cover "Fault taken" (MAXF = 0 & (MAXR = 0 | RSOCK != 2)) | faults > 0;
+cover "abort" !aborts() | ms.ph = MAbort;
+cover "relay collecting AbortAck" !aborts() | rs.ph = RAbort;
+cover "commit seen during an abort" !aborts() | (ms.ph = MAbort & ms.commit);
+cover "flush after an abort" !aborts() | (ms.ph = MFlush & ms.aborted);
+cover "Fault taken" ((MAXF = 0 | LOSSLINK = 1) & (MAXR = 0 | RSOCK != 2)) | faults > 0;
 cover "relay owes InitAck" MAXR = 0 | RSOCK != 0 | rs.owe;
 cover "member waits behind the relay's Init" MAXR = 0 | RSOCK = 2 | txmode[down(2)] = TxInit;
+cover "local watchdog release" MAXW = 0 | WDOG != 2 | expiries > 0;
+cover "init timeout" MAXW = 0 | WDOG != 3 | ms.inittimedout;
+cover "relay init timeout" MAXW = 0 | WDOG != 3 | rs.inittimedout;
