@@ -122,7 +122,6 @@ var
   denials: 0..8;
   expiries: 0..8;
   restarts: 0..8;
-  faults: 0..8;                       -- Fault messages taken by the system master
   answers: array [sock_t] of 0..3;
 
 -- LINK NUMBERING
@@ -330,6 +329,9 @@ begin
   undefine ls[s].lep;
   ls[s].acked := 0;
   if ls[s].ist = IHeld then answer(s); end;
+  ls[s].cvalid := false;
+  undefine ls[s].cep;
+  undefine ls[s].cdebt;
 end;
 
 procedure execstop(s: sock_t);
@@ -506,7 +508,6 @@ begin
 
   case Fault:
     assert c = 1 "Fault from the system master's own socket";
-    faults := faults + 1;
     if m.lost = Init then
       -- The relay itself sends that member Abort again if the group is aborting.
       ms.pend[m.who] := false;
@@ -521,6 +522,15 @@ begin
 end;
 
 -- RELAY
+procedure ranswered();
+begin
+  rs.ph := RHold;
+  for t: member_t do rs.got[t] := false; end;
+  rs.commit := false;
+  rs.debt := false;
+  rs.stuck := NS;
+end;
+
 procedure rcollect(p: rph_t; e: epoch_t);
 begin
   rs.ph := p;
@@ -649,7 +659,7 @@ begin
         rs.got[t] := true;
         if rallgot() then
           rup(mk(StopAck, rs.ep, 0, false));
-          rs.ph := RHold;
+          ranswered();
         end;
       elsif !rs.aborted then
         error "StopAck after the stop phase at the relay";
@@ -666,7 +676,7 @@ begin
         rs.got[t] := true;
         if rallgot() then
           rup(mk(FlushAck, rs.ep, 0, false));
-          rs.ph := RHold;
+          ranswered();
         end;
       elsif !rs.aborted then
         error "FlushAck outside the flush at the relay";
@@ -683,7 +693,7 @@ begin
       if m.stuck < rs.stuck then rs.stuck := m.stuck; end;
       if rallgot() then
         rup(mkabortack(rs.ep, rs.commit, rs.debt, rs.stuck));
-        rs.ph := RHold;
+        ranswered();
       end;
     end;
 
@@ -939,7 +949,6 @@ begin
   denials := 0;
   expiries := 0;
   restarts := 0;
-  faults := 0;
 end;
 
 -- REQUESTERS
@@ -1169,8 +1178,8 @@ ruleset l: link_t do
     elsif !rxup[l] then
       -- restarted end, nothing counts before the peer answers its Init
     else
-      if l = down(1) then last[1] := m; end;
-      if l = down(2) then last[2] := m; end;
+      if l = down(1) & MAXF > 0 & LOSSLINK = 1 then last[1] := m; end;
+      if l = down(2) & MAXF > 0 & LOSSLINK = 2 then last[2] := m; end;
       if rep & l = up(1) then report(m); end;
       if rep & l = up(2) then rfault(m, 2); end;
       deliver(l, m);
@@ -1181,9 +1190,20 @@ end;
 
 -- LINK LOSSES
 -- The system master reports losses on its own link.  The relay reports those
--- on the member's link in Fault.
+-- on the member's link in Fault.  Only losses that can still abort an epoch
+-- are made, because any other loss is only a delay and a log entry.
+function opennow(m: msg_t): boolean;
+begin
+  return hasepoch(m.mt) & m.epoch = ms.ep & (ms.ph = MStop | ms.ph = MHold | ms.ph = MFlush);
+end;
+
+function openlater(m: msg_t): boolean;
+begin
+  return hasepoch(m.mt) & m.epoch = ms.ep & ms.ph != MIdle & ms.ph != MInit;
+end;
+
 rule "message to the relay lost and replayed"
-  reports < MAXF & LOSSLINK != 2 & chan[down(1)].n > 0
+  reports < MAXF & LOSSLINK = 1 & chan[down(1)].n > 0 & opennow(chan[down(1)].q[0]) & roomall()
 ==>
 begin
   reports := reports + 1;
@@ -1191,7 +1211,7 @@ begin
 end;
 
 rule "acknowledgement from the relay lost, message replayed"
-  reports < MAXF & LOSSLINK != 2 & !isundefined(last[1].mt)
+  reports < MAXF & LOSSLINK = 1 & !isundefined(last[1].mt) & opennow(last[1]) & roomall()
 ==>
 begin
   reports := reports + 1;
@@ -1199,7 +1219,8 @@ begin
 end;
 
 rule "message from the relay lost and replayed"
-  reports < MAXF & LOSSLINK != 2 & chan[up(1)].n > 0 & !chan[up(1)].replayed[0]
+  reports < MAXF & LOSSLINK = 1 & chan[up(1)].n > 0 & !chan[up(1)].replayed[0] &
+  openlater(chan[up(1)].q[0])
 ==>
 begin
   reports := reports + 1;
@@ -1207,7 +1228,8 @@ begin
 end;
 
 rule "message to the member lost and replayed"
-  reports < MAXF & LOSSLINK != 1 & chan[down(2)].n > 0 & linkroom(up(1))
+  reports < MAXF & LOSSLINK = 2 & chan[down(2)].n > 0 & openlater(chan[down(2)].q[0]) &
+  linkroom(up(1))
 ==>
 begin
   reports := reports + 1;
@@ -1215,7 +1237,7 @@ begin
 end;
 
 rule "acknowledgement from the member lost, message replayed"
-  reports < MAXF & LOSSLINK != 1 & !isundefined(last[2].mt) & linkroom(up(1))
+  reports < MAXF & LOSSLINK = 2 & !isundefined(last[2].mt) & openlater(last[2]) & linkroom(up(1))
 ==>
 begin
   reports := reports + 1;
@@ -1223,7 +1245,8 @@ begin
 end;
 
 rule "message from the member lost and replayed"
-  reports < MAXF & LOSSLINK != 1 & chan[up(2)].n > 0 & !chan[up(2)].replayed[0]
+  reports < MAXF & LOSSLINK = 2 & chan[up(2)].n > 0 & !chan[up(2)].replayed[0] &
+  openlater(chan[up(2)].q[0])
 ==>
 begin
   reports := reports + 1;
@@ -1390,7 +1413,8 @@ cover "abort" !aborts() | ms.ph = MAbort;
 cover "relay collecting AbortAck" !aborts() | rs.ph = RAbort;
 cover "commit seen during an abort" !aborts() | (ms.ph = MAbort & ms.commit);
 cover "flush after an abort" !aborts() | (ms.ph = MFlush & ms.aborted);
-cover "Fault taken" ((MAXF = 0 | LOSSLINK = 1) & (MAXR = 0 | RSOCK != 2)) | faults > 0;
+cover "Fault on the upward link" ((MAXF = 0 | LOSSLINK = 1) & (MAXR = 0 | RSOCK != 2)) |
+  exists i: 0..CAP-1 do i < chan[up(1)].n & chan[up(1)].q[i].mt = Fault end;
 cover "relay owes InitAck" MAXR = 0 | RSOCK != 0 | rs.owe;
 cover "member waits behind the relay's Init" MAXR = 0 | RSOCK = 2 | txmode[down(2)] = TxInit;
 cover "local watchdog release" MAXW = 0 | WDOG != 2 | expiries > 0;
