@@ -106,6 +106,7 @@ type
     owe: boolean;                     -- InitAck owed to the system master
     inittimedout: boolean;
     uq: record n: 0..UQ; q: array [0..UQ-1] of sock_t; end;
+    own: hold_t;                      -- waiting for the own socket's InitAck
   end;
 
 var
@@ -284,7 +285,21 @@ end;
 -- queue, so an overflow there is an overflow of that queue.
 procedure rsend(t: member_t; m: msg_t);
 begin
-  if t = 1 then lpush(1, m, false); else linksend(down(2), m); end;
+  if t = 2 then
+    linksend(down(2), m);
+  elsif rs.wait[1] & m.mt != Init then
+    assert rs.own.n < HOLD "overflow behind the own socket's Init";
+    rs.own.q[rs.own.n] := m;
+    rs.own.n := rs.own.n + 1;
+  else
+    lpush(1, m, false);
+  end;
+end;
+
+procedure rownclear();
+begin
+  rs.own.n := 0;
+  undefine rs.own.q;
 end;
 
 procedure rbcast(m: msg_t);
@@ -591,6 +606,7 @@ begin
   ridle();
   rs.uq.n := 0;
   undefine rs.uq.q;
+  rownclear();
   rs.wait[1] := true;
   lpush(1, mk(Init, 0, 0, false), false);
   rs.wait[2] := true;
@@ -712,6 +728,12 @@ begin
   case InitAck:
     assert rs.wait[t] | rs.inittimedout "InitAck the relay did not ask for";
     rs.wait[t] := false;
+    if t = 1 then
+      for i: 0..HOLD-1 do
+        if i < rs.own.n then lpush(1, rs.own.q[i], false); end;
+      end;
+      rownclear();
+    end;
     rcheckinit();
 
   else
@@ -874,7 +896,7 @@ end;
 
 function relayidle(): boolean;
 begin
-  return rs.ph = RIdle & !rs.owe & rs.uq.n = 0 & forall t: member_t do !rs.wait[t] end;
+  return rs.ph = RIdle & !rs.owe & rs.uq.n = 0 & rs.own.n = 0 & forall t: member_t do !rs.wait[t] end;
 end;
 
 function alldone(): boolean;
@@ -945,6 +967,7 @@ begin
   rs.owe := false;
   rs.inittimedout := false;
   rs.uq.n := 0;
+  rs.own.n := 0;
   reports := 0;
   denials := 0;
   expiries := 0;
@@ -1280,11 +1303,36 @@ begin
   mabort();
 end;
 
--- The system master's abort-ack and init waits cover the relay's, so they
--- expire only once no executor has an access outstanding and the relay has
--- answered its Init.
+-- An init wait outlasts the Init's way down and the longest committed tail
+-- below it.  So the relay's expires only once its members hold its Init and
+-- are idle, and the system master's, which also covers the relay's, only once
+-- the relay's InitAck is on its way.
+function initdown(): boolean;
+begin
+  return (forall i: 0..CAP-1 do i < chan[down(2)].n -> chan[down(2)].q[i].mt != Init end) &
+         forall i: 0..LBQ-1 do (i < loop[1].n & !loop[1].up[i]) -> loop[1].q[i].mt != Init end;
+end;
+
+-- The abort-ack limit outlasts the Abort's way to every socket as well.
+function abortdown(): boolean;
+begin
+  return (forall l: link_t do
+            (forall i: 0..CAP-1 do i < chan[l].n -> chan[l].q[i].mt != Abort end) &
+            forall i: 0..HOLD-1 do i < held[l].n -> held[l].q[i].mt != Abort end
+          end) &
+         (forall c: child_t do forall i: 0..LBQ-1 do
+            i < loop[c].n -> loop[c].q[i].mt != Abort
+          end end) &
+         forall i: 0..HOLD-1 do i < rs.own.n -> rs.own.q[i].mt != Abort end;
+end;
+
+function initackup(): boolean;
+begin
+  return exists i: 0..CAP-1 do i < chan[up(1)].n & chan[up(1)].q[i].mt = InitAck end;
+end;
+
 rule "abort-ack timeout"
-  expiries < MAXW & WDOG = 1 & ms.ph = MAbort & roomall() & !anybusy()
+  expiries < MAXW & WDOG = 4 & ms.ph = MAbort & roomall() & !anybusy() & abortdown()
 ==>
 begin
   expiries := expiries + 1;
@@ -1292,7 +1340,7 @@ begin
 end;
 
 rule "init timeout"
-  expiries < MAXW & WDOG = 3 & ms.ph = MInit & roomall() & !anybusy() & !rs.owe
+  expiries < MAXW & WDOG = 3 & ms.ph = MInit & roomall() & !anybusy() & initackup()
 ==>
 begin
   expiries := expiries + 1;
@@ -1301,7 +1349,7 @@ begin
 end;
 
 rule "relay init timeout"
-  expiries < MAXW & WDOG = 3 & rs.owe & !groupbusy()
+  expiries < MAXW & WDOG = 3 & rs.owe & initdown() & !groupbusy()
 ==>
 begin
   expiries := expiries + 1;
@@ -1356,6 +1404,7 @@ begin
   rs.owe := false;
   rs.inittimedout := false;
   rs.uq.n := 0;
+  rs.own.n := 0;
   localreset(1);
   lclear(1);
   linkreset(up(1));
@@ -1398,7 +1447,7 @@ liveness "every request answered and every socket released"
 -- COVERAGE
 -- A cover whose events are switched off in a run counts as hit.  A restart
 -- of the system master alone aborts nothing, and neither does a local
--- watchdog or an init timeout.
+-- watchdog, an abort-ack timeout or an init timeout.
 function aborts(): boolean;
 begin
   return MAXF > 0 | (MAXW > 0 & WDOG = 1) | (MAXR > 0 & RSOCK != 0);
@@ -1418,5 +1467,6 @@ cover "Fault on the upward link" ((MAXF = 0 | LOSSLINK = 1) & (MAXR = 0 | RSOCK 
 cover "relay owes InitAck" MAXR = 0 | RSOCK != 0 | rs.owe;
 cover "member waits behind the relay's Init" MAXR = 0 | RSOCK = 2 | txmode[down(2)] = TxInit;
 cover "local watchdog release" MAXW = 0 | WDOG != 2 | expiries > 0;
+cover "abort-ack timeout" MAXW = 0 | WDOG != 4 | expiries > 0;
 cover "init timeout" MAXW = 0 | WDOG != 3 | ms.inittimedout;
 cover "relay init timeout" MAXW = 0 | WDOG != 3 | rs.inittimedout;
