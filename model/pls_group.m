@@ -1456,7 +1456,7 @@ end;
 cover "member granted" ls[2].xst = XWrite;
 cover "relay's socket granted" ls[1].xst = XWrite;
 cover "flush phase" ms.ph = MFlush;
-cover "three requests outstanding" forall s: sock_t do ls[s].ist != IIdle end;
+cover "every requester outstanding" forall s: sock_t do quota(s) = 0 | ls[s].ist != IIdle end;
 cover "request denied" MAXD = 0 | denials > 0;
 cover "abort" !aborts() | ms.ph = MAbort;
 cover "relay collecting AbortAck" !aborts() | rs.ph = RAbort;

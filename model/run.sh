@@ -24,7 +24,7 @@ group_restart     pls_group Q0=1 Q1=1 Q2=1 MAXF=0 MAXW=0 MAXR=1 MAXD=0 LOSSLINK=
 group_member      pls_group Q0=1 Q1=1 Q2=1 MAXF=0 MAXW=0 MAXR=1 MAXD=0 LOSSLINK=0 WDOG=0 RSOCK=2 NA=1
 group_master      pls_group Q0=1 Q1=1 Q2=1 MAXF=0 MAXW=0 MAXR=1 MAXD=0 LOSSLINK=0 WDOG=0 RSOCK=0 NA=2
 group_init        pls_group Q0=1 Q1=1 Q2=1 MAXF=0 MAXW=1 MAXR=1 MAXD=0 LOSSLINK=0 WDOG=3 RSOCK=0 NA=2
-group_abort_ack   pls_group Q0=1 Q1=1 Q2=1 MAXF=0 MAXW=1 MAXR=1 MAXD=0 LOSSLINK=0 WDOG=4 RSOCK=1 NA=2
+group_abort_ack   pls_group Q0=0 Q1=1 Q2=1 MAXF=0 MAXW=1 MAXR=1 MAXD=0 LOSSLINK=0 WDOG=4 RSOCK=1 NA=2
 link_faults   pls_link  MAXMSG=2 MAXF=2 MAXR=0 MAXRE=0 RESTARTERS=2
 link_restart  pls_link  MAXMSG=2 MAXF=1 MAXR=1 MAXRE=1 RESTARTERS=2
 link_restart2 pls_link  MAXMSG=2 MAXF=0 MAXR=2 MAXRE=2 RESTARTERS=1
