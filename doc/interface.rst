@@ -1110,3 +1110,216 @@ field                 type              codes
                                         4 ``CauseLinkLoss``, 5 ``CausePeerRestart``,
                                         6 ``CauseLocalWatchdog``, 7 ``CauseAccessTimeout``
 ===================== ================= ===========================================================
+
+Eight sockets
+-------------
+
+A system of more than four sockets is built from groups of at most four. The
+copies of one group are joined one link per pair, as in a four-socket system.
+Each group has a group master, and one group master is the system master. The
+system master runs the arbiter, the global sequencer and the regulator as the
+master of a single group does. Every other group master runs the relay
+(``pls_group``), which is the master of its group toward the members and one
+child toward the system master. A member of a relayed group cannot tell its
+relay from a master, so everything said above for a socket holds for it
+unchanged. The relay's own socket is a member of its group and reaches the
+relay through the loopback.
+
+Eight sockets are two groups of four. A four-socket build strapped as two groups
+of two runs the relay without an eight-socket build.
+
+Topology and straps
+~~~~~~~~~~~~~~~~~~~
+
+The straps are sampled in reset only, and every copy of a system must see the
+same values.
+
+=================== ============== ============================================
+strap               width at eight meaning
+                    sockets
+=================== ============== ============================================
+``socket_id_i``     3              This copy's socket number.
+``master_socket_i`` 3              The system master.
+``socket_group_i``  8 x 1          The group of each socket.
+``group_master_i``  2 x 3          The group master of each group.
+``link_peer_i``     4 x 3          The socket at the far end of each link port.
+=================== ============== ============================================
+
+A copy has one link port to every other member of its group, and a group
+master has one more to each other group's master, so a copy has at most four
+link ports. No link joins members of two groups unless both are group masters.
+A socket's master is its group master, and the system master's children are
+the members of its own group and the other group masters. The system master
+counts acknowledgements per child.
+
+With eight sockets there are 128 requesters, and these fields widen:
+
+================= ======== ===========================================
+field             bits     note
+================= ======== ===========================================
+socket of a node  3        ``node_t`` is 8 bits
+``src``           3
+``requester``     7        socket times 16 plus cluster
+``stuck_socket``  3        new, ``AbortAck`` only
+``lost_type``     4        new, ``Fault`` only
+``fault_socket``  3        new, ``Fault`` only
+================= ======== ===========================================
+
+Relay
+~~~~~
+
+=================== ============= =============================================
+message             taken from    relay's action
+=================== ============= =============================================
+StopReq, Flush,     system master Forwarded unchanged to every member in the
+Abort, Resume                     cycle after it is taken, and opens the
+                                  collection of its epoch.
+Grant, Deny         system master Forwarded to the socket of ``requester``.
+Init                system master Starts every member over (see below).
+LockReq             member        Queued for the system master.
+Unlock              member        Forwarded to the system master unchanged.
+StopAck, FlushAck,  member        Collected. One answer leaves for the group.
+AbortAck
+Init                member        Answered, reported as ``Fault``.
+=================== ============= =============================================
+
+The relay takes every message from the system master in the cycle it arrives,
+whatever the credits of its member links. The copies for each member wait in
+that member's own queue of 24 messages, which holds a ``Grant`` or ``Deny`` for
+each of the member's 16 requesters and 8 broadcasts. A member's queue is
+emptied when its link goes down, and a bound checker asserts that it never
+overflows.
+
+Upward, the relay keeps one queue of ``LockReq`` messages with one entry per
+requester of its group. A ``LockReq`` leaves only while at least two credits of
+the upward link stay free afterwards. The relay's acknowledgements, ``Unlock``,
+``Fault`` and ``InitAck`` take any free credit and never wait behind a queued
+``LockReq``. A member's ``Unlock`` is forwarded before any acknowledgement that
+counts a later message of that member. The relay acknowledges a member's
+message on its link as soon as it has taken it.
+
+A ``StopReq(E)`` opens the collection of ``StopAck(E)``, a ``Flush(E)`` that of
+``FlushAck(E)`` and an ``Abort(E)`` that of ``AbortAck(E)``. Each ends the
+collection before it. When every member has answered, the relay sends one
+answer of epoch E to the system master. Its ``AbortAck(E)`` carries:
+
+* ``committed``, the OR of the members' ``committed``,
+* ``debt``, the OR of the members' ``debt``,
+* ``stuck_socket`` and ``stuck_agent``, taken from the lowest-numbered member
+  whose ``AbortAck(E)`` named a stuck agent, with ``stuck_valid`` set if any did.
+
+A socket that answers ``AbortAck`` for itself puts its own number in
+``stuck_socket``. The error log of the system master takes the
+socket of a stuck agent from ``stuck_socket``, not from ``src``.
+
+The relay holds no request queue for arbitration and no watchdog of its own. It
+never releases its group. Only a ``Resume`` from the system master, or each
+socket's local watchdog, releases agents.
+
+Fault
+~~~~~
+
+``Fault`` (``mtype`` 13) travels from a relay to the system master only.
+
+================ ==========================================================
+field            content
+================ ==========================================================
+``lost_type``    Type of the message that was replayed, or ``Init`` for a
+                 restart of the member.
+``epoch``        Epoch of the replayed message itself, 0 for ``Init``.
+``fault_socket`` The member at the far end of the link.
+================ ==========================================================
+
+The relay sends ``Fault`` for every replay report on a member link, sent or
+received, of a message that carries an epoch. A replay of ``LockReq``,
+``Deny``, ``Init`` or ``InitAck`` on a member link is logged by the relay and
+not forwarded. The system master treats a ``Fault`` as a replay report of
+``lost_type`` in ``epoch``, so it aborts that epoch with ``CauseLinkLoss`` if it
+is still open, and otherwise only logs it. A replayed ``Fault`` is logged and
+acted on once.
+
+A member's ``Init``, whether from its restart or after its link to the relay
+went down, is answered at once by the relay with ``InitAck`` and reported as
+``Fault`` with ``lost_type`` ``Init``. The system master handles it as the
+restart of ``fault_socket``. It drops that socket's queued requests, aborts an
+open stop, hold or flush with ``CausePeerRestart``, and sends ``Resume`` to the
+relay if no epoch is open. If the relay is collecting ``AbortAck(E)``, it clears
+that member's answer and sends it ``Abort(E)`` again behind the ``InitAck``.
+
+Restarts and link loss in the hierarchy
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+* The system master restarts, or the link between a relay and the system
+  master goes down. The relay takes the ``Init`` as its master's restart. It
+  ends the collection it had open and forgets its epoch, drops every queued
+  ``LockReq``, and sends ``Init`` to every member. Each member link starts over
+  as after link down, and the relay's own socket gets ``Init`` through the
+  loopback. Until a member answers ``InitAck`` the relay drops every message
+  from it. The relay answers ``InitAck`` to the system master once every member
+  has answered, or when its init wait expires. The ``Resume`` that follows is
+  forwarded as any other.
+* The relay's copy restarts, or the system master sees the link to a relay go
+  down. The system master drops the queued requests of every socket of that
+  group and aborts the open epoch with ``CausePeerRestart``. If it was already
+  aborting, it sends ``Abort`` of that epoch to the relay again after
+  ``InitAck``, and if no epoch was open it sends ``Resume``. The relay's new copy
+  sends ``Init`` to every member, and every message for a member waits in that
+  member's queue until the member has answered. ``Resume`` therefore reaches
+  each member only after its ``InitAck``.
+* A member restarts. See Fault above.
+
+Every path from a relayed member to the system master crosses two links. With
+more than one group the timers follow these rules in place of those of
+Recovery and timers:
+
+====================== ==================================================
+timer                  rule with more than one group
+====================== ==================================================
+stop, hold and flush   Above ``link_timeout`` plus two link latencies.
+relay's init wait      Exactly 6 x 2,048 + ``link_timeout``, whatever the
+                       relay's ``init_timeout`` says.
+system master's        Floor of 6 x 2,048 + 3 x ``link_timeout``, which
+abort-ack limit and    exceeds the relay's init wait by a link timeout
+init timeout           plus one link latency.
+``local_limit``        The sum given in Recovery and timers with nine
+                       times ``link_timeout`` in place of four.
+``local_timeout``      Above the same sum plus twelve link latencies.
+====================== ==================================================
+
+Decisions
+~~~~~~~~~
+
+The architecture leaves the following points open. Each rule is modeled in the
+two-level protocol model (lock protocol model notes, section Two-level model),
+and rules 1, 2, 3 and 6 were found by its runs.
+
+1. The relay drops and counts a member's ``StopAck``, ``FlushAck`` or
+   ``AbortAck`` whose epoch is not the one it collects. Once it has taken
+   ``Abort(E)`` it also drops ``StopAck(E)`` and ``FlushAck(E)``, including
+   after it has answered ``AbortAck(E)``, because a socket can send its
+   ``StopAck`` after its ``AbortAck``.
+2. The system master takes a committed ``AbortAck(E)`` as the commit of E,
+   with its ``debt``, whether or not ``Unlock(E)`` has arrived. An ``Unlock`` on
+   its way to a relay is lost when the relay's copy restarts.
+3. After a member restarts it can still receive ``StopReq``, ``Grant`` and
+   ``Deny`` that the system master sent to its earlier copy before it took the
+   ``Fault``. The intake rules of Restart of one socket apply. A ``StopReq`` or
+   ``Deny`` without a waiting entry is dropped and counted, and a ``Grant(E)``
+   without an entry selected in E is answered with ``Unlock(E)`` with ``debt``
+   clear, whatever the stop state of the socket.
+4. The relay forwards every ``Resume`` to all members, also one that the system
+   master addressed to a restarted socket of the group. A running socket drops
+   it as usual.
+5. While the relay owes its master ``InitAck`` it sends no ``Fault``, because
+   the system master has no epoch open and its ``Resume`` reaches every member.
+   The replay is logged by the relay.
+6. After the relay has sent ``Init`` to its members, every message for a member
+   that has not yet answered waits in that member's queue, the relay's own
+   socket included. Otherwise a ``StopReq`` that follows an expired init wait
+   reaches the relay's own socket before its ``InitAck``, and its ``StopAck``
+   is dropped as sent before the ``InitAck``.
+7. The relay's init wait starts when it takes its master's ``Init``, and the
+   system master's init wait and abort-ack limit start when it sends ``Init``
+   or ``Abort``. The floors in the timer table above keep every wait longer
+   than the way of its message down, the longest committed tail below it and
+   the answer's way back.

@@ -2,7 +2,7 @@ Lock protocol models
 ====================
 
 The lock handshake and the messenger's replay rules are checked with rumur
-before their RTL is written. We use two Murphi models in ``model/``:
+before their RTL is written. We use three Murphi models in ``model/``:
 
 * ``pls_lock.m`` holds the lock protocol between three copies (socket 0 is the
   master) with two stop agents per socket and one requester per socket. Links
@@ -13,10 +13,15 @@ before their RTL is written. We use two Murphi models in ``model/``:
   cumulative acknowledgements, the replay buffer, losses, duplicates, restarts
   and link down. It checks that the messenger gives the guarantee that the
   first model assumes.
+* ``pls_group.m`` holds the two-level lock protocol of an eight-socket system at
+  its smallest size, a system master alone in its group and a relayed group of
+  two sockets. It is described under Two-level model below.
 
 ``make model`` runs ``model/run.sh``, which generates C with rumur, compiles it
 with ``cc -O2 -mcx16`` and runs each configuration below. A configuration fails
 on any error, on a cover that is never hit, or when it runs past 5 minutes.
+rumur uses every hardware thread unless ``MODEL_THREADS`` names a count, and
+``MODEL_TIME_LIMIT`` changes the limit in seconds.
 
 Protocol model
 --------------
@@ -308,3 +313,168 @@ What the models leave out
   acknowledged, if it restarted between the original and the duplicate.
 * One restart of each end of a link in one run, and two faults together with a
   restart, exceed the 5-minute limit and are not part of ``make model``.
+
+Two-level model
+---------------
+
+``pls_group.m`` models the lock protocol of the architecture's eight-socket
+system (section Eight sockets) at its smallest colliding size. Socket 0 is the
+system master and is alone in its group. Socket 1 is the group master of the
+second group and runs the relay, and socket 2 is its member. Every socket has
+one requester with one locked request. Messages, epochs, phases, watchdogs and
+restarts follow ``pls_lock.m``, so a socket of the relayed group runs the same
+local stop controller, intake and executor as a peer there. The relay is
+modeled as the interface specification gives it (section Eight sockets):
+
+* it forwards ``StopReq``, ``Flush``, ``Abort`` and ``Resume`` to both members,
+  its own socket through its loopback, ``Grant`` and ``Deny`` to the requester's
+  socket, and ``Unlock`` up unchanged;
+* it collects ``StopAck``, ``FlushAck`` and ``AbortAck`` per epoch and answers
+  once, with ``committed`` and ``debt`` ORed and the lowest stuck socket;
+* it queues ``LockReq`` upward and lets one leave only while two credits stay
+  free, so acknowledgements, ``Unlock`` and ``Fault`` never wait behind it;
+* on its master's ``Init`` it drops the queued ``LockReq`` messages, ends its
+  collection, sends ``Init`` to both members and drops what a member sends until
+  that member's ``InitAck``;
+* it answers a member's ``Init`` and reports it in ``Fault``, and it reports a
+  replay on the member's link in ``Fault`` with the lost message's type and
+  epoch.
+
+========================================= ===== ========
+size                                      model hardware
+========================================= ===== ========
+sockets                                   3     8
+groups                                    2     2
+sockets in the relayed group              2     4
+stop agents per socket                    2     24
+requesters                                3     128
+epoch modulus                             4     256
+link capacity                             4     replay window of 8
+member's downward queue                   4     24
+relay's upward ``LockReq`` queue          2     64
+upward credits kept for acknowledgements  2     2
+========================================= ===== ========
+
+The member's downward queue is the member link itself, so its bound is the
+link capacity. Two runs are smaller than the table (see What the two-level
+model leaves out).
+
+Checked properties, in addition to those of the protocol model:
+
+* at most one executor has an access outstanding, and only while every agent
+  of all three sockets has acknowledged the stop;
+* no state is stuck, and from every reachable state a state can be reached in
+  which every request has been answered, every socket released, the relay has
+  no collection open and owes no ``InitAck``, and every link and queue is empty,
+  so every stop ends in ``Resume``;
+* every locked request is answered at most once, and by the liveness property
+  exactly once;
+* the relay stops the run on a member's second acknowledgement of one
+  collection, on ``StopAck`` or ``FlushAck`` of the open epoch outside its
+  phase unless the epoch was aborted, on ``AbortAck`` of the open epoch outside
+  the abort, on an ``InitAck`` it did not ask for and on any message type it
+  never takes;
+* the system master stops the run on a committed ``AbortAck`` from a child that
+  does not hold the lock, and on an ``AbortAck`` naming a stuck socket of
+  another child;
+* the relay's upward queue, every link and every loopback never overflow;
+* while no copy restarts, no message in flight is more than one epoch older
+  than the system master's epoch.
+
+Nondeterministic events, each bounded per run: one link loss on the link
+between the groups or on the member's link (a message lost, a message from the
+far end lost, an acknowledgement lost), one watchdog expiry (the system
+master's stop, hold, flush and abort-ack limits, the local watchdogs, or the
+two init waits), one restart of the relay's, the member's or the system
+master's copy, and one regulator denial. Each run enables one kind. Agent
+acknowledgements, executor reads and writes, debt, the outcome of a write after
+an abort and every delivery order allowed by the links are free choices.
+
+The timer order of the two-level rule is modeled by guards. The system
+master's abort-ack and init waits expire only while no executor has an access
+outstanding, and its init wait only after the relay has answered its ``Init``,
+because the relay's wait is shorter. The relay's init wait expires only while
+neither socket of its group has an access outstanding. A local watchdog expires
+only while the system master is idle.
+
+Two-level results
+~~~~~~~~~~~~~~~~~
+
+Each configuration is a line of ``model/run.sh`` and runs under ``make model``.
+The figures below are from ``MODEL_THREADS=1 bash model/run.sh build/model``
+with two runs at a time on the shared machine.
+
+Two-level counterexamples
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each was found by a run before the rule that fixes it was written. The fixes
+are rules of the interface specification (section Eight sockets, Decisions),
+and each is planned as a system test of the two-groups-of-two build.
+
+G1, a ``StopAck`` after the ``AbortAck`` (``group_loss`` and ``group_timer``)
+   The stop of epoch E is aborted while the relay's own socket is still
+   stopping. That socket answers ``AbortAck(E)`` and then ``StopAck(E)``, and
+   the ``StopAck`` reaches the relay after it has answered ``AbortAck(E)`` for
+   the group, so the relay took it as a second stop. Fix: rule 1, the relay drops
+   ``StopAck(E)`` and ``FlushAck(E)`` once it has taken ``Abort(E)``.
+
+G2, an ``Unlock`` lost with the relay's copy (``group_restart``)
+   The member holds the lock, commits and sends ``Unlock(E)``, and the relay's
+   copy restarts while the ``Unlock`` is on the member's link. The system master
+   aborts E, and the member answers ``AbortAck(E)`` committed, but no ``Unlock``
+   ever arrives. Fix: rule 2, a committed ``AbortAck`` is the commit, debt
+   included.
+
+G3, a restarted member gets the old epoch's messages (``group_member``)
+   The member's request is selected and the member's copy restarts. The relay
+   answers its ``Init`` at once, and then forwards the ``StopReq`` and ``Grant``
+   that the system master sent before it took the ``Fault``, so the new copy
+   gets a ``StopReq`` naming a request it never made and a ``Grant`` while it
+   is stopped since reset. Fix: rule 3, the intake rules for an answered
+   request apply.
+
+G4, an init wait that ends before its ``Init`` has arrived (``group_init``)
+   This one is a fault of the model. The system master restarts while a ``Grant`` to the
+   relay's socket is still on its way, and its init wait expired at once. Its
+   ``Resume`` released socket 0 before the ``Grant`` started the executor on
+   socket 1. The hardware cannot do this, because the init wait outlasts the
+   way down and the longest tail (rule 7 and the timer table). Fix: the model's
+   init and abort-ack waits expire only once their ``Init`` or ``Abort`` has
+   reached every socket and, for the system master, the relay's answer is on
+   its way.
+
+G5, the relay's own socket stopped before its ``InitAck`` (``group_init``)
+   After the system master's restart the member answers the relay's ``Init``,
+   and the relay's init wait expires before its own socket answers. The
+   ``Resume`` and the next ``StopReq`` reach that socket through the loopback
+   at once. Its ``StopAck`` leaves before its ``InitAck`` and the relay drops it,
+   so the stop never completes. Fix: rule 6, messages for a member that has not
+   answered the relay's ``Init`` wait in its queue, the own socket included.
+
+What the two-level model leaves out
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+* Losses that cannot abort anything. A loss is made only while the lost
+  message's epoch is still the system master's epoch and not yet ended,
+  because any other loss is only a delay and a log entry.
+* Two events in one run. A loss, an expiry and a restart are each checked
+  alone, except that ``group_init`` and ``group_abort_ack`` pair a restart with
+  the wait that follows it. Link down is not modeled. It is handled as a
+  restart of the far end, which the restart runs cover.
+* The size of the member's queue. The model merges it with the member's link,
+  so its bound of 24 is not checked. The relay's upward queue has one
+  ``LockReq`` per requester, as in hardware.
+* The flush run again after an abort cut it (interface specification, section
+  Abort). As in the protocol model, a flush that an abort cut is not run again,
+  so a second ``Flush(E)`` never reaches the relay.
+* The stuck agent's number. ``AbortAck`` names a socket with a stuck agent, and
+  the relay's choice of the lowest such socket is checked only to stay inside
+  the group.
+* Timing, arbitration order, tenants, classes and the error log, as in the
+  protocol model.
+* ``group_member`` has one stop agent per socket, and ``group_abort_ack`` has
+  no requester on the system master's socket. With two agents ``group_member``
+  took 297 s on an earlier version of the model, too close to the limit, and
+  ``group_abort_ack`` with that requester had passed 7.5 million states after
+  192 s and was stopped.
+

@@ -895,6 +895,53 @@ Each counterexample of the lock protocol model notes becomes a directed test.
 6   An ``InitAck`` answers the wrong ``Init``          planned (pls_xmsg)
 === ================================================== ==========================
 
+The two-level model's counterexamples G1 to G5 (lock protocol model notes,
+section Two-level counterexamples) become system tests of the four-socket build
+strapped as two groups of two. Sockets 0 and 1 form the system master's group
+with socket 0 as system master, and sockets 2 and 3 form the relayed group with
+socket 2 as its master. None of these tests has run, because the relay's RTL
+does not exist yet.
+
+===================== ==== ================================ ==================================
+test                  from stimulus                         expected outcome
+===================== ==== ================================ ==================================
+group_ack_after_abort G1   A cluster of socket 2 holds a    ``Abort(E)`` with
+                           read past the stop limit, so the ``CauseStopTimeout``. If socket 2
+                           stop of E times out. The read    sends ``StopAck(E)`` after its
+                           completes after socket 2 has     ``AbortAck(E)``, the relay drops
+                           answered ``AbortAck(E)``.        and counts it. One ``AbortAck(E)``
+                                                            from the group, ``Resume(E)``, and
+                                                            the next lock succeeds.
+group_relay_unlock    G2   Socket 3 holds a locked MMIO     ``Abort(E)`` with
+                           read behind a held posted write  ``CausePeerRestart``. Socket 3
+                           and commits with debt. Socket    answers ``InitAck``, then
+                           2's copy is reset while          ``AbortAck(E)`` committed with
+                           ``Unlock(E)`` is on the link     debt. The system master runs the
+                           from socket 3.                   flush, then ``Resume(E)``. The
+                                                            core gets ``RspOk`` once, after
+                                                            every older posted write is
+                                                            visible.
+group_member_stale    G3   Socket 3's request is selected.  The new copy drops and counts the
+                           Its copy is reset after the      ``StopReq`` and answers the
+                           system master sent StopReq(E)    ``Grant`` with an ``Unlock(E)``
+                           (one seed) or Grant(E) (another  that touched nothing. ``Abort(E)``
+                           seed), and before the            with ``CausePeerRestart``, every
+                           ``Fault`` reaches it.            stop ends in ``Resume``, no
+                                                            response reaches the reset core,
+                                                            and the next lock succeeds.
+group_master_grant    G4   Socket 2's request is granted,   Socket 2's executor finishes. No
+                           and the system master's copy is  socket is released before it is
+                           reset while ``Grant(E)`` is on   idle and the relay's ``InitAck``
+                           the link to socket 2.            has arrived, and the
+                                                            no-intervening-write checker
+                                                            stays quiet.
+group_master_own      G5   The system master's copy is      Socket 2 answers ``InitAck``
+                           reset while socket 2's executor  before it takes any later message.
+                           is in a two-line MMIO tail with  Its ``StopAck`` of the next epoch
+                           the device at the access limit.  is counted, and that epoch ends
+                                                            without a stop timeout.
+===================== ==== ================================ ==================================
+
 Functional coverage
 -------------------
 
