@@ -1453,8 +1453,8 @@ begin
   return MAXF > 0 | (MAXW > 0 & WDOG = 1) | (MAXR > 0 & RSOCK != 0);
 end;
 
-cover "member granted" ls[2].xst = XWrite;
-cover "relay's socket granted" ls[1].xst = XWrite;
+cover "member granted" Q2 = 0 | ls[2].xst = XWrite;
+cover "relay's socket granted" Q1 = 0 | ls[1].xst = XWrite;
 cover "flush phase" ms.ph = MFlush;
 cover "every requester outstanding" forall s: sock_t do quota(s) = 0 | ls[s].ist != IIdle end;
 cover "request denied" MAXD = 0 | denials > 0;
