@@ -321,7 +321,8 @@ Two-level model
 system (section Eight sockets) at its smallest colliding size. Socket 0 is the
 system master and is alone in its group. Socket 1 is the group master of the
 second group and runs the relay, and socket 2 is its member. Every socket has
-one requester with one locked request. Messages, epochs, phases, watchdogs and
+one requester with one locked request, except in the runs named under What the
+two-level model leaves out. Messages, epochs, phases, watchdogs and
 restarts follow ``pls_lock.m``, so a socket of the relayed group runs the same
 local stop controller, intake and executor as a peer there. The relay is
 modeled as the interface specification gives it (section Eight sockets):
@@ -356,8 +357,7 @@ upward credits kept for acknowledgements  2     2
 ========================================= ===== ========
 
 The member's downward queue is the member link itself, so its bound is the
-link capacity. Two runs are smaller than the table (see What the two-level
-model leaves out).
+link capacity.
 
 Checked properties, in addition to those of the protocol model:
 
@@ -384,11 +384,13 @@ Checked properties, in addition to those of the protocol model:
 Nondeterministic events, each bounded per run: one link loss on the link
 between the groups or on the member's link (a message lost, a message from the
 far end lost, an acknowledgement lost), one watchdog expiry (the system
-master's stop, hold, flush and abort-ack limits, the local watchdogs, or the
-two init waits), one restart of the relay's, the member's or the system
-master's copy, and one regulator denial. Each run enables one kind. Agent
-acknowledgements, executor reads and writes, debt, the outcome of a write after
-an abort and every delivery order allowed by the links are free choices.
+master's stop, hold or flush limit, a local watchdog, the two init waits after
+a restart of the system master, or the abort-ack limit after a restart of the
+relay), one restart of the relay's, the member's or the system master's copy,
+and one regulator denial. A run enables one kind, or a restart and the wait
+that follows it. Agent acknowledgements, executor reads and writes, debt, the
+outcome of a write after an abort and every delivery order allowed by the links
+are free choices.
 
 The timer order of the two-level rule is modeled by guards. The system
 master's abort-ack and init waits expire only while no executor has an access
@@ -472,9 +474,14 @@ What the two-level model leaves out
   the group.
 * Timing, arbitration order, tenants, classes and the error log, as in the
   protocol model.
-* ``group_member`` has one stop agent per socket, and ``group_abort_ack`` has
-  no requester on the system master's socket. With two agents ``group_member``
-  took 297 s on an earlier version of the model, too close to the limit, and
-  ``group_abort_ack`` with that requester had passed 7.5 million states after
-  192 s and was stopped.
+* Three requesters together in the runs with a loss, a stop, hold or flush
+  expiry, a member restart or the abort-ack wait. Each of these runs without
+  the system master's requester, so the two requests of the relayed group meet
+  in the relay's upward queue. All but the abort-ack run also run a second time
+  (``_cross``) without the requester of the relay's socket, so a request of
+  each group competes. On an earlier version of the model with all three
+  requesters, ``group_loss``, ``group_loss_member`` and ``group_timer`` took
+  about 3.9 million states and 260 to 280 s on one thread, ``group_member``
+  took 297 s, and ``group_abort_ack`` had passed 7.5 million states after
+  192 s. The shared machine then ran them at about half speed, past the limit.
 
