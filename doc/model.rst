@@ -403,8 +403,42 @@ Two-level results
 ~~~~~~~~~~~~~~~~~
 
 Each configuration is a line of ``model/run.sh`` and runs under ``make model``.
-The figures below are from ``MODEL_THREADS=1 bash model/run.sh build/model``
-with two runs at a time on the shared machine.
+Every run has two stop agents per socket. The requesters column names the
+sockets with a requester. The figures are from
+``MODEL_THREADS=1 bash model/run.sh build/final NAME``, the script that
+``make model`` runs, two runs at a time on the shared machine (load average
+about 12 on 8 cores). The time includes the liveness check but not the
+compilation.
+
+======================= ========== ================================= ========= ======
+configuration           requesters events per run                     states    time
+======================= ========== ================================= ========= ======
+group_base              0, 1, 2    1 denial                          80,963    5 s
+group_loss              1, 2       1 loss between the groups         381,623   38 s
+group_loss_cross        0, 2       1 loss between the groups         355,122   32 s
+group_loss_member       1, 2       1 loss on the member's link       387,935   35 s
+group_loss_member_cross 0, 2       1 loss on the member's link       360,481   31 s
+group_timer             1, 2       1 stop, hold or flush expiry      381,543   45 s
+group_timer_cross       0, 2       1 stop, hold or flush expiry      355,024   35 s
+group_local             0, 1, 2    1 local watchdog expiry           72,756    4 s
+group_restart           0, 1, 2    1 restart of the relay's copy     1,538,024 105 s
+group_member            1, 2       1 restart of the member's copy    540,588   41 s
+group_member_cross      0, 2       1 restart of the member's copy    490,868   40 s
+group_master            0, 1, 2    1 restart of the system master    282,109   15 s
+group_init              0, 1, 2    1 restart of the system master,   769,360   37 s
+                                   1 init wait expiry
+group_abort_ack         1, 2       1 restart of the relay's copy,    804,419   46 s
+                                   1 abort-ack expiry
+======================= ========== ================================= ========= ======
+
+Every run covers a grant to the member and, where it has a requester, to the
+relay's socket, a flush, every requester outstanding at once, and the event it
+enables. The runs with an abort also cover the relay collecting
+``AbortAck``, a commit seen during an abort and a flush after an abort. The
+runs with a loss on the member's link or a restart of the member cover a
+``Fault`` on the upward link, the runs with a restart of the system master
+cover the relay owing ``InitAck``, and those with a restart of the system
+master or the relay cover the member waiting behind the relay's ``Init``.
 
 Two-level counterexamples
 ~~~~~~~~~~~~~~~~~~~~~~~~~

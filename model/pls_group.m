@@ -22,7 +22,7 @@ type
 
   msg_t: record
     mt: mtype_t;
-    epoch: epoch_t;                   -- every message but LockReq, Deny, Init, InitAck
+    epoch: epoch_t;                   -- not in LockReq, Deny, Init, InitAck, the lost one's in Fault
     who: sock_t;                      -- requester, holder, or far socket of Fault
     flag: boolean;                    -- debt of Unlock, committed of AbortAck
     debt: boolean;                    -- AbortAck
@@ -132,11 +132,6 @@ function down(p: member_t): link_t; begin return 2 * (p - 1); end;
 function up(p: member_t): link_t; begin return 2 * (p - 1) + 1; end;
 function rev(l: link_t): link_t; begin if l % 2 = 0 then return l + 1; else return l - 1; end; end;
 
-function parent(s: sock_t): sock_t;
-begin
-  if s = 2 then return 1; else return 0; end;
-end;
-
 function child(s: sock_t): child_t;
 begin
   if s = 0 then return 0; else return 1; end;
@@ -152,11 +147,6 @@ end;
 function hasepoch(t: mtype_t): boolean;
 begin
   return t != LockReq & t != Deny & t != Init & t != InitAck & t != Fault;
-end;
-
-function upward(t: mtype_t): boolean;
-begin
-  return t = LockReq | t = StopAck | t = Unlock | t = FlushAck | t = AbortAck | t = Fault;
 end;
 
 -- MESSAGE CONSTRUCTION
@@ -230,6 +220,17 @@ begin
   else
     cpush(l, m);
   end;
+end;
+
+-- The sending end drops whatever reaches it before the peer's InitAck, and
+-- its Init follows whatever was already on the wire.
+procedure linkreset(l: link_t);
+begin
+  txmode[l] := TxInit;
+  held[l].n := 0;
+  undefine held[l].q;
+  cpush(l, mk(Init, 0, 0, false));
+  rxup[rev(l)] := false;
 end;
 
 function linkroom(l: link_t): boolean;
@@ -588,17 +589,6 @@ begin
   end;
 end;
 
--- The relay starts a member's link over, as after link down, so the member
--- takes the relay's Init as its master's restart.
-procedure linkrestart(l: link_t);
-begin
-  txmode[l] := TxInit;
-  held[l].n := 0;
-  undefine held[l].q;
-  cpush(l, mk(Init, 0, 0, false));
-  rxup[rev(l)] := false;
-end;
-
 procedure relay_init();
 begin
   rs.owe := true;
@@ -609,8 +599,10 @@ begin
   rownclear();
   rs.wait[1] := true;
   lpush(1, mk(Init, 0, 0, false), false);
+  -- The member's link starts over as after link down, so the member takes
+  -- the relay's Init as its master's restart.
   rs.wait[2] := true;
-  linkrestart(down(2));
+  linkreset(down(2));
 end;
 
 -- from the system master
@@ -841,15 +833,6 @@ begin
 end;
 
 -- RESTARTS
-procedure linkreset(l: link_t);
-begin
-  txmode[l] := TxInit;
-  held[l].n := 0;
-  undefine held[l].q;
-  cpush(l, mk(Init, 0, 0, false));
-  rxup[rev(l)] := false;
-end;
-
 procedure localreset(s: sock_t);
 var keep: boolean;
 begin
