@@ -359,7 +359,7 @@ upward credits kept for acknowledgements  2     2
 The member's downward queue is the member link itself, so its bound is the
 link capacity.
 
-Checked properties, in addition to those of the protocol model:
+Checked properties:
 
 * at most one executor has an access outstanding, and only while every agent
   of all three sockets has acknowledged the stop;
@@ -377,7 +377,8 @@ Checked properties, in addition to those of the protocol model:
 * the system master stops the run on a committed ``AbortAck`` from a child that
   does not hold the lock, and on an ``AbortAck`` naming a stuck socket of
   another child;
-* the relay's upward queue, every link and every loopback never overflow;
+* the relay's upward queue, its hold for its own socket, every link and
+  every loopback never overflow;
 * while no copy restarts, no message in flight is more than one epoch older
   than the system master's epoch.
 
@@ -393,11 +394,12 @@ outcome of a write after an abort and every delivery order allowed by the links
 are free choices.
 
 The timer order of the two-level rule is modeled by guards. The system
-master's abort-ack and init waits expire only while no executor has an access
-outstanding, and its init wait only after the relay has answered its ``Init``,
-because the relay's wait is shorter. The relay's init wait expires only while
-neither socket of its group has an access outstanding. A local watchdog expires
-only while the system master is idle.
+master's abort-ack and init waits expire only once their ``Abort`` or ``Init``
+has reached every socket and no executor has an access outstanding, and its
+init wait only once the relay's ``InitAck`` is on its way, because the relay's
+wait is shorter. The relay's init wait expires only once both members hold its
+``Init`` and neither has an access outstanding. A local watchdog expires only
+while the system master is idle.
 
 Two-level results
 ~~~~~~~~~~~~~~~~~
