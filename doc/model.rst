@@ -433,6 +433,10 @@ group_abort_ack         1, 2       1 restart of the relay's copy,    804,419   4
                                    1 abort-ack expiry
 ======================= ========== ================================= ========= ======
 
+With ``MODEL_THREADS=2``, one ``make model`` ran all 24 configurations of the
+table in ``model/run.sh`` and passed each, the two-level ones with the states
+above in 3 to 64 s and the lock protocol ones in 2 to 143 s.
+
 Every run covers a grant to the member and, where it has a requester, to the
 relay's socket, a flush, every requester outstanding at once, and the event it
 enables. The runs with an abort also cover the relay collecting
