@@ -268,15 +268,28 @@ Targets missed or not yet measured:
   sequences are delays. Keeping the checkers out of line shrank the four-socket model's
   C++ only from 133 MB to 129 MB, because the per-socket copies of the RTL
   differ in more than their assertion names.
-- Layout (`make pnr`) has run on six of the eleven units. The cluster shim,
-  the stop controller, the recovery unit, the arbiter and the register file
-  have positive setup and hold slack and no DRC violation. The regulator has
-  positive slack and one metal-spacing violation left on M5 between its `clk`
-  pin and the pin on the next track, after its first attempt. The messenger,
-  root-port shim, far-atomics engine, executor and intake were not laid out in
-  this release. Layouts run one at a time and take one to three hours of the
-  machine each. The intake has 19,672 port bits, which gives a die of about
-  271 um and a long detailed route.
+- Layout (`make pnr`) has run on seven of the eleven units. The cluster shim,
+  the stop controller, the recovery unit, the arbiter, the register file and
+  the messenger have positive setup and hold slack and no DRC violation. The
+  regulator has positive slack and one metal-spacing violation left on M5
+  between its `clk` pin and the pin on the next track, after its first
+  attempt. Its second attempt, with pins on every second track (a free track
+  beside `clk`), has not run. The root-port shim, far-atomics engine, executor
+  and intake have not been laid out. Layouts run one at a time and take one to
+  three hours of the machine each. The intake has 19,672 port bits, which
+  gives a die of about 271 um and a long detailed route.
+- The reset check of the routed netlist (`make pnr_gate`) fails on two units.
+  On the messenger, `msg_tx_ready`, `msg_rx.valid` and `linkstat.replay_valid`
+  stay unknown in and after reset. They trace to bit 1 of its two round-robin
+  pointers, whose reset synthesis folds into next-state logic that combines the
+  bit with its own complement, so the cell models give X where the logic gives
+  0. A bounded Yosys miter of the synthesized and routed netlists (two copies
+  from free states, reset held 5 cycles, outputs compared for 5 cycles after)
+  showed no checked output depending on the initial state. That miter was run
+  by hand and is not part of the check. On the recovery unit, with inputs at
+  0, `events.error_entry` stays unknown. It is the error log's payload, written
+  only with `error_valid`, which is known, and the check counts it as control
+  only because its name contains `error`. The check and the RTL are unchanged.
 - The regulator's 20 macros hold 16 to 32 bits of their 64 per entry, and the
   register file's eight macros of 32-bit tallies use half of theirs, so at
   least 40% of the 30 macros' bits are unused. The platform's other shapes
@@ -293,11 +306,36 @@ Weaknesses found by probes and reasoning:
   16 posted writes queued ahead of the completion expires with `RspError`,
   because the stopped root port takes no more posted writes. This is the
   specified behaviour, and `traffic_quiesce` at 4 sockets, seed 41, shows it.
-- The init timeout in use has the tail floor of 6 x 2,048 cycles plus the link
-  timeout, and no test is written to end the init phase on it. In
-  `init_floor` the peer's `InitAck` ends the master's wait 1,110 cycles before
-  the floor would at two sockets and 1,103 cycles before at four
-  (`dv/run_tests.sh` on the lines of `make test` and `make long`).
+- A peer holds its `InitAck` to the restarted master until its executor has
+  no further access to issue, which can take up to six access limits (12,288
+  cycles). Meanwhile the master replays its `Init` every link timeout, and
+  after `LINK_DOWN_REPLAYS` replays (about 4,100 cycles with the defaults) it
+  takes the link down and sends `Init` again. `init_floor` shows this and
+  passes, because a link going down during the init phase is no answer. The
+  link-down counts and replay reports that this adds are not checked by any
+  test. A design in which the peer answers at once and the master always waits
+  for the floor was tried on a branch and not landed: it delays every
+  power-on by 12,800 cycles and two reset tests failed on it in the time
+  available.
+- An `Unlock` of an epoch granted before the master's restart, sent by a peer
+  whose executor finishes its committed tail, reaches the restarted master,
+  whose epochs start again. In `init_floor` it is dropped because it arrives
+  in the init phase or is cleared by a replayed `Init`. By reasoning, if link
+  loss delays it until the restarted master holds an epoch of the same number
+  with its holder on that socket, the master would take it as that epoch's
+  commit. No test reaches this.
+- The init floor assumes that the master's `Init` reaches each peer without
+  loss. A lost and replayed `Init` lets a peer's executor commit up to one link
+  timeout later, which the floor does not cover.
+- `init_floor` was run once on a copy of the RTL whose init limit was
+  `TIMER_INIT` alone (no floor), with the stop controller checker's floor
+  assertion taken out. It failed: a cluster of the master's socket wrote the
+  second MMIO line between the lock's read and its write at cycle 7,798.
+- The low-severity fault H5 of the design review holds in the four-socket
+  build too: a peer whose `TIMER_LINK` is above the master's reports a lost
+  `StopReq`, `Grant` or `Flush` after the master's watchdog has fired, so the
+  log names a timeout, not link loss. Its fix (`StopReq` carrying the master's
+  link timeout) is part of the eight-socket work and is not built.
 - A flush run again after an abort whose flush watchdog expires ends in
   `Resume` with the stalled writes not yet visible, as after the abort-ack
   timeout (`flush_stuck`).
@@ -345,9 +383,11 @@ Weaknesses found by probes and reasoning:
   functional coverage bin of that corner is hit by `traffic_quiesce` and the
   reset tests. `Init` and `InitAck` faults have no system coverage bin; the
   messenger unit tests cover them.
-- Mutant M44 (the flush term of the local-limit sum) is caught only by the
-  recovery checker's local-limit assertion; the tests bound the local release
-  only from below otherwise.
+- M67 (the master's init counter standing still) is killed only by
+  `init_timeout`, through the stop controller checker's `a_init_bounded`. M68
+  (the tail floor read as its maximum) is killed only by
+  `status_stale_resume`, through the recovery checker. `abort_tail` passes
+  with M68.
 - The mutants M13 and M51 are waived, each with its reason in the table. Neither
   was proved equivalent. Only 2 of the 6 rows of the regulator's draw are on
   control lines, because only the regulator's changed lines had control
@@ -368,19 +408,50 @@ Weaknesses found by probes and reasoning:
 - A chain head of the far-atomics engine that has waited 8 cycles behind other
   chains' forwards holds the slice's new arrivals until it is selected, so two
   busy lines can briefly stop a slice's intake.
-- The far-atomics engine's checker does not check that every accepted atomic is
-  eventually answered. The unit tests' final drain covers it.
+- The far-atomics engine's checker asserts that every accepted atomic is
+  answered within the response bound of the design notes, but no test reaches
+  the worst case of that bound (the largest count seen in the unit tests is
+  128 of 145), and an atomic's wait in the arrival stage before it takes a
+  tracker entry is not bounded.
 - The messenger's planted fault P04 was run against the new acknowledgement
   check only, so that the old check would have missed it rests on reasoning.
 - Two restarts of one copy combined with a duplicated `InitAck` are not
   model-checked.
 - The regulator's charge read addresses its level and flag tables straight
   from the grant and tenure tenants of the sequencer, without a register of its
-  own. Those are flops in `pls_top`, and the regulator alone keeps +1,488 ps,
-  but the path has no whole-block timing.
+  own. In the whole-block netlist its worst path keeps +968 ps (design notes,
+  Synthesis).
 - A socket released by a `Resume` taken while it accepts any epoch (after a
   reset or the master's `Init`) keeps the epoch of its last `StopReq`, so a
   later message of the releasing epoch counts as stale, not unexpected. The
   specification leaves this open, and no test aims at it.
 - The straps `socket_id_i` and `master_socket_i` are timed as data inputs, and
   they are among the worst paths of the whole-block timing.
+- The flat lock model (`pls_lock.m`) never fires the init timeout after a
+  restart, and never fires the abort-ack timeout, because each run allows one
+  watchdog expiry and the abort uses it up. Its init-timeout guard can expire
+  before the `Init` has arrived. It also does not run a cut flush again, which
+  the interface specification's Abort section requires.
+
+Eight sockets, not yet built:
+
+- Of the eight-socket feature only the two-level protocol model
+  (`model/pls_group.m`, `make model`), its specification (the Eight sockets
+  section of `doc/interface.rst`) and the two-bank arbiter (`pls_arb` with
+  `PLS_MAX_SOCKETS=8`, its unit test and proofs) exist. The relay
+  (`pls_group`), the strapped topology, the messenger's link mapping, the
+  two-level sequencer rules, the `Fault` message, the topology register and
+  every system test of the two-groups-of-two and eight-socket builds are not
+  built, so the covering tests of the design review's H2 to H5 are planned
+  and have not run.
+- The two-level model leaves out two events in one run, link down, the member
+  queue's size and the stuck agent's number, and its abort runs have fewer than
+  three requesters. Its timer figures for two levels are derived, not checked.
+- The two-bank arbiter's grant bound is proved with two requesters per bank.
+  With four per bank abc pdr had not finished after 400 s. At 128 slots the
+  bound rests on the order proof and the unit test (longest wait 128 tenures
+  with all 128 requesters saturating). Its deny scan and tenant mux over 128
+  slots have not been synthesized or timed, and its two-bank branch repeats
+  the one-bank branch's deny and arrival logic, which stays as it is until the
+  release is stated. The interface specification's Arbitration section still
+  gives the four-socket rules only.
