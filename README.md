@@ -167,41 +167,46 @@ Debian, which compiles the system testbench (`TB_CXX` names another compiler).
 | fresh seeds of the stop, contention, reset and link-fault tests | Three full rounds, each of the 16 lines of the fixed seed list and 240 fresh lines (20 seeds each of `traffic_quiesce`, `contention`, `reset_other`, `reset_holder`, `link_fault` and `lock_mid_quiesce` at 2 and 4 sockets), no fresh seed in two rounds. Round one on commit `ca5680e`: 255 passed, 1 failed (`traffic_quiesce 4 421630`), 2 hours and 12,381 s of processor time. Round two on commit `501a51c`: 252 passed, 4 failed (`traffic_quiesce 4` 209433 and 896084, `reset_other 4` 346091 and 682381), 2 hours and 11,574 s. The `traffic_quiesce` failures were the testbench's check of DMA writes after a `StopAck`: it missed the older writes that a waiting completion pushes into the fabric, which the interface specification allows. The `reset_other` failures were the model's check of a socket's ports at a `StopAck` that had waited past its `Resume` and left after the next `StopReq` reached the socket. Both checks were fixed in the testbench, no RTL changed for them, and the five seeds are in the fixed list and pass (`dv/run_tests.sh`). Round three on commit `9eaa3eb`, the release RTL, with the 21 lines of the fixed list and 240 fresh lines: 261 passed, 0 failed, 2 hours 5 minutes and 12,001 s of processor time | no new failure | `make seeds` |
 | arbiter grant bound and single holder | 3 proofs, unbounded (abc pdr) | proved | `make formal` |
 | messenger models with the shared replay buffer and the InitAck wait | 3 configurations: 9,014, 480,583 and 100,616 states in 1, 29 and 5 s (not rerun in this release) | pass, each under 5 minutes | `make model` |
-| whole `pls_top` synthesized in ASAP7, 4 sockets | 743,721 cells, 101,118 flops, 105,536 um2, 65 fakeregfile_32x46 and 20 fakeregfile_64x64 macros from the RAM wrapper; 67 minutes of Yosys, 53 of them in ABC | none | `make synth` |
-| whole `pls_top` at 3.0 ns, slow corner | +342 ps worst slack, TNS 0 (input to output +342 ps, input to register +473 ps, register to output +715 ps, register to register +999 ps). The worst paths run from a root port's completion input to its ready output, then from the `socket_id_i` strap into the messenger's replay buffers | positive slack | `make synth`, then `make sta` |
+| whole `pls_top` synthesized in ASAP7, 4 sockets, commit `4200e8c` | 575,683 cells, 79,710 flops, 91,650 um2, 65 fakeregfile_32x46 and 50 fakeregfile_64x64 macros from the RAM wrapper; 35 minutes of Yosys | none | `make synth` |
+| whole `pls_top` at 3.0 ns, slow corner, commit `4200e8c` | +331 ps worst slack, TNS 0 (input to output +331 ps, input to register +389 ps, register to output +951 ps, register to register +905 ps). The worst paths run from a root port's completion input to its ready output, then from the `socket_id_i` strap into the messenger's replay buffers. The regulator's charge read keeps +968 ps | positive slack | `make synth`, then `make sta` |
 
-The whole-block netlist is of commit `063900d`, and the whole block was not
-synthesized again in this release, because whole-block runs and layouts share
-the machine one at a time and the layouts took its time. Since that commit the
-regulator moved its tables and the register file its tallies into 30
-`fakeregfile_64x64` macros, and smaller changes reached `pls_intake_front`,
-`pls_ras`, `pls_event_if`, `pls_quiesce_local`, `pls_ioshim_tgt` and
-`pls_ram_1r1w`. The regulator and the register file were synthesized and timed
-alone after their changes (the unit table below), but the new macros have no
-whole-block timing.
+The whole-block netlist is of commit `4200e8c`, which has the access limit's
+maximum and the tail floor. Two later RTL changes are not in it: the
+executor's `access_idle` now comes from a flop (one flop and its next-state
+logic in `pls_rmw`), and `pls_arb` gained a two-bank path that is not built at
+four sockets, whose one-bank path Yosys proved equivalent to that of
+`4200e8c` at two and four sockets.
 
 Units laid out alone at 3.0 ns (`make pnr DESIGN=pls_<unit>`): setup at the
-slow corner and hold at the fast corner after routing, power at the slow corner.
+slow corner and hold at the fast corner after routing, power at the slow
+corner. The commit column names the RTL each row was laid out from.
 
-| unit | setup WNS | setup TNS | hold WNS | core area (um2) | utilisation | cells | flops | macros | DRC | power |
-|---|---|---|---|---|---|---|---|---|---|---|
-| cluster shim (`pls_cshim`) | +1,057 ps | 0 | +28 ps | 11,664 | 2.3% | 1,934 | 155 | 0 | 0 | 0.179 mW |
-| stop controller (`pls_quiesce`) | +1,263 ps | 0 | +31 ps | 773 | 45.5% | 2,652 | 371 | 0 | 0 | 0.257 mW |
-| recovery (`pls_ras`) | +745 ps | 0 | +31 ps | 1,270 | 46.5% | 4,802 | 408 | 0 | 0 | 0.577 mW |
-| arbiter (`pls_arb`) | +1,209 ps | 0 | +30 ps | 7,465 | 41.0% | 22,304 | 2,762 | 0 | 0 | 2.020 mW |
-| regulator (`pls_reg`) | +1,069 ps | 0 | +12 ps | 15,426 | 42.3% | 15,725 | 1,352 | 20 | 1 | 40.0 mW |
-| register file (`pls_csr`) | +1,040 ps | 0 | +5 ps | 11,202 | 43.7% | 19,785 | 2,390 | 10 | 0 | 21.1 mW |
+| unit | commit | setup WNS | setup TNS | hold WNS | core area (um2) | utilisation | cells | flops | macros | DRC | power |
+|---|---|---|---|---|---|---|---|---|---|---|---|
+| cluster shim (`pls_cshim`) | its RTL of `27ead8c`, unchanged since | +1,057 ps | 0 | +28 ps | 11,664 | 2.3% | 1,934 | 155 | 0 | 0 | 0.179 mW |
+| stop controller (`pls_quiesce`) | an RTL older than `ee874c9`, changed since | +1,263 ps | 0 | +31 ps | 773 | 45.5% | 2,652 | 371 | 0 | 0 | 0.257 mW |
+| recovery (`pls_ras`) | `4200e8c` | +1,002 ps | 0 | +31 ps | 1,139 | 48.4% | 4,408 | 449 | 0 | 0 | 0.446 mW |
+| arbiter (`pls_arb`) | `ca5680e`, equivalent at four sockets | +1,209 ps | 0 | +30 ps | 7,465 | 41.0% | 22,304 | 2,762 | 0 | 0 | 2.020 mW |
+| regulator (`pls_reg`) | `9eaa3eb` | +1,069 ps | 0 | +12 ps | 15,426 | 42.3% | 15,725 | 1,352 | 20 | 1 | 40.0 mW |
+| register file (`pls_csr`) | `9eaa3eb` | +1,040 ps | 0 | +5 ps | 11,202 | 43.7% | 19,785 | 2,390 | 10 | 0 | 21.1 mW |
+| messenger (`pls_xmsg`) | `60ad1d2`, whose messenger RTL is that of main | +426 ps | 0 | +44 ps | 8,981 | 42.6% | 28,408 | 3,927 | 0 | 0 | 9.23 mW |
 
 The cluster shim's die is set by its 8,134 port bits, not by its cells, and its
 detailed routing took 67 minutes and 9.4 GB. The arbiter (commit `ca5680e`,
-whose arbiter RTL is that of the release) took 2 hours 59 minutes and 20,093 s
+whose arbiter is equivalent to main's at four sockets) took 2 hours 59 minutes and 20,093 s
 of processor time on a machine shared with the seed rounds, with a peak of
 12.0 GB, of which 2 hours 7 minutes were detailed routing (10,953 violations
 after the first pass, none after the last). The reset check of the routed
 netlist (`make pnr_gate`) passed on the cluster shim, the stop controller and
-the arbiter, and was not run on the recovery unit.
+the arbiter. It fails on the messenger and the recovery unit (known issues).
 
-The regulator (commit `9eaa3eb`, the release RTL) took 2 hours 11 minutes and
+The messenger took 46 minutes with 4 threads (`PNR_CORES=4`), 30 of them in
+detailed routing, with a peak of 9.5 GB, and had every pin on every track. The
+recovery unit, laid out again after the tail floor changed it, took 15 minutes
+with 6 threads, 7 of them in detailed routing, with a peak of 3.2 GB and its
+pins on every second track. Both machines were shared with testbench builds.
+
+The regulator (commit `9eaa3eb`, whose regulator RTL is that of main) took 2 hours 11 minutes and
 11,712 s of processor time with 8 threads (`PNR_CORES=8`) on a machine shared
 with other runs, with a peak of 9.4 GB, of which 1 hour 49 minutes were
 detailed routing. One metal-spacing violation on M5 stayed from the 6th to the
