@@ -279,8 +279,13 @@ protocol, so their covering tests are planned and have not run.
        master takes the abort-ack and init floors from that maximum, 6 x 2,048
        plus its ``link_timeout``. The floors then hold whatever the registers
        of any copy say, and in the first cycle after a reset.
-     - ``init_floor`` at 2 sockets (flat). The relayed member's case is
-       planned with the relay.
+     - ``init_floor`` at 2 sockets (and at 4 in ``make long``), with a peer
+       ``TIMER_ACCESS`` above the master's, and ``init_timeout``, whose init
+       phase ends on the floor. ``init_floor`` failed on a copy of the RTL
+       without the floor. Testing it also showed that a peer answered ``Init``
+       between two accesses of its committed tail, so the executor now counts
+       as busy from its commit point to its last access. The relayed member's
+       case is planned with the relay.
    * - H2
      - A member link of the relayed group is out of credits after a dropped
        message while 16 ``Deny`` messages queue for it. The relay cannot take
