@@ -157,16 +157,17 @@ Debian, which compiles the system testbench (`TB_CXX` names another compiler).
 | use case 5, far atomics on distinct lines, one slice, home latency 16 | 1.000 per cycle (2,000 in 2,000 cycles) | 1 per cycle | `make test` (far unit test `rate`) |
 | use case 5, back-to-back same-line adds | 2.000 cycles each at the response, 1.992 at acceptance | 2 cycles | `make test` (far unit test `chain`) |
 | use case 5 at the top, distinct lines and same-line adds | 1.000 per cycle on each slice, 1.992 cycles per add | 1 per cycle, 2 cycles | `make test` (`far_rate`, `far_chain` at 2 sockets); `make long` at 4 sockets |
-| unit and system tests | 221 passed, 0 failed and no listed known failure in the final CI run: 114 system test lines (68 at two sockets, 43 at four, 3 in the builds without far atomics and without the regulator) and 107 unit tests, the regulator's run on both the behavioural array and the macro models | all pass | `make test` |
-| RTL line and branch coverage | 99.0% of lines (2,480 of 2,504) and 97.1% of branches (937 of 965) of the two-socket build. `pls_far_reject` (used only without far atomics) and the files that hold only packages or wiring (`pls_far`, `pls_quiesce`, four packages) have no coverage points | 90% | `make coverage` |
-| functional coverage | 106 of 106 bins hit over the 114 system test logs of the final CI run (corner cases, traffic open at `StopReq`, class by policy, bucket modes, abort causes, stuck-agent kinds, lost and duplicated link messages, restarts, far operations by size, compare-and-swap hit and miss, poison and chain lengths) | every bin hit | `make coverage` |
-| mutants | 60 drawn rows (M00 to M66, less six whose lines are gone and M55, which did not build): 57 killed, M13 and M51 waived, and M56 recorded as equivalent. eqy proved M56 with the macros off. With them on, SymbiYosys proved the RAM wrapper's two bodies equal on every row written since reset, and that the tally reads no other row is argued from its code. The far, ALU, package, FIFO, far-responder, root-port shim, messenger, arbiter and regulator rows are killed by unit tests, the RAM wrapper's row by the tally unit test on the macro models, and the others by short two-socket test lists. The whole table ran in the final CI run | every one killed or proved equivalent, at most two waived | `make mutants` |
+| unit and system tests | 231 passed, 0 failed and no listed known failure in the final CI run on commit `cf11256`: 116 system test lines (70 at two sockets, 43 at four, 3 in the builds without far atomics and without the regulator) and 115 unit tests, among them the two-bank arbiter's 8 at eight sockets and the regulator's run on both the behavioural array and the macro models | all pass | `make test` |
+| RTL line and branch coverage | 99.1% of lines (2,495 of 2,518) and 97.1% of branches (946 of 974) of the two-socket build. `pls_far_reject` (used only without far atomics), `pls_arb_bank` (built only at eight sockets) and the files that hold only packages or wiring (`pls_far`, `pls_quiesce`, four packages) have no coverage points | 90% | `make coverage` |
+| functional coverage | 106 of 106 bins hit over the 116 system test logs of the final CI run (corner cases, traffic open at `StopReq`, class by policy, bucket modes, abort causes, stuck-agent kinds, lost and duplicated link messages, restarts, far operations by size, compare-and-swap hit and miss, poison and chain lengths) | every bin hit | `make coverage` |
+| mutants | 62 drawn rows (M00 to M69, less six whose lines are gone, M44, whose line the tail-floor change rewrote, and M55, which did not build): 59 killed, M13 and M51 waived, and M56 recorded as equivalent. eqy proved M56 with the macros off. With them on, SymbiYosys proved the RAM wrapper's two bodies equal on every row written since reset, and that the tally reads no other row is argued from its code. The far, ALU, package, FIFO, far-responder, root-port shim, messenger, arbiter and regulator rows are killed by unit tests, the RAM wrapper's row by the tally unit test on the macro models, and the others by short two-socket test lists. M67 and M68, on the tail floor's lines, and M69, drawn in place of M44, are killed. The whole table ran in the final CI run | every one killed or proved equivalent, at most two waived | `make mutants` |
 | planted faults (root-port shim order, messenger acknowledgement) | 4 of 4 killed (P01 to P03 by the root-port shim unit tests, P04 by the messenger unit test) | every one killed | `make mutants` |
-| whole CI run, all 8 cores | 31.0 minutes (1,862 s) and 6,822 s of processor time on commit `0bc9758` from a clean clone with an empty HOME, the system testbench compiled by Clang 14: lint 85 s (42 s of processor time), elaboration 91 s (57 s) and the proofs 115 s (78 s) beside the test stage, test 1,412 s (4,840 s), mutants 840 s (1,802 s). It printed 290 passed, 0 failed. The executor's layout shared the machine for the whole run. The last run with GCC, on commit `3d624cc`, took 41.3 minutes and 9,722 s (test 7,592 s, mutants 1,972 s) | 30 minutes | `.ci/run` |
+| whole CI run, all 8 cores | 19.1 minutes (1,144 s) and 4,628 s of processor time on commit `cf11256` from a clean clone with an empty HOME: lint 44 s (24 s of processor time), elaboration 51 s (32 s) and the proofs 171 s (105 s) beside the test stage, test 808 s (3,083 s), mutants 513 s (1,381 s). It printed 305 passed, 0 failed. The executor's layout (4 threads) shared the machine for the whole run | 30 minutes | `.ci/run` |
 | whole CI run pinned to 2 cores | not measured in this release. The last attempt, on an earlier commit, had not finished its system tests after 95 minutes on a shared machine | 60 minutes and 6,000 s of processor time | `taskset -c 0,1 .ci/run` |
 | fresh seeds of the stop, contention, reset and link-fault tests | Three full rounds, each of the 16 lines of the fixed seed list and 240 fresh lines (20 seeds each of `traffic_quiesce`, `contention`, `reset_other`, `reset_holder`, `link_fault` and `lock_mid_quiesce` at 2 and 4 sockets), no fresh seed in two rounds. Round one on commit `ca5680e`: 255 passed, 1 failed (`traffic_quiesce 4 421630`), 2 hours and 12,381 s of processor time. Round two on commit `501a51c`: 252 passed, 4 failed (`traffic_quiesce 4` 209433 and 896084, `reset_other 4` 346091 and 682381), 2 hours and 11,574 s. The `traffic_quiesce` failures were the testbench's check of DMA writes after a `StopAck`: it missed the older writes that a waiting completion pushes into the fabric, which the interface specification allows. The `reset_other` failures were the model's check of a socket's ports at a `StopAck` that had waited past its `Resume` and left after the next `StopReq` reached the socket. Both checks were fixed in the testbench, no RTL changed for them, and the five seeds are in the fixed list and pass (`dv/run_tests.sh`). Round three on commit `9eaa3eb`, the release RTL, with the 21 lines of the fixed list and 240 fresh lines: 261 passed, 0 failed, 2 hours 5 minutes and 12,001 s of processor time | no new failure | `make seeds` |
-| arbiter grant bound and single holder | 3 proofs, unbounded (abc pdr) | proved | `make formal` |
-| messenger models with the shared replay buffer and the InitAck wait | 3 configurations: 9,014, 480,583 and 100,616 states in 1, 29 and 5 s (not rerun in this release) | pass, each under 5 minutes | `make model` |
+| arbiter grant bound and single holder, one bank and two banks, and the sequencer's single holder and init phase | 6 proofs: 5 unbounded (abc pdr) and a cover run at depth 20. The two-bank grant bound is proved with two requesters per bank, and the init phase with `init_limit` below 16 | proved | `make formal` |
+| flat lock model and messenger models | 4 lock configurations (64,422 to 2,490,424 states, 2 to 143 s) and 3 link configurations (9,014, 480,583 and 100,616 states, 0 to 8 s), on two threads of a shared machine | pass, each under 5 minutes | `make model` |
+| two-level lock protocol model (eight sockets) | 14 configurations, 72,756 to 1,538,024 states and 4 to 105 s each on one thread of a shared machine. It found five counterexamples, G1 to G5 of the model notes, whose fixes are in the specification's Eight sockets section | pass, each under 5 minutes | `make model` |
 | whole `pls_top` synthesized in ASAP7, 4 sockets, commit `4200e8c` | 575,683 cells, 79,710 flops, 91,650 um2, 65 fakeregfile_32x46 and 50 fakeregfile_64x64 macros from the RAM wrapper; 35 minutes of Yosys | none | `make synth` |
 | whole `pls_top` at 3.0 ns, slow corner, commit `4200e8c` | +331 ps worst slack, TNS 0 (input to output +331 ps, input to register +389 ps, register to output +951 ps, register to register +905 ps). The worst paths run from a root port's completion input to its ready output, then from the `socket_id_i` strap into the messenger's replay buffers. The regulator's charge read keeps +968 ps | positive slack | `make synth`, then `make sta` |
 
