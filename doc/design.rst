@@ -941,7 +941,11 @@ limit are in the summary's DRC column.
 Icarus with the ASAP7 cell models. Every flop starts unknown. Reset is held for
 5 cycles and released for 4, and every one-bit output and every output whose
 name contains valid, ready, ack, stop, flush, grant, eligible, deny, irq, done,
-busy or error must be known in reset and after it. The check runs once with
+busy or error must be known in reset and after it. A wide output that a
+one-bit output qualifies, named after it with ``_valid`` (``exec.done`` and
+``exec.done_valid``) or after its stem (``events.error_entry`` and
+``events.error_valid``), is a payload and is not checked, and the check lists
+every output it leaves out this way. The qualifying bit is checked. The check runs once with
 every input at 0 and once at 1, because inputs at 0 can mask an unknown flop
 behind an AND gate. It also counts the checked outputs that are unknown before
 the first clock edge with reset not yet asserted, which shows that the check
@@ -1144,15 +1148,12 @@ after reset, with inputs at 0 and at 1: 19 outputs of the cluster shim (1 and
 before reset), 5 of the arbiter (all 5 unknown before reset), 2 of the
 regulator and 4 of the register file (all unknown before reset).
 
-It fails on the messenger and on the recovery unit. The messenger's unknown
-outputs are the X pessimism described above. The recovery unit has 8 checked
-outputs (6 unknown before reset with inputs at 0, 7 with inputs at 1), and
-with inputs at 0 its ``events.error_entry`` stays unknown in and after reset.
-That output is the error log's payload, which is written only with
-``events.error_valid`` and is not reset. ``error_valid`` is known. The check
-counts it as a control output only because its name contains ``error``. We
-left the check and the RTL as they are, so the recovery unit's check still
-fails.
+It fails on the messenger, whose unknown outputs are the X pessimism
+described above. It passes on the recovery unit (6 checked outputs, 4 and 5 of
+them unknown before reset with inputs at 0 and 1) and the executor (13 checked
+outputs, 11 unknown before reset). Before the payload rule both failed, on the
+error log's payload ``events.error_entry`` and on the executor's result
+``exec.done``, each written only with its valid bit and not reset.
 
 The regulator and the register file were too large to lay out with their
 per-tenant tables in flops (91,972 and 106,720 cells). The regulator now keeps

@@ -39,11 +39,23 @@ def is_control(name, width):
     return width == 1 or CONTROL.search(name) is not None
 
 
+# A wide output is a payload, not control, when a one-bit output qualifies it:
+# exec.done by exec.done_valid, events.error_entry by events.error_valid.
+def qualifier(name, single_bits):
+    label = name.lstrip("\\")
+    stem = label.rsplit("_", 1)[0] if "_" in label.rsplit(".", 1)[-1] else label
+    for candidate in (label + "_valid", stem + "_valid"):
+        if candidate in single_bits:
+            return candidate
+    return None
+
+
 def testbench(design, ports):
     lines = ["`timescale 1ns/10ps", "module pls_gate_x_tb;", "  reg fill;"]
     drives = []
     connections = []
     checks = []
+    single_bits = {name.lstrip("\\") for direction, name, width in ports if direction == "output" and width == 1}
     for index, (direction, name, width) in enumerate(ports):
         signal = f"port_{index}"
         vector = f"[{width - 1}:0] " if width > 1 else ""
@@ -59,7 +71,10 @@ def testbench(design, ports):
             drives.append(f"    {signal} = {{{width}{{fill}}}};")
         else:
             lines.append(f"  wire {vector}{signal};")
-            if is_control(name, width):
+            valid = qualifier(name, single_bits) if width > 1 else None
+            if valid is not None and is_control(name, width):
+                print(f"{design}: {name.lstrip(chr(92))} is a payload qualified by {valid}, not checked")
+            elif is_control(name, width):
                 label = name.lstrip("\\")
                 checks.append(f"    if (^{signal} === 1'bx) begin count = count + 1; "
                               f"if (report) $display(\"gate_x: %0s: {label} unknown\", phase); end")

@@ -284,18 +284,15 @@ Targets missed or not yet measured:
   and intake have not been laid out. Layouts run one at a time and take one to
   three hours of the machine each. The intake has 19,672 port bits, which
   gives a die of about 271 um and a long detailed route.
-- The reset check of the routed netlist (`make pnr_gate`) fails on two units.
-  On the messenger, `msg_tx_ready`, `msg_rx.valid` and `linkstat.replay_valid`
+- The reset check of the routed netlist (`make pnr_gate`) fails on the
+  messenger. There `msg_tx_ready`, `msg_rx.valid` and `linkstat.replay_valid`
   stay unknown in and after reset. They trace to bit 1 of its two round-robin
   pointers, whose reset synthesis folds into next-state logic that combines the
   bit with its own complement, so the cell models give X where the logic gives
   0. A bounded Yosys miter of the synthesized and routed netlists (two copies
   from free states, reset held 5 cycles, outputs compared for 5 cycles after)
   showed no checked output depending on the initial state. That miter was run
-  by hand and is not part of the check. On the recovery unit, with inputs at
-  0, `events.error_entry` stays unknown. It is the error log's payload, written
-  only with `error_valid`, which is known, and the check counts it as control
-  only because its name contains `error`. The check and the RTL are unchanged.
+  by hand and is not part of the check. The RTL is unchanged.
 - The regulator's 20 macros hold 16 to 32 bits of their 64 per entry, and the
   register file's eight macros of 32-bit tallies use half of theirs, so at
   least 40% of the 30 macros' bits are unused. The platform's other shapes
