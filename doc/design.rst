@@ -1065,6 +1065,17 @@ the tool's default switching activity. Cells exclude tap and filler cells.
      - 0
      - 0
      - 0.446 mW
+   * - ``pls_rmw``
+     - +1,384 ps
+     - 0 ps
+     - +31 ps
+     - 5,513 um²
+     - 44.1%
+     - 20,619
+     - 1,647
+     - 0
+     - 0
+     - 4.62 mW
    * - ``pls_xmsg``
      - +426 ps
      - 0 ps
@@ -1140,7 +1151,9 @@ took 46 minutes with 4 threads, 30 of them in detailed routing, with a peak of
 on commit ``4200e8c``, after the tail floor changed it, in 15 minutes with 6
 threads and with the pins on every second track. Its worst hold slack over
 both corners is +9 ps, at the slow corner. The earlier recovery row (+745 ps
-setup, 4,802 cells) was of an older RTL.
+setup, 4,802 cells) was of an older RTL. The executor (commit ``c83264d``) took
+39 minutes with 4 threads, 25 of them in detailed routing, with a peak of
+7.2 GB and its pins on every second track.
 
 The reset check (``make pnr_gate``) finds every checked output known in and
 after reset, with inputs at 0 and at 1: 19 outputs of the cluster shim (1 and

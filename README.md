@@ -13,9 +13,10 @@ and is written in SystemVerilog for the open ASAP7 flow.
 
 Release 1.0 is not yet stated. Every feature below is in the RTL of `rtl/`,
 wired into `pls_top` and tested at the top level, and the whole block is
-synthesized and timed, but four of the eleven units (the root-port shim, the
-far-atomics engine, the executor and the intake) have no layout yet, and the
-regulator's layout still has one DRC violation. The measured results name the
+synthesized and timed, but three of the eleven units (the root-port shim, the
+far-atomics engine and the intake) have no layout yet, the regulator's layout
+still has one DRC violation, and the stop controller's layout is of an older
+RTL. The measured results name the
 make target that measured each figure, and the figures that miss their target
 are listed under known issues.
 
@@ -191,6 +192,7 @@ corner. The commit column names the RTL each row was laid out from.
 | regulator (`pls_reg`) | `9eaa3eb` | +1,069 ps | 0 | +12 ps | 15,426 | 42.3% | 15,725 | 1,352 | 20 | 1 | 40.0 mW |
 | register file (`pls_csr`) | `9eaa3eb` | +1,040 ps | 0 | +5 ps | 11,202 | 43.7% | 19,785 | 2,390 | 10 | 0 | 21.1 mW |
 | messenger (`pls_xmsg`) | `60ad1d2`, whose messenger RTL is that of main | +426 ps | 0 | +44 ps | 8,981 | 42.6% | 28,408 | 3,927 | 0 | 0 | 9.23 mW |
+| executor (`pls_rmw`) | `c83264d` | +1,384 ps | 0 | +31 ps | 5,513 | 44.1% | 20,619 | 1,647 | 0 | 0 | 4.62 mW |
 
 The cluster shim's die is set by its 8,134 port bits, not by its cells, and its
 detailed routing took 67 minutes and 9.4 GB. The arbiter (commit `ca5680e`,
@@ -199,13 +201,16 @@ of processor time on a machine shared with the seed rounds, with a peak of
 12.0 GB, of which 2 hours 7 minutes were detailed routing (10,953 violations
 after the first pass, none after the last). The reset check of the routed
 netlist (`make pnr_gate`) passed on the cluster shim, the stop controller and
-the arbiter. It fails on the messenger and the recovery unit (known issues).
+the arbiter, and passes on the recovery unit and the executor. It fails on the
+messenger (known issues).
 
 The messenger took 46 minutes with 4 threads (`PNR_CORES=4`), 30 of them in
 detailed routing, with a peak of 9.5 GB, and had every pin on every track. The
 recovery unit, laid out again after the tail floor changed it, took 15 minutes
 with 6 threads, 7 of them in detailed routing, with a peak of 3.2 GB and its
-pins on every second track. Both machines were shared with testbench builds.
+pins on every second track. The executor took 39 minutes with 4 threads, 25 of
+them in detailed routing, with a peak of 7.2 GB and its pins on every second
+track. The machine was shared with testbench builds and CI runs.
 
 The regulator (commit `9eaa3eb`, whose regulator RTL is that of main) took 2 hours 11 minutes and
 11,712 s of processor time with 8 threads (`PNR_CORES=8`) on a machine shared
@@ -274,14 +279,15 @@ Targets missed or not yet measured:
   sequences are delays. Keeping the checkers out of line shrank the four-socket model's
   C++ only from 133 MB to 129 MB, because the per-socket copies of the RTL
   differ in more than their assertion names.
-- Layout (`make pnr`) has run on seven of the eleven units. The cluster shim,
-  the stop controller, the recovery unit, the arbiter, the register file and
-  the messenger have positive setup and hold slack and no DRC violation. The
+- Layout (`make pnr`) has run on eight of the eleven units. The cluster shim,
+  the stop controller, the recovery unit, the arbiter, the register file, the
+  messenger and the executor have positive setup and hold slack and no DRC
+  violation. The stop controller's row is of an RTL older than `ee874c9`. The
   regulator has positive slack and one metal-spacing violation left on M5
   between its `clk` pin and the pin on the next track, after its first
   attempt. Its second attempt, with pins on every second track (a free track
-  beside `clk`), has not run. The root-port shim, far-atomics engine, executor
-  and intake have not been laid out. Layouts run one at a time and take one to
+  beside `clk`), has not run. The root-port shim, far-atomics engine and intake
+  have not been laid out. Layouts run one at a time and take one to
   three hours of the machine each. The intake has 19,672 port bits, which
   gives a die of about 271 um and a long detailed route.
 - The reset check of the routed netlist (`make pnr_gate`) fails on the
