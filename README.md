@@ -159,6 +159,7 @@ Debian, which compiles the system testbench (`TB_CXX` names another compiler).
 | use case 5, back-to-back same-line adds | 2.000 cycles each at the response, 1.992 at acceptance | 2 cycles | `make test` (far unit test `chain`) |
 | use case 5 at the top, distinct lines and same-line adds | 1.000 per cycle on each slice, 1.992 cycles per add | 1 per cycle, 2 cycles | `make test` (`far_rate`, `far_chain` at 2 sockets); `make long` at 4 sockets |
 | unit and system tests | 231 passed, 0 failed and no listed known failure in the final CI run on commit `cf11256`: 116 system test lines (70 at two sockets, 43 at four, 3 in the builds without far atomics and without the regulator) and 115 unit tests, among them the two-bank arbiter's 8 at eight sockets and the regulator's run on both the behavioural array and the macro models | all pass | `make test` |
+| master restart in a peer's committed tail across two MMIO lines, peer `TIMER_ACCESS` 2,000 above the master's 1,024 | `Resume` follows the executor's last confirming read and no other write reaches the lines between the lock's read and write (`init_floor` at 2 sockets in CI, at 4 in `make long`). With no peer answering, the init phase ends 12,803 cycles after the master's reset against the floor of 12,800 (`init_timeout`) | no intervening write, floor of 6 x 2,048 + link timeout | `make test`, `make long` |
 | RTL line and branch coverage | 99.1% of lines (2,495 of 2,518) and 97.1% of branches (946 of 974) of the two-socket build. `pls_far_reject` (used only without far atomics), `pls_arb_bank` (built only at eight sockets) and the files that hold only packages or wiring (`pls_far`, `pls_quiesce`, four packages) have no coverage points | 90% | `make coverage` |
 | functional coverage | 106 of 106 bins hit over the 116 system test logs of the final CI run (corner cases, traffic open at `StopReq`, class by policy, bucket modes, abort causes, stuck-agent kinds, lost and duplicated link messages, restarts, far operations by size, compare-and-swap hit and miss, poison and chain lengths) | every bin hit | `make coverage` |
 | mutants | 62 drawn rows (M00 to M69, less six whose lines are gone, M44, whose line the tail-floor change rewrote, and M55, which did not build): 59 killed, M13 and M51 waived, and M56 recorded as equivalent. eqy proved M56 with the macros off. With them on, SymbiYosys proved the RAM wrapper's two bodies equal on every row written since reset, and that the tally reads no other row is argued from its code. The far, ALU, package, FIFO, far-responder, root-port shim, messenger, arbiter and regulator rows are killed by unit tests, the RAM wrapper's row by the tally unit test on the macro models, and the others by short two-socket test lists. M67 and M68, on the tail floor's lines, and M69, drawn in place of M44, are killed. The whole table ran in the final CI run | every one killed or proved equivalent, at most two waived | `make mutants` |
