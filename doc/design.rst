@@ -1044,16 +1044,16 @@ the tool's default switching activity. Cells exclude tap and filler cells.
      - 0
      - 0.179 mW
    * - ``pls_quiesce``
-     - +1,263 ps
+     - +1,281 ps
      - 0 ps
-     - +31 ps
+     - +29 ps
      - 773 um²
-     - 45.5%
-     - 2,652
+     - 45.2%
+     - 2,640
      - 371
      - 0
      - 0
-     - 0.257 mW
+     - 0.259 mW
    * - ``pls_ras``
      - +1,002 ps
      - 0 ps
@@ -1153,7 +1153,11 @@ threads and with the pins on every second track. Its worst hold slack over
 both corners is +9 ps, at the slow corner. The earlier recovery row (+745 ps
 setup, 4,802 cells) was of an older RTL. The executor (commit ``c83264d``) took
 39 minutes with 4 threads, 25 of them in detailed routing, with a peak of
-7.2 GB and its pins on every second track.
+7.2 GB and its pins on every second track. The stop controller was laid out
+again on commit ``0443b19``, because its RTL had changed since its first layout
+(+1,263 ps setup, 2,652 cells), in 4 minutes with 4 threads. Its worst hold
+slack over both corners is +8 ps, at the slow corner, and its reset check
+passes with 62 checked outputs (41 unknown before reset).
 
 The reset check (``make pnr_gate``) finds every checked output known in and
 after reset, with inputs at 0 and at 1: 19 outputs of the cluster shim (1 and

@@ -14,9 +14,8 @@ and is written in SystemVerilog for the open ASAP7 flow.
 Release 1.0 is not yet stated. Every feature below is in the RTL of `rtl/`,
 wired into `pls_top` and tested at the top level, and the whole block is
 synthesized and timed, but three of the eleven units (the root-port shim, the
-far-atomics engine and the intake) have no layout yet, the regulator's layout
-still has one DRC violation, and the stop controller's layout is of an older
-RTL. The measured results name the
+far-atomics engine and the intake) have no layout yet, and the regulator's
+layout still has one DRC violation. The measured results name the
 make target that measured each figure, and the figures that miss their target
 are listed under known issues.
 
@@ -187,7 +186,7 @@ corner. The commit column names the RTL each row was laid out from.
 | unit | commit | setup WNS | setup TNS | hold WNS | core area (um2) | utilisation | cells | flops | macros | DRC | power |
 |---|---|---|---|---|---|---|---|---|---|---|---|
 | cluster shim (`pls_cshim`) | its RTL of `27ead8c`, unchanged since | +1,057 ps | 0 | +28 ps | 11,664 | 2.3% | 1,934 | 155 | 0 | 0 | 0.179 mW |
-| stop controller (`pls_quiesce`) | an RTL older than `ee874c9`, changed since | +1,263 ps | 0 | +31 ps | 773 | 45.5% | 2,652 | 371 | 0 | 0 | 0.257 mW |
+| stop controller (`pls_quiesce`) | `0443b19` | +1,281 ps | 0 | +29 ps | 773 | 45.2% | 2,640 | 371 | 0 | 0 | 0.259 mW |
 | recovery (`pls_ras`) | `4200e8c` | +1,002 ps | 0 | +31 ps | 1,139 | 48.4% | 4,408 | 449 | 0 | 0 | 0.446 mW |
 | arbiter (`pls_arb`) | `ca5680e`, equivalent at four sockets | +1,209 ps | 0 | +30 ps | 7,465 | 41.0% | 22,304 | 2,762 | 0 | 0 | 2.020 mW |
 | regulator (`pls_reg`) | `9eaa3eb` | +1,069 ps | 0 | +12 ps | 15,426 | 42.3% | 15,725 | 1,352 | 20 | 1 | 40.0 mW |
@@ -202,8 +201,8 @@ of processor time on a machine shared with the seed rounds, with a peak of
 12.0 GB, of which 2 hours 7 minutes were detailed routing (10,953 violations
 after the first pass, none after the last). The reset check of the routed
 netlist (`make pnr_gate`) passed on the cluster shim, the stop controller and
-the arbiter, and passes on the recovery unit and the executor. It fails on the
-messenger (known issues).
+the arbiter, and passes on the recovery unit, the executor and the stop
+controller laid out again. It fails on the messenger (known issues).
 
 The messenger took 46 minutes with 4 threads (`PNR_CORES=4`), 30 of them in
 detailed routing, with a peak of 9.5 GB, and had every pin on every track. The
@@ -211,7 +210,9 @@ recovery unit, laid out again after the tail floor changed it, took 15 minutes
 with 6 threads, 7 of them in detailed routing, with a peak of 3.2 GB and its
 pins on every second track. The executor took 39 minutes with 4 threads, 25 of
 them in detailed routing, with a peak of 7.2 GB and its pins on every second
-track. The machine was shared with testbench builds and CI runs.
+track. The stop controller, laid out again on commit `0443b19` because its RTL
+had changed since its first layout, took 4 minutes with 4 threads. The
+machine was shared with testbench builds and CI runs.
 
 The regulator (commit `9eaa3eb`, whose regulator RTL is that of main) took 2 hours 11 minutes and
 11,712 s of processor time with 8 threads (`PNR_CORES=8`) on a machine shared
@@ -283,7 +284,7 @@ Targets missed or not yet measured:
 - Layout (`make pnr`) has run on eight of the eleven units. The cluster shim,
   the stop controller, the recovery unit, the arbiter, the register file, the
   messenger and the executor have positive setup and hold slack and no DRC
-  violation. The stop controller's row is of an RTL older than `ee874c9`. The
+  violation. The
   regulator has positive slack and one metal-spacing violation left on M5
   between its `clk` pin and the pin on the next track, after its first
   attempt. Its second attempt, with pins on every second track (a free track
