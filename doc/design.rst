@@ -1099,16 +1099,16 @@ the tool's default switching activity. Cells exclude tap and filler cells.
      - 0
      - 2.020 mW
    * - ``pls_reg``
-     - +1,069 ps
+     - +871 ps
      - 0 ps
-     - +12 ps
+     - +13 ps
      - 15,426 um²
      - 42.3%
-     - 15,725
+     - 15,670
      - 1,352
      - 20
-     - 1
-     - 40.0 mW
+     - 0
+     - 40.1 mW
    * - ``pls_csr``
      - +1,040 ps
      - 0 ps
@@ -1135,8 +1135,11 @@ The regulator took 2 hours 11 minutes with 8 threads, 1 hour 49 minutes of
 them in detailed routing. Its violations fell from 4,322 after the first pass
 to one by the 6th iteration, a metal spacing on M5 between the ``clk`` pin and
 the ``write_data[0]`` pin on the next track, which stayed to the 16th. Pins
-on every track leave the router no room to jog beside a pin, and a placement
-with a free track on each side of ``clk`` has not been tried. Its worst setup slack over
+on every track leave the router no room to jog beside a pin. The second
+attempt (commit ``0443b19``, the same regulator RTL) put the pins on every
+second track, which leaves a free track beside each, and took 21 minutes with
+6 threads. Its violations fell from 4,259 after the first pass to none by the
+7th iteration, and the table gives its row. Its worst setup slack over
 both corners is at the slow corner and its worst hold slack, +12 ps, at the
 fast one. The 20 macros take 38.5 mW of its 40.0 mW in the platform's
 placeholder register-file models, so that figure says little about a real

@@ -14,8 +14,7 @@ and is written in SystemVerilog for the open ASAP7 flow.
 Release 1.0 is not yet stated. Every feature below is in the RTL of `rtl/`,
 wired into `pls_top` and tested at the top level, and the whole block is
 synthesized and timed, but three of the eleven units (the root-port shim, the
-far-atomics engine and the intake) have no layout yet, and the regulator's
-layout still has one DRC violation. The measured results name the
+far-atomics engine and the intake) have no layout yet. The measured results name the
 make target that measured each figure, and the figures that miss their target
 are listed under known issues.
 
@@ -189,7 +188,7 @@ corner. The commit column names the RTL each row was laid out from.
 | stop controller (`pls_quiesce`) | `0443b19` | +1,281 ps | 0 | +29 ps | 773 | 45.2% | 2,640 | 371 | 0 | 0 | 0.259 mW |
 | recovery (`pls_ras`) | `4200e8c` | +1,002 ps | 0 | +31 ps | 1,139 | 48.4% | 4,408 | 449 | 0 | 0 | 0.446 mW |
 | arbiter (`pls_arb`) | `ca5680e`, equivalent at four sockets | +1,209 ps | 0 | +30 ps | 7,465 | 41.0% | 22,304 | 2,762 | 0 | 0 | 2.020 mW |
-| regulator (`pls_reg`) | `9eaa3eb` | +1,069 ps | 0 | +12 ps | 15,426 | 42.3% | 15,725 | 1,352 | 20 | 1 | 40.0 mW |
+| regulator (`pls_reg`) | `0443b19` | +871 ps | 0 | +13 ps | 15,426 | 42.3% | 15,670 | 1,352 | 20 | 0 | 40.1 mW |
 | register file (`pls_csr`) | `9eaa3eb` | +1,040 ps | 0 | +5 ps | 11,202 | 43.7% | 19,785 | 2,390 | 10 | 0 | 21.1 mW |
 | messenger (`pls_xmsg`) | `60ad1d2`, whose messenger RTL is that of main | +426 ps | 0 | +44 ps | 8,981 | 42.6% | 28,408 | 3,927 | 0 | 0 | 9.23 mW |
 | executor (`pls_rmw`) | `c83264d` | +1,384 ps | 0 | +31 ps | 5,513 | 44.1% | 20,619 | 1,647 | 0 | 0 | 4.62 mW |
@@ -214,14 +213,17 @@ track. The stop controller, laid out again on commit `0443b19` because its RTL
 had changed since its first layout, took 4 minutes with 4 threads. The
 machine was shared with testbench builds and CI runs.
 
-The regulator (commit `9eaa3eb`, whose regulator RTL is that of main) took 2 hours 11 minutes and
-11,712 s of processor time with 8 threads (`PNR_CORES=8`) on a machine shared
-with other runs, with a peak of 9.4 GB, of which 1 hour 49 minutes were
-detailed routing. One metal-spacing violation on M5 stayed from the 6th to the
-16th and last iteration, between the `clk` pin and the `write_data[0]` pin on
-the next track of the top edge. Of its 40.0 mW, 38.5 mW are the 20 macros,
-whose figures come from the platform's placeholder register-file models. The
-reset check of its routed netlist (`make pnr_gate`) passed. The register file
+The regulator's first attempt (commit `9eaa3eb`, with every pin on every
+track) took 2 hours 11 minutes with 8 threads (`PNR_CORES=8`), of which 1 hour
+49 minutes were detailed routing, and ended with one metal-spacing violation on
+M5 between the `clk` pin and the `write_data[0]` pin on the next track of the
+top edge (+1,069 ps setup, +12 ps hold). Its second attempt (commit `0443b19`,
+the same regulator RTL, pins on every second track) took 21 minutes with 6
+threads, 13 of them in detailed routing, with a peak of 8.5 GB. Its violations
+fell from 4,259 after the first pass to none by the 7th iteration. Of its
+40.1 mW, 38.5 mW are the 20 macros, whose figures come from the platform's
+placeholder register-file models. The reset check of its routed netlist
+(`make pnr_gate`) passed after both attempts. The register file
 (the same commit) took 57 minutes and 11,707 s of processor time with 8 threads,
 with a peak of 8.8 GB, of which 39 minutes were detailed routing (4,650
 violations after the first pass, none by the 7th iteration). Its 10 macros take
@@ -283,12 +285,9 @@ Targets missed or not yet measured:
   differ in more than their assertion names.
 - Layout (`make pnr`) has run on eight of the eleven units. The cluster shim,
   the stop controller, the recovery unit, the arbiter, the register file, the
-  messenger and the executor have positive setup and hold slack and no DRC
-  violation. The
-  regulator has positive slack and one metal-spacing violation left on M5
-  between its `clk` pin and the pin on the next track, after its first
-  attempt. Its second attempt, with pins on every second track (a free track
-  beside `clk`), has not run. The root-port shim, far-atomics engine and intake
+  messenger, the executor and the regulator have positive setup and hold
+  slack and no DRC violation. The regulator needed a second attempt, with its
+  pins on every second track. The root-port shim, far-atomics engine and intake
   have not been laid out. Layouts run one at a time and take one to
   three hours of the machine each. The intake has 19,672 port bits, which
   gives a die of about 271 um and a long detailed route.
