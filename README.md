@@ -163,7 +163,7 @@ Debian, which compiles the system testbench (`TB_CXX` names another compiler).
 | mutants | 62 drawn rows (M00 to M69, less six whose lines are gone, M44, whose line the tail-floor change rewrote, and M55, which did not build): 59 killed, M13 and M51 waived, and M56 recorded as equivalent. eqy proved M56 with the macros off. With them on, SymbiYosys proved the RAM wrapper's two bodies equal on every row written since reset, and that the tally reads no other row is argued from its code. The far, ALU, package, FIFO, far-responder, root-port shim, messenger, arbiter and regulator rows are killed by unit tests, the RAM wrapper's row by the tally unit test on the macro models, and the others by short two-socket test lists. M67 and M68, on the tail floor's lines, and M69, drawn in place of M44, are killed. The whole table ran in the final CI run | every one killed or proved equivalent, at most two waived | `make mutants` |
 | planted faults (root-port shim order, messenger acknowledgement) | 4 of 4 killed (P01 to P03 by the root-port shim unit tests, P04 by the messenger unit test) | every one killed | `make mutants` |
 | whole CI run, all 8 cores | 19.1 minutes (1,144 s) and 4,628 s of processor time on commit `cf11256` from a clean clone with an empty HOME: lint 44 s (24 s of processor time), elaboration 51 s (32 s) and the proofs 171 s (105 s) beside the test stage, test 808 s (3,083 s), mutants 513 s (1,381 s). It printed 305 passed, 0 failed. The executor's layout (4 threads) shared the machine for the whole run | 30 minutes | `.ci/run` |
-| whole CI run pinned to 2 cores | not measured in this release. The last attempt, on an earlier commit, had not finished its system tests after 95 minutes on a shared machine | 60 minutes and 6,000 s of processor time | `taskset -c 0,1 .ci/run` |
+| whole CI run pinned to 2 cores | 41.8 minutes (2,510 s) and 4,973 s of processor time on commit `a304bb3` (the RTL and tests of `cf11256`) from a clean clone with an empty HOME, under `taskset -c 0,1`: lint 148 s, elaboration 151 s, proofs 408 s, test 2,134 s (3,351 s of processor time), mutants 1,093 s (1,424 s). It printed 305 passed, 0 failed. Layouts of 6 threads ran on the same machine for most of the run | 60 minutes and 6,000 s of processor time | `taskset -c 0,1 .ci/run` |
 | fresh seeds of the stop, contention, reset and link-fault tests | Three full rounds, each of the 16 lines of the fixed seed list and 240 fresh lines (20 seeds each of `traffic_quiesce`, `contention`, `reset_other`, `reset_holder`, `link_fault` and `lock_mid_quiesce` at 2 and 4 sockets), no fresh seed in two rounds. Round one on commit `ca5680e`: 255 passed, 1 failed (`traffic_quiesce 4 421630`), 2 hours and 12,381 s of processor time. Round two on commit `501a51c`: 252 passed, 4 failed (`traffic_quiesce 4` 209433 and 896084, `reset_other 4` 346091 and 682381), 2 hours and 11,574 s. The `traffic_quiesce` failures were the testbench's check of DMA writes after a `StopAck`: it missed the older writes that a waiting completion pushes into the fabric, which the interface specification allows. The `reset_other` failures were the model's check of a socket's ports at a `StopAck` that had waited past its `Resume` and left after the next `StopReq` reached the socket. Both checks were fixed in the testbench, no RTL changed for them, and the five seeds are in the fixed list and pass (`dv/run_tests.sh`). Round three on commit `9eaa3eb`, the release RTL, with the 21 lines of the fixed list and 240 fresh lines: 261 passed, 0 failed, 2 hours 5 minutes and 12,001 s of processor time | no new failure | `make seeds` |
 | arbiter grant bound and single holder, one bank and two banks, and the sequencer's single holder and init phase | 6 proofs: 5 unbounded (abc pdr) and a cover run at depth 20. The two-bank grant bound is proved with two requesters per bank, and the init phase with `init_limit` below 16 | proved | `make formal` |
 | flat lock model and messenger models | 4 lock configurations (64,422 to 2,490,424 states, 2 to 143 s) and 3 link configurations (9,014, 480,583 and 100,616 states, 0 to 8 s), on two threads of a shared machine | pass, each under 5 minutes | `make model` |
@@ -256,14 +256,9 @@ and were not taken again in this release.
 
 Targets missed or not yet measured:
 
-- CI misses its 6,000 s processor-time target after three attempts. The
-  first moved the four-socket twins to `make long`, the second put the system
-  mutants behind plusargs in one switched build, and the third compiles the
-  system testbench with Clang 14 instead of GCC. The final run used 6,822 s on
-  8 cores in 31 minutes, against 9,722 s and 41 minutes with GCC, so a 2-core
-  machine would need about 57 minutes if nothing else slowed it. The run
-  pinned to 2 cores was not measured in this release, and the 30-minute aim on
-  8 cores is missed by one minute on a machine shared with a layout.
+- The 30-minute aim of the whole CI run holds on 8 cores (19.1 minutes), not on
+  2 cores (41.8 minutes pinned with `taskset`), which stay within the 60-minute
+  and 6,000 s limits.
 - Clang compiled the four-socket model in 1,110 s against 2,550 s with GCC,
   and the same tests ran 25 to 34% faster on its build when both ran side by
   side. It compiles the testbench's coroutines about three times slower than
