@@ -259,25 +259,6 @@ Targets missed or not yet measured:
 - The 30-minute aim of the whole CI run holds on 8 cores (19.1 minutes), not on
   2 cores (41.8 minutes pinned with `taskset`), which stay within the 60-minute
   and 6,000 s limits.
-- Clang compiled the four-socket model in 1,110 s against 2,550 s with GCC,
-  and the same tests ran 25 to 34% faster on its build when both ran side by
-  side. It compiles the testbench's coroutines about three times slower than
-  GCC in a single-file comparison. The two variant builds did not gain (546
-  and 516 s against 417 and 493 s with GCC). We put that down to those
-  coroutines, which weigh most in the small builds, and to the load, but did
-  not measure the two apart.
-- The unit testbench builds are the next step. The root-port shim's testbench
-  becomes one initial process of about 97,000 lines of C++, because Verilator
-  inlines every task, and GCC takes about 200 s on it. Verilator cannot keep
-  those tasks out of line while they use the module's variables, so they would
-  have to move into a class. Compiled at `-O0`, its build shrinks to about a
-  third but its tests run 15 times slower.
-- Two other cuts of the system build were tried and dropped. A hierarchical
-  build of `pls_top` is refused by Verilator, which does not support a
-  hierarchical block with delays under `--timing`, and the checkers' `##`
-  sequences are delays. Keeping the checkers out of line shrank the four-socket model's
-  C++ only from 133 MB to 129 MB, because the per-socket copies of the RTL
-  differ in more than their assertion names.
 - Layout (`make pnr`) has run on eight of the eleven units. The cluster shim,
   the stop controller, the recovery unit, the arbiter, the register file, the
   messenger, the executor and the regulator have positive setup and hold
