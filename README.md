@@ -264,8 +264,8 @@ Targets missed or not yet measured:
   messenger, the executor and the regulator have positive setup and hold
   slack and no DRC violation. The regulator needed a second attempt, with its
   pins on every second track. The root-port shim, far-atomics engine and intake
-  have not been laid out. Layouts run one at a time and take one to
-  three hours of the machine each. The intake has 19,672 port bits, which
+  have not been laid out. Layouts run one at a time and have taken from 4
+  minutes to 3 hours of the machine each. The intake has 19,672 port bits, which
   gives a die of about 271 um and a long detailed route.
 - The reset check of the routed netlist (`make pnr_gate`) fails on the
   messenger. There `msg_tx_ready`, `msg_rx.valid` and `linkstat.replay_valid`
