@@ -1158,7 +1158,14 @@ setup, 4,802 cells) was of an older RTL. The executor (commit ``c83264d``) took
 39 minutes with 4 threads, 25 of them in detailed routing, with a peak of
 7.2 GB and its pins on every second track. The stop controller was laid out
 again on commit ``0443b19``, because its RTL had changed since its first layout
-(+1,263 ps setup, 2,652 cells), in 4 minutes with 4 threads. Its worst hold
+(+1,263 ps setup, 2,652 cells), in 4 minutes with 4 threads.
+
+The root-port shim's first attempt (commit ``0443b19``, 6 threads, a 132.57 um
+die set by its 7,388 port bits with pins on every track) stopped in clock tree
+synthesis. Hold repair found 5,656 endpoints with hold violations, the worst
+-288 ps at ``wdata_in`` of the hold buffer's ``fakeregfile_32x46`` macros,
+and stopped at the flow's buffer limit after inserting 9,136 buffers. The
+second attempt has not been made. Its worst hold
 slack over both corners is +8 ps, at the slow corner, and its reset check
 passes with 62 checked outputs (41 unknown before reset).
 

@@ -263,8 +263,12 @@ Targets missed or not yet measured:
   the stop controller, the recovery unit, the arbiter, the register file, the
   messenger, the executor and the regulator have positive setup and hold
   slack and no DRC violation. The regulator needed a second attempt, with its
-  pins on every second track. The root-port shim, far-atomics engine and intake
-  have not been laid out. Layouts run one at a time and have taken from 4
+  pins on every second track. The root-port shim's first attempt (commit
+  `0443b19`, 6 threads) stopped in clock tree synthesis after 20 minutes: 5,656
+  endpoints had hold violations, the worst -288 ps at the write data of its
+  hold buffer's `fakeregfile_32x46` macros, and hold repair reached the flow's
+  buffer limit after 9,136 buffers. The far-atomics engine and the intake have
+  not been laid out. Layouts run one at a time and have taken from 4
   minutes to 3 hours of the machine each. The intake has 19,672 port bits, which
   gives a die of about 271 um and a long detailed route.
 - The reset check of the routed netlist (`make pnr_gate`) fails on the
