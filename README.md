@@ -13,10 +13,11 @@ and is written in SystemVerilog for the open ASAP7 flow.
 
 Release 1.0 is not yet stated. Every feature below is in the RTL of `rtl/`,
 wired into `pls_top` and tested at the top level, and the whole block is
-synthesized and timed, but three of the eleven units (the root-port shim, the
-far-atomics engine and the intake) have no layout yet. The measured results name the
-make target that measured each figure, and the figures that miss their target
-are listed under known issues.
+synthesized and timed, but three of the eleven units have no layout yet: the
+root-port shim, whose first attempt stopped in clock tree synthesis, the
+far-atomics engine and the intake. The measured results name the make target
+that measured each figure, and the figures that miss their target are listed
+under known issues.
 
 ```
              cluster ports (16)        root ports (4)        home slices (4)
