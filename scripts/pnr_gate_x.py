@@ -41,8 +41,7 @@ def is_control(name, width):
 
 # A wide output is a payload, not control, when a one-bit output qualifies it:
 # exec.done by exec.done_valid, events.error_entry by events.error_valid.
-def qualifier(name, single_bits):
-    label = name.lstrip("\\")
+def qualifier(label, single_bits):
     stem = label.rsplit("_", 1)[0] if "_" in label.rsplit(".", 1)[-1] else label
     for candidate in (label + "_valid", stem + "_valid"):
         if candidate in single_bits:
@@ -71,11 +70,11 @@ def testbench(design, ports):
             drives.append(f"    {signal} = {{{width}{{fill}}}};")
         else:
             lines.append(f"  wire {vector}{signal};")
-            valid = qualifier(name, single_bits) if width > 1 else None
-            if valid is not None and is_control(name, width):
-                print(f"{design}: {name.lstrip(chr(92))} is a payload qualified by {valid}, not checked")
+            label = name.lstrip("\\")
+            valid = qualifier(label, single_bits) if width > 1 else None
+            if is_control(name, width) and valid is not None:
+                print(f"{design}: {label} is a payload qualified by {valid}, not checked")
             elif is_control(name, width):
-                label = name.lstrip("\\")
                 checks.append(f"    if (^{signal} === 1'bx) begin count = count + 1; "
                               f"if (report) $display(\"gate_x: %0s: {label} unknown\", phase); end")
         connections.append(f"      .{escaped(name)}({signal})")
