@@ -623,6 +623,57 @@ show one more event.
 The flop counts are the flop bits under each instance in the RTLIL that
 ``make elab`` writes for the default build.
 
+Relay (eight sockets)
+---------------------
+
+``pls_group`` is the relay of the two-level lock master (interface
+specification, section Eight sockets). It is built in every copy of a build
+with groups and is active only on a group master that is not the system master.
+A build without groups leaves it out. Its boundary:
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - direction
+     - meaning
+   * - ``socket_id``, ``system_master``
+     - in
+     - Straps as sampled in reset.
+   * - ``members``
+     - in
+     - ``socket_mask_t`` of the sockets of this copy's group, its own included.
+   * - ``active``
+     - in
+     - This copy is a group master other than the system master.
+   * - ``timers``
+     - in
+     - ``link_timeout`` sets the init wait of 6 x 2,048 + ``link_timeout``.
+   * - ``msg_rx``
+     - ``pls_msg_rx_if.consumer``
+     - Every delivered message, one per source socket per cycle, no ready. The
+       relay takes the system master's messages and its members' ``LockReq``,
+       ``Unlock``, ``StopAck``, ``FlushAck``, ``AbortAck``, ``Init`` and
+       ``InitAck``, its own socket's through the loopback.
+   * - ``linkstat``
+     - ``pls_linkstat_if.mon``
+     - Replay reports, ``link_up`` per socket, and ``send_room``, the free
+       entries of the messenger's send queue toward each socket, which keeps two
+       for acknowledgements on the upward link.
+   * - ``msg_tx``
+     - ``pls_chan_if.tx`` of ``msg_tx_t``
+     - One producer port of the messenger. Upward messages go to the system
+       master alone. Downward messages go to one member each, taken from that
+       member's queue of ``GroupDownDepth`` (24) messages.
+   * - ``events``
+     - out
+     - ``group_event_t`` pulses for the counters of the register file.
+
+While ``active`` is low the relay holds no state and sends nothing. The top
+gives every other unit of an active relay's copy its own socket as master, and
+keeps the system master's messages from them, so they see the relay's
+forwarded copies only.
+
 Synthesis and timing
 --------------------
 

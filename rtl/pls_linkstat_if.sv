@@ -2,24 +2,31 @@
 interface pls_linkstat_if;
   import pls_pkg::*;
 
-  logic         replay_valid;  // a message was replayed, or a replayed one delivered
-  socket_t      replay_socket;
-  msg_type_e    replay_type;
-  epoch_t       replay_epoch;
+  logic replay_valid;  // a message was replayed, or a replayed one delivered
+  socket_t replay_socket;
+  msg_type_e replay_type;
+  epoch_t replay_epoch;
   socket_mask_t link_up;
+  // Free entries of the send queue toward each socket, the loopback's full.
+  // Only the relay reads them, and a build without it leaves them unread.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [MaxSockets-1:0][SendRoomW-1:0] send_room;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   modport xmsg(
       output replay_valid,
       output replay_socket,
       output replay_type,
       output replay_epoch,
-      output link_up
+      output link_up,
+      output send_room
   );
   modport mon(
       input replay_valid,
       input replay_socket,
       input replay_type,
       input replay_epoch,
-      input link_up
+      input link_up,
+      input send_room
   );
 endinterface

@@ -232,7 +232,8 @@ package pls_pkg;
     MsgAbortAck = 4'd9,
     MsgResume   = 4'd10,
     MsgInit     = 4'd11,
-    MsgInitAck  = 4'd12
+    MsgInitAck  = 4'd12,
+    MsgFault    = 4'd13   // relay to system master only, with more than one group
   } msg_type_e;
 
   typedef enum logic [1:0] {
@@ -268,6 +269,43 @@ package pls_pkg;
     timer_t       local_limit;  // StopReq: local watchdog limit from the master's limits
   } lock_msg_t;
 
+  // Fields of the two-level lock master. They ride in bits that their messages
+  // leave unused, so the message width does not change: AbortAck's stuck_socket
+  // and Fault's fault_socket in the socket bits of requester, Fault's lost_type
+  // in the low four bits of tenant.
+  // Each accessor reads only its own field of the message
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic socket_t msg_stuck_socket(lock_msg_t m);
+    return m.requester[RequesterW-1-:SocketW];
+  endfunction
+
+  function automatic lock_msg_t msg_set_stuck_socket(lock_msg_t m, socket_t socket);
+    lock_msg_t r = m;
+    r.requester[RequesterW-1-:SocketW] = socket;
+    return r;
+  endfunction
+
+  function automatic socket_t msg_fault_socket(lock_msg_t m);
+    return m.requester[RequesterW-1-:SocketW];
+  endfunction
+
+  function automatic msg_type_e msg_lost_type(lock_msg_t m);
+    return msg_type_e'(m.tenant[3:0]);
+  endfunction
+
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic lock_msg_t fault_msg(socket_t src, msg_type_e lost_type, epoch_t epoch,
+                                          socket_t fault_socket);
+    lock_msg_t r = '0;
+    r.mtype = MsgFault;
+    r.src = src;
+    r.epoch = epoch;
+    r.tenant[3:0] = lost_type;
+    r.requester[RequesterW-1-:SocketW] = fault_socket;
+    return r;
+  endfunction
+
   // One link flit carries an optional message and the cumulative acknowledgement
   typedef struct packed {
     logic      msg_valid;
@@ -277,6 +315,28 @@ package pls_pkg;
     logic      ack_valid;
     seq_t      ack;        // next sequence number the receiver expects
   } link_flit_t;
+
+  // GROUPS
+  // More than four sockets form two groups under a two-level lock master, and
+  // a four-socket build can be strapped as two groups of two (interface
+  // specification, section Eight sockets). Straps are sampled in reset.
+  localparam int unsigned MaxGroups = 2;
+  localparam int unsigned MaxGroupSockets = 4;
+  localparam int unsigned MaxLinks = 4;  // link ports of one copy
+  localparam int unsigned GroupDownDepth = 24;  // relay's queue toward one member
+  localparam int unsigned SendRoomW = 3;  // free entries of a messenger send queue, 0 to 4
+  typedef logic [MaxSockets-1:0] group_map_t;  // bit s is the group of socket s
+  typedef socket_t [MaxGroups-1:0] group_masters_t;  // the group master of each group
+  typedef socket_t [MaxLinks-1:0] link_peers_t;  // far socket of each link port, own if unused
+
+  // Relay events, one-cycle pulses for the register file's counters
+  typedef struct packed {
+    logic stale_ack;      // a member's StopAck, FlushAck or AbortAck of another epoch dropped
+    logic member_drop;    // a member's message dropped before its InitAck
+    logic lockreq_drop;   // queued LockReqs dropped on the master's Init or upward link loss
+    logic replay_logged;  // a member-link replay logged and not sent as Fault
+    logic init_expired;   // the init wait ended before every member answered
+  } group_event_t;
 
   // LOCAL MESSAGE PORTS
   typedef struct packed {

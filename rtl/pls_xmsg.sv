@@ -302,6 +302,16 @@ module pls_xmsg
   assign msg_rx.msg       = rx_msg;
   assign linkstat.link_up = link_up;
 
+  // Send room per socket, for the relay's credits kept for its acknowledgements
+  always_comb begin
+    for (int unsigned s = 0; s < MaxSockets; s++) begin
+      linkstat.send_room[s] = SendRoomW'(QueueDepth);
+    end
+    for (int p = 0; p < NumPeers; p++) begin
+      linkstat.send_room[peer_socket[p]] = SendRoomW'(QueueDepth) - SendRoomW'(peer_queue_count[p]);
+    end
+  end
+
   // REPLAY REPORTS
   // Sources 0 to NumPeers-1 are the senders, the rest the receivers. A
   // receiver can deliver a whole replay round on consecutive cycles, so its
