@@ -665,9 +665,27 @@ A build without groups leaves it out. Its boundary:
      - One producer port of the messenger. Upward messages go to the system
        master alone. Downward messages go to one member each, taken from that
        member's queue of ``GroupDownDepth`` (24) messages.
+   * - ``exec_idle``
+     - in
+     - The executor's ``access_idle`` of the relay's own copy. The relay counts
+       its own socket's answer to its ``Init`` once the executor is idle, as the
+       messenger does for a link.
+   * - ``restart_links``
+     - out
+     - ``socket_mask_t`` pulse. The messenger starts the links to these members
+       over as after link down, so each sends ``Init``.
+   * - ``hold_init_ack``
+     - out
+     - The messenger holds its ``InitAck`` to the system master while this is
+       high, beside the executor's ``access_idle``.
    * - ``events``
      - out
      - ``group_event_t`` pulses for the counters of the register file.
+
+``Init`` and ``InitAck`` are the messenger's own messages on a link, and the
+messenger delivers both on ``msg_rx``. The relay's own socket takes its ``Init``
+as a ``MsgInit`` that the relay sends through the loopback, and the local stop
+controller of an active relay's copy accepts it from its own socket.
 
 While ``active`` is low the relay holds no state and sends nothing. The top
 gives every other unit of an active relay's copy its own socket as master, and
