@@ -524,8 +524,8 @@ FlushAck      7    every socket          master                epoch
 Abort         8    master                every socket          epoch, cause, requester
 AbortAck      9    every socket          master                epoch, committed, debt,
                                                                stuck_valid, stuck_agent
-Resume        10   master                every socket, or one  epoch
-                                         restarted socket
+Resume        10   master                every socket, or the  epoch
+                                         restarted sockets
 Init          11   messenger after reset every peer            none
                    or link down
 InitAck       12   messenger             the Init's sender     ack: the number after the
@@ -534,7 +534,8 @@ InitAck       12   messenger             the Init's sender     ack: the number a
 
 The code is that of ``mtype`` (``msg_type_e``, where each name carries the
 prefix ``Msg``). Every message also carries the socket of its sender in
-``src``.
+``src``. Code 13 (``MsgFault``) is reserved for the relay of the two-level
+master (see Eight sockets), which is not built, and no copy sends it.
 
 A normal lock runs in this order.
 
@@ -680,7 +681,7 @@ together with lock messages: a link sends no lock message while its own
 flow. This wait also keeps a copy that restarts twice before its first ``Init``
 is answered from receiving what was sent to its earlier copy. The answer to
 the master's ``Init`` waits until the socket's executor has no access
-outstanding.
+outstanding and none left to issue.
 
 A replay is reported to the recovery unit of the sending socket, and a replayed
 message is reported by the receiving socket when delivered. On the master, a
@@ -700,13 +701,16 @@ stopped and its messenger sends ``Init`` to every peer.
 
 * A non-master socket restarts. The master drops that socket's queued requests.
   If an epoch is open the master aborts it with ``CausePeerRestart``, and the
-  abort's ``Resume`` releases the restarted socket too. If no epoch is open the
-  master sends it ``Resume`` at once.
+  abort's ``Resume`` releases the restarted socket too. If the master is
+  already collecting ``AbortAck(E)``, it drops that socket's answer and sends
+  it ``Abort(E)`` again. If no epoch is open the master sends it ``Resume`` at
+  once.
 * The master restarts. Every other socket stops its executor as in an abort,
   answers with ``RspFaultAbort`` every locked request whose ``LockReq`` was sent
   before the master's ``Init`` arrived and that has not reached its executor,
-  stops its agents and answers ``InitAck`` once its executor is idle. An
-  executor past its MMIO commit point finishes its operation first. A request whose ``LockReq`` leaves
+  stops its agents and answers ``InitAck`` once its executor has finished (see
+  Recovery and timers). An executor past its MMIO commit point finishes its
+  operation first. A request whose ``LockReq`` leaves
   after that is queued at the restarted master. While the link to the master is
   down, every request that waits for a grant is answered the same way, whether
   its ``LockReq`` has left or not, and no ``LockReq`` is sent. The master sends ``Resume`` to every socket
@@ -857,8 +861,9 @@ phase does not count as an answer, so the phase still ends on the peer's
 
 The abort-ack and init timeouts must also exceed the longest fabric access
 other than MMIO, because only MMIO accesses have their own limit, so that
-``Resume`` never leaves while an executor still has a write outstanding. The local watchdog releases a socket's agents only while its own
-executor is idle.
+``Resume`` never leaves while an executor still has a write outstanding. The
+local watchdog releases a socket's agents only while its own executor has
+finished in the same sense, so a held result does not delay the release.
 
 Errors
 ~~~~~~
@@ -1128,6 +1133,12 @@ field                 type              codes
 Eight sockets
 -------------
 
+This section specifies a later feature, which is not built. Of it the RTL has
+only the arbiter's second bank (``+define+PLS_MAX_SOCKETS=8``) and, in
+``pls_pkg``, the ``Fault`` code, the field accessors of the two-level master and
+the group types, which no unit of the default build uses. ``pls_top`` has no
+group straps and no relay.
+
 A system of more than four sockets is built from groups of at most four. The
 copies of one group are joined one link per pair, as in a four-socket system.
 Each group has a group master, and one group master is the system master. The
@@ -1140,7 +1151,7 @@ unchanged. The relay's own socket is a member of its group and reaches the
 relay through the loopback.
 
 Eight sockets are two groups of four. A four-socket build strapped as two groups
-of two runs the relay without an eight-socket build.
+of two will run the relay without an eight-socket build.
 
 Topology and straps
 ~~~~~~~~~~~~~~~~~~~
