@@ -22,6 +22,8 @@ lint:
 	@bash scripts/lint.sh default
 	@bash scripts/lint.sh far_off FAR_ENABLE=0
 	@bash scripts/lint.sh reg_off REG_ENABLE=0
+	@bash scripts/lint.sh group_8 --top pls_group --define PLS_MAX_SOCKETS=8 NUM_SOCKETS=8
+	@bash scripts/lint.sh group_4 --top pls_group NUM_SOCKETS=4
 	@command -v verible-verilog-format > /dev/null || { echo "lint: verible-verilog-format is not on PATH"; exit 1; }
 	@files=$$(find rtl dv formal syn -name '*.sv' -o -name '*.svh' | sort); \
 	[ -n "$$files" ] || { echo "lint: no SystemVerilog files found"; exit 1; }; \

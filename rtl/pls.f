@@ -46,4 +46,9 @@ pls_far_track.sv
 pls_far_exec.sv
 pls_far_rsp.sv
 pls_far.sv
+pls_group_queue.sv
+pls_group_collect.sv
+pls_group_down.sv
+pls_group_up.sv
+pls_group.sv
 pls_top.sv
