@@ -167,14 +167,14 @@ module pls_group
 
   always_ff @(posedge clk) begin
     for (int k = 0; k < Slots; k++) begin
-      link_up_q[k] <= linkstat.link_up[slot_socket_q[k]];
+      link_up_q[k] <= live && linkstat.link_up[slot_socket_q[k]];
     end
   end
 
   for (genvar k = 0; k < Slots; k++) begin : g_down
     assign down_clear[k] = master_init ||
         (slot_used_q[k] && link_up_q[k] && !linkstat.link_up[slot_socket_q[k]]);
-    assign resend_valid[k] = member_init[k] && aborting;
+    assign resend_valid[k] = member_init[k] && aborting && !master_init;
     assign forward_valid[k] = slot_used_q[k] && (master_phase ||
         (master_direct && direct_socket == slot_socket_q[k]));
   end
@@ -358,7 +358,8 @@ module pls_group
 
   always_comb begin
     for (int s = 0; s < MaxSockets; s++) begin
-      room[s] = linkstat.send_room[s] - SendRoomW'(out_valid_q && out_flit_q.dst[s]);
+      room[s] = linkstat.send_room[s];
+      if (out_valid_q && out_flit_q.dst[s] && room[s] != '0) room[s] = room[s] - 1'b1;
     end
   end
 

@@ -69,7 +69,7 @@ module pls_group_up
       .clk       (clk),
       .rst_n     (rst_n),
       .clear     (clear),
-      .push_valid(lockreq_valid),
+      .push_valid(lockreq_valid & {SLOTS{!clear}}),
       .push_data (lockreq_in),
       .out_valid (lockreq_head_valid),
       .out_ready (lockreq_take),
@@ -91,7 +91,8 @@ module pls_group_up
 
   // ACKNOWLEDGEMENT QUEUE
   // Replay Faults stop at FAULT_LIMIT entries, so answers and Unlocks always
-  // find room while the upward link is slow.
+  // find room while the upward link is slow. What arrives in the cycle of the
+  // master's Init is dropped with the queues.
   logic      [AckPushes-1:0] ack_push;
   lock_msg_t [AckPushes-1:0] ack_data;
 
@@ -116,7 +117,7 @@ module pls_group_up
       .clk       (clk),
       .rst_n     (rst_n),
       .clear     (clear),
-      .push_valid(ack_push),
+      .push_valid(ack_push & {AckPushes{!clear}}),
       .push_data (ack_data),
       .out_valid (ack_head_valid),
       .out_ready (ack_take),
