@@ -66,11 +66,17 @@ mutants:
 
 # Synthesis and slow-corner timing in ASAP7, outside CI. The flow runs in
 # SYN_DIR, outside the repository. DESIGN picks a unit to synthesize alone.
+# The relay is built only with eight sockets, so DESIGN=pls_group takes its
+# shell and the define.
 SYN_DIR ?= $(abspath $(CURDIR)/../synth_build)
 DESIGN ?= pls_top
-SYN_WORK = $(SYN_DIR)/$(DESIGN)
+SYN_DEFINES_pls_group = -D PLS_MAX_SOCKETS=8
+SYN_SHELL = $(if $(SYN_DEFINES_$(DESIGN)),$(wildcard syn/$(DESIGN)_syn.f))
+SYN_DESIGN = $(if $(SYN_SHELL),$(DESIGN)_syn,$(DESIGN))
+SYN_WORK = $(SYN_DIR)/$(SYN_DESIGN)
 SYN_FLOW = $(MAKE) -C $(SYN_WORK) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
-  PLS_ROOT=$(CURDIR) DESIGN_NAME=$(DESIGN) WORK_HOME=$(SYN_WORK) NUM_CORES=2
+  PLS_ROOT=$(CURDIR) DESIGN_NAME=$(SYN_DESIGN) WORK_HOME=$(SYN_WORK) NUM_CORES=2 \
+  $(if $(SYN_SHELL),PLS_FILES=$(CURDIR)/$(SYN_SHELL) PLS_DEFINES="$(SYN_DEFINES_$(DESIGN))")
 
 synth:
 	@mkdir -p $(SYN_WORK)
@@ -78,15 +84,15 @@ synth:
 	@$(MAKE) --no-print-directory sta
 
 # Timing runs in OpenSTA on the Yosys netlist, outside the flow's loader.
-SYN_RESULTS = $(SYN_WORK)/results/asap7/$(DESIGN)/base
-SYN_REPORTS = $(SYN_WORK)/reports/asap7/$(DESIGN)/base
-SYN_LOGS = $(SYN_WORK)/logs/asap7/$(DESIGN)/base
+SYN_RESULTS = $(SYN_WORK)/results/asap7/$(SYN_DESIGN)/base
+SYN_REPORTS = $(SYN_WORK)/reports/asap7/$(SYN_DESIGN)/base
+SYN_LOGS = $(SYN_WORK)/logs/asap7/$(SYN_DESIGN)/base
 
 sta:
 	@mkdir -p $(SYN_REPORTS) $(SYN_LOGS)
 	@rm -f $(SYN_REPORTS)/pls_sta.rpt $(SYN_REPORTS)/pls_sta_paths.rpt $(SYN_REPORTS)/pls_sta_classes.rpt
-	python3 syn/sta_ring.py $(SYN_RESULTS)/1_2_yosys.v $(DESIGN) > $(SYN_RESULTS)/pls_sta_ring.v
-	DESIGN_NAME=$(DESIGN) PLS_LIB_DIR=$(FLOW_HOME)/platforms/asap7/lib/NLDM \
+	python3 syn/sta_ring.py $(SYN_RESULTS)/1_2_yosys.v $(SYN_DESIGN) > $(SYN_RESULTS)/pls_sta_ring.v
+	DESIGN_NAME=$(SYN_DESIGN) PLS_LIB_DIR=$(FLOW_HOME)/platforms/asap7/lib/NLDM \
 	  PLS_SYN_RESULTS=$(SYN_RESULTS) PLS_SYN_REPORTS=$(SYN_REPORTS) \
 	  PLS_STA_RING=$(SYN_RESULTS)/pls_sta_ring.v \
 	  sta -no_init -no_splash -threads 2 -exit syn/sta.tcl > $(SYN_LOGS)/pls_sta.log 2>&1

@@ -673,11 +673,14 @@ A build without groups leaves it out. Its boundary:
    * - ``restart_links``
      - out
      - ``socket_mask_t`` pulse. The messenger starts the links to these members
-       over as after link down, so each sends ``Init``.
+       over as after link down, so each sends ``Init``. It delivers no ``Init``
+       on ``msg_rx`` for a link restarted this way, because the relay would
+       take it as the member's restart.
    * - ``hold_init_ack``
      - out
      - The messenger holds its ``InitAck`` to the system master while this is
-       high, beside the executor's ``access_idle``.
+       high, beside the executor's ``access_idle``. It is high from the cycle
+       in which the master's ``Init`` is delivered on ``msg_rx``.
    * - ``events``
      - out
      - ``group_event_t`` pulses for the counters of the register file.
@@ -691,6 +694,222 @@ While ``active`` is low the relay holds no state and sends nothing. The top
 gives every other unit of an active relay's copy its own socket as master, and
 keeps the system master's messages from them, so they see the relay's
 forwarded copies only.
+
+The relay is written for ``MaxGroupSockets`` (4) member slots. Slot k is the
+k-th set bit of ``members`` in socket order, so the lowest slot is the lowest
+socket. The map is registered from the straps and stays off the message paths.
+
+.. list-table:: Units of the relay
+   :header-rows: 1
+   :widths: 25 75
+
+   * - unit
+     - content
+   * - ``pls_group``
+     - Input decode, the init wait, the member waits, the own socket's
+       ``Init``, the send stage and the event pulses.
+   * - ``pls_group_down``
+     - One queue per member slot and a round-robin choice among their heads.
+   * - ``pls_group_up``
+     - The ``LockReq`` queue and the acknowledgement queue toward the system
+       master.
+   * - ``pls_group_collect``
+     - The collection of one phase of one epoch and its answer.
+   * - ``pls_group_queue``
+     - A flop queue that takes several pushes per cycle in port order and can
+       be cleared in the cycle of a push.
+
+Message handling
+~~~~~~~~~~~~~~~~
+
+Every message on ``msg_rx`` is decoded in the cycle it arrives. A message of
+the system master is written into the member queues at the end of that cycle,
+and a member's message is queued, forwarded into the acknowledgement queue or
+counted in the same cycle. The messages of one cycle are taken in a fixed order:
+first every member's, then the system master's. A member's last answer in the
+cycle of a new ``StopReq``, ``Flush``, ``Abort`` or ``Resume`` therefore still
+completes the collection before it.
+
+The loopback returns the relay's own downward copies on the own socket's
+``msg_rx`` entry. From a member the relay takes only ``LockReq``, ``Unlock``,
+``StopAck``, ``FlushAck``, ``AbortAck``, ``Init`` and ``InitAck``, so those
+copies are ignored.
+
+Downward queues
+~~~~~~~~~~~~~~~
+
+Each member slot has a queue of ``GroupDownDepth`` (24) messages in flops,
+which the interface specification sizes for 16 ``Grant`` or ``Deny`` and 8
+broadcasts. A queue takes two pushes per cycle, the resent ``Abort`` of a
+restarted member ahead of the system master's message. A queue is cleared when
+the master's ``Init`` is taken and in the cycle in which the member's
+``link_up`` falls. It is not cleared while the link stays down, so the
+``Abort`` resent behind the member's ``Init`` waits in the messenger for the
+link to come back.
+
+A head is open while its member has answered the relay's ``Init`` and the send
+queue toward it has a free entry. Open heads are chosen round robin. Every
+downward message goes to one member, so a broadcast to four members takes four
+transfers on ``msg_tx``.
+
+Upward queues
+~~~~~~~~~~~~~
+
+.. list-table:: Upward queues
+   :header-rows: 1
+   :widths: 22 12 16 50
+
+   * - queue
+     - depth
+     - pushes per cycle
+     - content
+   * - ``LockReq``
+     - 64
+     - 4
+     - ``src``, ``requester``, ``tenant`` and ``lclass`` of each member's
+       ``LockReq``, 18 bits at eight sockets. One entry per requester of a
+       group of four.
+   * - acknowledgement
+     - 16
+     - 6
+     - In arrival order: each member's ``Unlock`` or the ``Fault`` of its
+       ``Init``, one replay ``Fault``, and the collection's answer.
+
+A ``LockReq`` is loaded into the send stage only while the upward link is up
+and at least three entries of ``send_room`` toward the system master are free,
+counted net of a message to the master that the send stage hands over in the
+same cycle. The ``LockReq`` takes one and two stay free. The acknowledgement
+queue needs one free entry and always goes ahead of the ``LockReq`` queue.
+
+An ``Unlock`` and the answer that counts a later message of the same member
+pass through the one acknowledgement queue in arrival order. The answer is
+pushed in the cycle of the last member's answer, after the member messages of
+that cycle, so every ``Unlock`` that arrived before it leaves before it.
+
+A replay ``Fault`` is pushed only while fewer than 8 entries are in use. The
+other pushes of one cycle are at most 5, and ``Unlock``, answers and restart
+``Fault`` messages are bounded by the epochs in flight, so 16 entries leave them
+room while the upward link is slow. A refused replay is counted as logged
+(interface specification, section Eight sockets, Decisions). Both queues are
+cleared when the master's ``Init`` is taken, together with whatever arrives in
+that cycle.
+
+Collection
+~~~~~~~~~~
+
+``pls_group_collect`` keeps one phase (idle, stop, hold, flush, abort), its
+epoch, a bit per member slot, the OR of ``committed`` and of ``debt``, and the
+lowest slot whose ``AbortAck`` named a stuck agent with that answer's
+``stuck_socket`` and ``stuck_agent``. ``StopReq``, ``Flush`` and ``Abort`` open
+the phase of their epoch and clear the rest. ``Resume`` and ``Init`` return it
+to idle. When every used slot has answered, the answer is pushed with the
+relay's socket in ``src`` and the phase moves to hold.
+
+A member's answer counts only if its type matches the phase, its epoch matches
+and its slot has not answered yet. Every other ``StopAck``, ``FlushAck`` or
+``AbortAck`` is dropped and counted (``stale_ack``). Because ``Abort(E)``
+leaves the stop and flush phases, ``StopAck(E)`` and ``FlushAck(E)`` are
+dropped from then on, and after the ``AbortAck(E)`` answer as well. A member's
+``Init`` during the abort clears its bit, and the stored ``Abort`` is pushed
+into its queue again, unless the master's ``Init`` arrives in the same cycle.
+
+Init and restarts
+~~~~~~~~~~~~~~~~~
+
+.. list-table:: Init state
+   :header-rows: 1
+   :widths: 25 75
+
+   * - register
+     - meaning
+   * - ``wait_q``
+     - One bit per slot. The member has not answered the relay's ``Init``.
+       Its ``LockReq``, ``Unlock`` and answers are dropped and counted
+       (``member_drop``), and its queue does not move.
+   * - ``owe_q``
+     - ``InitAck`` is owed to the system master. It drives
+       ``hold_init_ack`` and stops every ``Fault``.
+   * - ``init_left_q``
+     - The init wait, 21 bits, counting down while ``owe_q`` is set.
+   * - ``own_init_q``, ``own_armed_q``
+     - The own socket's ``Init`` is due, or has been handed over and its
+       answer waits for the executor.
+
+After the relay's own reset every other member waits, since the messenger
+sends ``Init`` on every link. When the master's ``Init`` is taken, the relay
+clears both upward queues, every member queue and the collection, sets every
+slot waiting, pulses ``restart_links`` for the other members and loads the init
+wait. A member's ``InitAck`` or ``Init`` ends its wait. The own socket's
+``Init`` leaves through the send stage ahead of everything else, to the
+loopback. From the third cycle after it was handed over, the own slot's wait
+ends in the first cycle in which ``exec_idle`` is high, because the loopback
+delivers the ``Init`` two cycles after the hand-over.
+
+``hold_init_ack`` is high in the cycle in which the master's ``Init`` is
+delivered and stays high until every member has answered, or for exactly
+6 x 2,048 + ``link_timeout`` cycles in all, counting the cycle of the ``Init``.
+An expiry with a member still waiting is counted (``init_expired``). A member
+that answers later ends its wait as usual.
+
+A member's ``Init`` is reported as ``Fault`` with ``lost_type`` ``Init``. A
+replay report on a member link of a message that carries an epoch becomes a
+``Fault`` of that type and epoch. Both are counted as logged instead while
+``InitAck`` is owed, the cycle of the master's ``Init`` included, and a replay
+report of ``LockReq``, ``Deny``, ``Init`` or ``InitAck`` is always only
+counted.
+
+Send stage
+~~~~~~~~~~
+
+``msg_tx`` is driven from a register, so its valid and flit come from flops and
+stay still until the messenger takes them. The stage loads when it is empty or
+its message is taken, in this order of priority: the own socket's ``Init``, the
+head of the acknowledgement queue, the chosen member head, the ``LockReq``
+head. Room is counted net of the message that leaves the stage in the same
+cycle, because the messenger's send queues show it only in the next cycle. A
+message of the system master reaches ``msg_tx`` two cycles after it is
+delivered at the earliest.
+
+Engineering notes
+~~~~~~~~~~~~~~~~~
+
+* The member queues are 5,856 flops at eight sockets. We kept them in flops
+  because each is 1,464 bits, below the 4,096 bits at which ``pls_ram_1r1w``
+  turns to macros, and a queue must be cleared in one cycle.
+* ``pls_fifo`` takes one push per cycle and has no clear. The relay needs up to
+  six pushes per cycle into its acknowledgement queue and a clear on the
+  master's ``Init``, so ``pls_group_queue`` is its own unit.
+* The ``LockReq`` queue keeps 18 of the message's 61 bits, which saves 2,752
+  flops at 64 entries.
+* Merging a broadcast into one transfer with several destinations would halve
+  the downward traffic, but the heads of the member queues differ after a
+  restart, so we send each copy alone.
+
+Bound checker
+~~~~~~~~~~~~~
+
+``pls_group_chk`` is bound to ``pls_group`` and asserts:
+
+* the send stage keeps valid and its flit until the messenger takes it, names
+  exactly one destination, and sends nothing while ``active`` is low;
+* no member queue, the ``LockReq`` queue or the acknowledgement queue
+  overflows;
+* a ``LockReq`` is handed over only while ``send_room`` toward the system
+  master is at least 3, and no ``Fault`` leaves while ``hold_init_ack`` is high;
+* an answer leaves only as often as the checker's own count of the members'
+  answers completed a collection of its type, and with the epoch the master
+  opened last for that type;
+* an answer leaves only after every ``Unlock`` that arrived before its
+  collection completed.
+
+Each assertion was made to fail once on a copy of the RTL with one line
+broken, with a directed scenario outside the repository: the send stage loading
+regardless of ready, ``active`` ignored, the own ``Init`` sent to every socket,
+the member, ``LockReq`` and acknowledgement queues made 4 deep, the ``LockReq``
+room lowered to 2, the ``Fault`` of a member's ``Init`` sent while owing
+``InitAck``, a collection completed by one answer, the answer's epoch off by
+one, and the member's ``Unlock`` not forwarded. The same scenarios pass on the
+unbroken RTL.
 
 Synthesis and timing
 --------------------

@@ -1337,3 +1337,20 @@ and rules 1, 2, 3 and 6 were found by its runs.
    or ``Abort``. The floors in the timer table above keep every wait longer
    than the way of its message down, the longest committed tail below it and
    the answer's way back.
+
+The following rules were settled when the relay was built. They are not part
+of the two-level protocol model.
+
+8. The relay takes the messages of one cycle in a fixed order, every member's
+   before the system master's. A member's last answer in the cycle of the
+   master's next ``StopReq``, ``Flush``, ``Abort`` or ``Resume`` still completes
+   the collection, and what members send in the cycle of the master's ``Init``
+   is dropped with the relay's queues.
+9. A member's ``Init`` ends its wait for ``InitAck`` as its ``InitAck`` does,
+   because the member's new copy takes the relay's messages from then on.
+10. A ``LockReq`` leaves the relay only while the link to the system master is
+    up.
+11. A replay report that finds 8 or more messages waiting in the relay's
+    upward acknowledgement queue is logged and not sent as ``Fault``. The
+    upward link is then slow, and the system master learns of the loss from
+    the ``Fault`` messages ahead of it or from its own watchdogs.

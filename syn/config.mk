@@ -8,7 +8,8 @@ export DESIGN_NICKNAME ?= $(DESIGN_NAME)
 export PLS_RTL ?= $(PLS_ROOT)/rtl
 export PLS_FILES ?= $(PLS_RTL)/pls.f
 export VERILOG_FILES = $(addprefix $(PLS_RTL)/,$(shell cat $(PLS_FILES)))
-export VERILOG_DEFINES = -D PLS_RAM_MACROS
+# PLS_DEFINES carries the defines of a unit that is built only with them
+export VERILOG_DEFINES = -D PLS_RAM_MACROS $(PLS_DEFINES)
 export SDC_FILE = $(PLS_ROOT)/syn/constraint.sdc
 
 export SYNTH_HDL_FRONTEND = slang

@@ -237,8 +237,7 @@ module pls_group_chk
 endmodule
 
 bind pls_group pls_group_chk #(
-    .SLOTS       (Slots),
-    .LOCKREQ_ROOM(LockReqRoom)
+    .SLOTS(Slots)
 ) u_chk (
     .clk             (clk),
     .rst_n           (rst_n),
