@@ -885,6 +885,33 @@ Engineering notes
   the downward traffic, but the heads of the member queues differ after a
   restart, so we send each copy alone.
 
+Synthesis
+~~~~~~~~~
+
+``make synth DESIGN=pls_group`` synthesizes the relay alone at eight sockets
+through ``pls_group_syn``, which flattens ``msg_tx``, with
+``+define+PLS_MAX_SOCKETS=8`` passed to the flow. ABC's speed script aborts on
+an internal assertion (``Aig_ManDupDfs``) with this netlist, so the relay is
+mapped with the flow's area script. Yosys took 1 min 31 s.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - figure
+     - value
+   * - cells, flops, area
+     - 76,165, 8,335, 9,266 um²
+   * - worst slack at 3,000 ps, slow corner
+     - +808 ps, TNS 0
+   * - worst slack by class
+     - input to register +808 ps, register to register +1,338 ps, input to
+       output +1,397 ps, register to output +2,245 ps
+
+The worst paths run from the ``system_master`` strap through the message
+decode and the placement of the acknowledgement queue's six pushes into its
+entries.
+
 Bound checker
 ~~~~~~~~~~~~~
 

@@ -428,13 +428,15 @@ Eight sockets, not yet built:
 
 - Of the eight-socket feature only the two-level protocol model
   (`model/pls_group.m`, `make model`), its specification (the Eight sockets
-  section of `doc/interface.rst`) and the two-bank arbiter (`pls_arb` with
-  `PLS_MAX_SOCKETS=8`, its unit test and proofs) exist. The relay
-  (`pls_group`), the strapped topology, the messenger's link mapping, the
-  two-level sequencer rules, the `Fault` message, the topology register and
-  every system test of the two-groups-of-two and eight-socket builds are not
-  built, so the covering tests of the design review's H2 to H5 are planned
-  and have not run.
+  section of `doc/interface.rst`), the two-bank arbiter (`pls_arb` with
+  `PLS_MAX_SOCKETS=8`, its unit test and proofs) and the relay as a unit
+  (`pls_group`, linted alone at eight and four sockets, with its bound
+  checker and a synthesis shell) exist. `pls_top` does not instantiate the
+  relay. The strapped topology, the messenger's link mapping, the two-level
+  sequencer rules with the system master's handling of `Fault`, the topology
+  register and every system test of the two-groups-of-two and eight-socket
+  builds are not built, so the covering tests of the design review's H2 to H5
+  are planned and have not run.
 - The two-level model leaves out two events in one run, link down, the member
   queue's size and the stuck agent's number, and its abort runs have fewer than
   three requesters. Its timer figures for two levels are derived, not checked.
