@@ -150,6 +150,7 @@ module pls_group
   );
 
   // DOWNWARD
+  logic                                  bypass;  // broadcast sent straight from msg_rx
   logic      [Slots-1:0]                 link_up_q;
   logic      [Slots-1:0]                 down_clear;
   logic      [Slots-1:0]                 resend_valid;
@@ -159,8 +160,8 @@ module pls_group
   logic                                  down_pick_valid;
   logic      [SlotW-1:0]                 down_pick_slot;
   lock_msg_t                             down_pick_msg;
-  /* verilator lint_off UNUSEDSIGNAL */
   logic      [Slots-1:0][DownCountW-1:0] down_count;
+  /* verilator lint_off UNUSEDSIGNAL */
   logic      [Slots-1:0]                 down_overflow;
   /* verilator lint_on UNUSEDSIGNAL */
   logic      [Slots-1:0][ SendRoomW-1:0] slot_room;
@@ -175,7 +176,7 @@ module pls_group
     assign down_clear[k] = master_init ||
         (slot_used_q[k] && link_up_q[k] && !linkstat.link_up[slot_socket_q[k]]);
     assign resend_valid[k] = member_init[k] && aborting && !master_init;
-    assign forward_valid[k] = slot_used_q[k] && (master_phase ||
+    assign forward_valid[k] = slot_used_q[k] && ((master_phase && !bypass) ||
         (master_direct && direct_socket == slot_socket_q[k]));
   end
 
@@ -355,6 +356,7 @@ module pls_group
   logic    [MaxSockets-1:0][SendRoomW-1:0] room;
   logic                                    up_open;
   logic                                    lockreq_open;
+  logic                                    bypass_open;
 
   always_comb begin
     for (int s = 0; s < MaxSockets; s++) begin
@@ -372,18 +374,31 @@ module pls_group
   assign lockreq_open = room[system_master] >= SendRoomW'(LockReqRoom) &&
       linkstat.link_up[system_master];
 
+  // A broadcast that finds every member queue empty and every member link
+  // with room goes straight to the stage, to all members in one transfer.
+  always_comb begin
+    bypass_open = master_phase && !own_init_q && !(ack_head_valid && up_open);
+    for (int k = 0; k < Slots; k++) begin
+      if (slot_used_q[k] && (down_count[k] != '0 || wait_q[k] || slot_room[k] == '0 ||
+                             resend_valid[k])) begin
+        bypass_open = 1'b0;
+      end
+    end
+  end
+
   assign load = live && (!out_valid_q || msg_tx.ready);
+  assign bypass = load && bypass_open;
   assign own_init_take = load && own_init_q;
   assign ack_take = load && !own_init_q && ack_head_valid && up_open;
-  assign down_take = load && !own_init_q && !(ack_head_valid && up_open);
-  assign lockreq_take = load && !own_init_q && !(ack_head_valid && up_open) &&
+  assign down_take = load && !own_init_q && !(ack_head_valid && up_open) && !bypass_open;
+  assign lockreq_take = load && !own_init_q && !(ack_head_valid && up_open) && !bypass_open &&
       !down_pick_valid && lockreq_head_valid && lockreq_open;
 
   always_ff @(posedge clk) begin
     if (!live) begin
       out_valid_q <= 1'b0;
     end else if (load) begin
-      out_valid_q <= own_init_q || (ack_head_valid && up_open) || down_pick_valid ||
+      out_valid_q <= own_init_q || (ack_head_valid && up_open) || bypass_open || down_pick_valid ||
           (lockreq_head_valid && lockreq_open);
     end
   end
@@ -399,6 +414,11 @@ module pls_group
       end else if (ack_head_valid && up_open) begin
         out_flit_q.dst[system_master] <= 1'b1;
         out_flit_q.msg                <= ack_head;
+      end else if (bypass_open) begin
+        for (int k = 0; k < Slots; k++) begin
+          if (slot_used_q[k]) out_flit_q.dst[slot_socket_q[k]] <= 1'b1;
+        end
+        out_flit_q.msg <= master_msg;
       end else if (down_pick_valid) begin
         out_flit_q.dst[slot_socket_q[down_pick_slot]] <= 1'b1;
         out_flit_q.msg                                <= down_pick_msg;

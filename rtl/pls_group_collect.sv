@@ -26,8 +26,6 @@ module pls_group_collect
     output logic      [SLOTS-1:0] got
 );
 
-  localparam int unsigned SlotW = (SLOTS > 1) ? $clog2(SLOTS) : 1;
-
   typedef enum logic [2:0] {
     CollectIdle,
     CollectStop,
@@ -36,28 +34,28 @@ module pls_group_collect
     CollectAbort
   } collect_e;
 
+  // Each slot keeps its own answer, so a member's restart takes it back
+  typedef struct packed {
+    logic    committed;
+    logic    debt;
+    logic    stuck_valid;
+    socket_t stuck_socket;
+    agent_t  stuck_agent;
+  } answer_t;
+
   collect_e              phase_q;
   epoch_t                epoch_q;
   logic      [SLOTS-1:0] got_q;
-  logic                  committed_q;
-  logic                  debt_q;
-  logic                  stuck_valid_q;
-  logic      [SlotW-1:0] stuck_slot_q;
-  socket_t               stuck_socket_q;
-  agent_t                stuck_agent_q;
+  answer_t   [SLOTS-1:0] answer_q;
   lock_msg_t             abort_msg_q;
 
   msg_type_e             expect_type;
   logic                  collecting;
   logic      [SLOTS-1:0] counts;
   logic      [SLOTS-1:0] got_now;
+  answer_t   [SLOTS-1:0] answer_now;
+  answer_t               merged;
   logic                  complete;
-  logic                  committed_now;
-  logic                  debt_now;
-  logic                  stuck_valid_now;
-  logic      [SlotW-1:0] stuck_slot_now;
-  socket_t               stuck_socket_now;
-  agent_t                stuck_agent_now;
 
   // MATCH
   always_comb begin
@@ -84,26 +82,28 @@ module pls_group_collect
   assign complete = collecting && (got_now & slot_used) == slot_used;
 
   // MERGE
+  // Slots are in socket order, so the lowest slot is the lowest socket
   always_comb begin
-    committed_now    = committed_q;
-    debt_now         = debt_q;
-    stuck_valid_now  = stuck_valid_q;
-    stuck_slot_now   = stuck_slot_q;
-    stuck_socket_now = stuck_socket_q;
-    stuck_agent_now  = stuck_agent_q;
+    merged = '0;
     for (int k = SLOTS - 1; k >= 0; k--) begin
+      answer_now[k] = answer_q[k];
       if (counts[k]) begin
-        committed_now = committed_now | ack_msg[k].committed;
-        debt_now      = debt_now | ack_msg[k].debt;
+        answer_now[k] = '{
+            committed: ack_msg[k].committed,
+            debt: ack_msg[k].debt,
+            stuck_valid: ack_msg[k].stuck_valid,
+            stuck_socket: msg_stuck_socket(ack_msg[k]),
+            stuck_agent: ack_msg[k].stuck_agent
+        };
       end
-    end
-    // Slots are in socket order, so the lowest slot is the lowest socket
-    for (int k = SLOTS - 1; k >= 0; k--) begin
-      if (counts[k] && ack_msg[k].stuck_valid && (!stuck_valid_q || SlotW'(k) < stuck_slot_q)) begin
-        stuck_valid_now  = 1'b1;
-        stuck_slot_now   = SlotW'(k);
-        stuck_socket_now = msg_stuck_socket(ack_msg[k]);
-        stuck_agent_now  = ack_msg[k].stuck_agent;
+      if (got_now[k]) begin
+        merged.committed = merged.committed | answer_now[k].committed;
+        merged.debt      = merged.debt | answer_now[k].debt;
+        if (answer_now[k].stuck_valid) begin
+          merged.stuck_valid  = 1'b1;
+          merged.stuck_socket = answer_now[k].stuck_socket;
+          merged.stuck_agent  = answer_now[k].stuck_agent;
+        end
       end
     end
   end
@@ -115,11 +115,11 @@ module pls_group_collect
     answer_msg.src   = socket_id;
     answer_msg.epoch = epoch_q;
     if (phase_q == CollectAbort) begin
-      answer_msg.committed = committed_now;
-      answer_msg.debt = debt_now;
-      answer_msg.stuck_valid = stuck_valid_now;
-      answer_msg.stuck_agent = stuck_valid_now ? stuck_agent_now : '0;
-      answer_msg = msg_set_stuck_socket(answer_msg, stuck_valid_now ? stuck_socket_now : '0);
+      answer_msg.committed   = merged.committed;
+      answer_msg.debt        = merged.debt;
+      answer_msg.stuck_valid = merged.stuck_valid;
+      answer_msg.stuck_agent = merged.stuck_agent;
+      answer_msg             = msg_set_stuck_socket(answer_msg, merged.stuck_socket);
     end
   end
 
@@ -128,32 +128,19 @@ module pls_group_collect
   // STATE
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      phase_q       <= CollectIdle;
-      epoch_q       <= '0;
-      got_q         <= '0;
-      committed_q   <= 1'b0;
-      debt_q        <= 1'b0;
-      stuck_valid_q <= 1'b0;
+      phase_q <= CollectIdle;
+      epoch_q <= '0;
+      got_q   <= '0;
     end else begin
-      got_q         <= got_now;
-      committed_q   <= committed_now;
-      debt_q        <= debt_now;
-      stuck_valid_q <= stuck_valid_now;
-
+      got_q <= got_now;
       if (complete) begin
-        phase_q       <= CollectHold;
-        got_q         <= '0;
-        committed_q   <= 1'b0;
-        debt_q        <= 1'b0;
-        stuck_valid_q <= 1'b0;
+        phase_q <= CollectHold;
+        got_q   <= '0;
       end
 
       // Members' messages of a cycle count before the master's
       if (master_valid) begin
-        got_q         <= '0;
-        committed_q   <= 1'b0;
-        debt_q        <= 1'b0;
-        stuck_valid_q <= 1'b0;
+        got_q <= '0;
         unique case (master_msg.mtype)
           MsgStopReq: begin
             phase_q <= CollectStop;
@@ -174,9 +161,7 @@ module pls_group_collect
   end
 
   always_ff @(posedge clk) begin
-    stuck_slot_q   <= stuck_slot_now;
-    stuck_socket_q <= stuck_socket_now;
-    stuck_agent_q  <= stuck_agent_now;
+    answer_q <= answer_now;
     if (master_valid && master_msg.mtype == MsgAbort) abort_msg_q <= master_msg;
   end
 

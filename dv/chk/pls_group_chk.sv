@@ -70,8 +70,13 @@ module pls_group_chk
       !active |-> !tx_valid && restart_links == '0 && !hold_init_ack)
   else $error("relay acted while not active");
 
-  assert property (@(posedge clk) disable iff (!live) tx_valid |-> $onehot(tx_flit.dst))
-  else $error("relay message without exactly one destination");
+  // Only a broadcast goes to several members at once, never upward
+  assert property (@(posedge clk) disable iff (!live) tx_valid |-> $onehot(
+      tx_flit.dst
+  ) || (tx_flit.dst != '0 && !tx_flit.dst[system_master] &&
+        tx_flit.msg.mtype inside {MsgStopReq, MsgFlush, MsgAbort, MsgResume}))
+  else
+    $error("relay message without a destination, or a message other than a broadcast to several");
 
   // QUEUES
   for (genvar k = 0; k < SLOTS; k++) begin : g_down
