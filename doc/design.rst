@@ -663,8 +663,9 @@ A build without groups leaves it out. Its boundary:
    * - ``msg_tx``
      - ``pls_chan_if.tx`` of ``msg_tx_t``
      - One producer port of the messenger. Upward messages go to the system
-       master alone. Downward messages go to one member each, taken from that
-       member's queue of ``GroupDownDepth`` (24) messages.
+       master alone. A downward message goes to one member, taken from that
+       member's queue of ``GroupDownDepth`` (24) messages, or as a broadcast
+       to every member at once when all their queues are empty.
    * - ``exec_idle``
      - in
      - The executor's ``access_idle`` of the relay's own copy. The relay counts
@@ -748,9 +749,14 @@ the master's ``Init`` is taken and in the cycle in which the member's
 link to come back.
 
 A head is open while its member has answered the relay's ``Init`` and the send
-queue toward it has a free entry. Open heads are chosen round robin. Every
-downward message goes to one member, so a broadcast to four members takes four
-transfers on ``msg_tx``.
+queue toward it has a free entry. Open heads are chosen round robin, and a
+message from a queue goes to its member alone.
+
+A ``StopReq``, ``Flush``, ``Abort`` or ``Resume`` skips the queues when every
+member queue is empty, no member waits, every member link has a free entry
+and the send stage is free for it. It is then loaded into the send stage in the
+cycle it is delivered and offered to every member in one transfer in the next
+cycle. Otherwise each member's copy is queued and leaves on its own.
 
 Upward queues
 ~~~~~~~~~~~~~
@@ -798,9 +804,10 @@ Collection
 ~~~~~~~~~~
 
 ``pls_group_collect`` keeps one phase (idle, stop, hold, flush, abort), its
-epoch, a bit per member slot, the OR of ``committed`` and of ``debt``, and the
-lowest slot whose ``AbortAck`` named a stuck agent with that answer's
-``stuck_socket`` and ``stuck_agent``. ``StopReq``, ``Flush`` and ``Abort`` open
+epoch, and per member slot a bit and the slot's ``committed``, ``debt``,
+``stuck_valid``, ``stuck_socket`` and ``stuck_agent``. The answer ORs
+``committed`` and ``debt`` over the slots that answered and takes the stuck
+agent of the lowest such slot that named one. ``StopReq``, ``Flush`` and ``Abort`` open
 the phase of their epoch and clear the rest. ``Resume`` and ``Init`` return it
 to idle. When every used slot has answered, the answer is pushed with the
 relay's socket in ``src`` and the phase moves to hold.
@@ -810,8 +817,9 @@ and its slot has not answered yet. Every other ``StopAck``, ``FlushAck`` or
 ``AbortAck`` is dropped and counted (``stale_ack``). Because ``Abort(E)``
 leaves the stop and flush phases, ``StopAck(E)`` and ``FlushAck(E)`` are
 dropped from then on, and after the ``AbortAck(E)`` answer as well. A member's
-``Init`` during the abort clears its bit, and the stored ``Abort`` is pushed
-into its queue again, unless the master's ``Init`` arrives in the same cycle.
+``Init`` during the abort clears its bit, so its earlier answer no longer
+counts in the OR, and the stored ``Abort`` is pushed into its queue again,
+unless the master's ``Init`` arrives in the same cycle.
 
 Init and restarts
 ~~~~~~~~~~~~~~~~~
@@ -864,11 +872,12 @@ Send stage
 ``msg_tx`` is driven from a register, so its valid and flit come from flops and
 stay still until the messenger takes them. The stage loads when it is empty or
 its message is taken, in this order of priority: the own socket's ``Init``, the
-head of the acknowledgement queue, the chosen member head, the ``LockReq``
-head. Room is counted net of the message that leaves the stage in the same
-cycle, because the messenger's send queues show it only in the next cycle. A
-message of the system master reaches ``msg_tx`` two cycles after it is
-delivered at the earliest.
+head of the acknowledgement queue, a broadcast straight from ``msg_rx``, the
+chosen member head, the ``LockReq`` head. Room is counted net of the message
+that leaves the stage in the same cycle, because the messenger's send queues
+show it only in the next cycle. A broadcast that skips the queues is on
+``msg_tx`` in the cycle after it is delivered, and a queued message two cycles
+after it is delivered at the earliest.
 
 Engineering notes
 ~~~~~~~~~~~~~~~~~
@@ -881,9 +890,10 @@ Engineering notes
   master's ``Init``, so ``pls_group_queue`` is its own unit.
 * The ``LockReq`` queue keeps 18 of the message's 61 bits, which saves 2,752
   flops at 64 entries.
-* Merging a broadcast into one transfer with several destinations would halve
-  the downward traffic, but the heads of the member queues differ after a
-  restart, so we send each copy alone.
+* A queued broadcast is not merged with the same message at the heads of the
+  other queues. The heads differ after a restart or a link that went down, and
+  comparing them would put a 61-bit compare per slot on the send path. Only the
+  broadcast that finds every queue empty goes out in one transfer.
 
 Synthesis
 ~~~~~~~~~
@@ -918,7 +928,8 @@ Bound checker
 ``pls_group_chk`` is bound to ``pls_group`` and asserts:
 
 * the send stage keeps valid and its flit until the messenger takes it, names
-  exactly one destination, and sends nothing while ``active`` is low;
+  one destination unless it sends a broadcast to members, and sends nothing
+  while ``active`` is low;
 * no member queue, the ``LockReq`` queue or the acknowledgement queue
   overflows;
 * a ``LockReq`` is handed over only while ``send_room`` toward the system
