@@ -67,20 +67,16 @@ mutants:
 # Synthesis and slow-corner timing in ASAP7, outside CI. The flow runs in
 # SYN_DIR, outside the repository. DESIGN picks a unit to synthesize alone.
 # The relay is built only with eight sockets, so DESIGN=pls_group takes its
-# shell and the define. ABC's speed script aborts on an internal assertion
-# (Aig_ManDupDfs) with the relay's netlist, so the relay is mapped with the
-# area script.
+# shell and the define.
 SYN_DIR ?= $(abspath $(CURDIR)/../synth_build)
 DESIGN ?= pls_top
 SYN_DEFINES_pls_group = -D PLS_MAX_SOCKETS=8
-SYN_ARGS_pls_group = ABC_AREA=1
 SYN_SHELL = $(if $(SYN_DEFINES_$(DESIGN)),$(wildcard syn/$(DESIGN)_syn.f))
 SYN_DESIGN = $(if $(SYN_SHELL),$(DESIGN)_syn,$(DESIGN))
 SYN_WORK = $(SYN_DIR)/$(SYN_DESIGN)
 SYN_FLOW = $(MAKE) -C $(SYN_WORK) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
   PLS_ROOT=$(CURDIR) DESIGN_NAME=$(SYN_DESIGN) WORK_HOME=$(SYN_WORK) NUM_CORES=2 \
-  $(if $(SYN_SHELL),PLS_FILES=$(CURDIR)/$(SYN_SHELL) PLS_DEFINES="$(SYN_DEFINES_$(DESIGN))" \
-  $(SYN_ARGS_$(DESIGN)))
+  $(if $(SYN_SHELL),PLS_FILES=$(CURDIR)/$(SYN_SHELL) PLS_DEFINES="$(SYN_DEFINES_$(DESIGN))")
 
 synth:
 	@mkdir -p $(SYN_WORK)

@@ -44,9 +44,10 @@ module pls_group
   // MEMBER SLOTS
   // Slot k is the k-th member in socket order. The straps hold still after
   // reset, so the map is registered to keep it off the message paths.
-  socket_t [Slots-1:0] slot_socket_q;
-  logic    [Slots-1:0] slot_used_q;
-  logic    [Slots-1:0] slot_own_q;
+  socket_t      [Slots-1:0] slot_socket_q;
+  logic         [Slots-1:0] slot_used_q;
+  logic         [Slots-1:0] slot_own_q;
+  socket_mask_t             member_mask_q;
 
   always_ff @(posedge clk) begin
     int unsigned used;
@@ -54,11 +55,13 @@ module pls_group
     slot_socket_q <= '0;
     slot_used_q   <= '0;
     slot_own_q    <= '0;
+    member_mask_q <= '0;
     for (int unsigned s = 0; s < NUM_SOCKETS; s++) begin
       if (members[s] && used < Slots) begin
         slot_socket_q[used] <= socket_t'(s);
         slot_used_q[used]   <= 1'b1;
         slot_own_q[used]    <= socket_t'(s) == socket_id;
+        member_mask_q[s]    <= 1'b1;
         used = used + 1;
       end
     end
@@ -415,9 +418,7 @@ module pls_group
         out_flit_q.dst[system_master] <= 1'b1;
         out_flit_q.msg                <= ack_head;
       end else if (bypass_open) begin
-        for (int k = 0; k < Slots; k++) begin
-          if (slot_used_q[k]) out_flit_q.dst[slot_socket_q[k]] <= 1'b1;
-        end
+        out_flit_q.dst <= member_mask_q;
         out_flit_q.msg <= master_msg;
       end else if (down_pick_valid) begin
         out_flit_q.dst[slot_socket_q[down_pick_slot]] <= 1'b1;
