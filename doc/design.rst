@@ -900,9 +900,16 @@ Synthesis
 
 ``make synth DESIGN=pls_group`` synthesizes the relay alone at eight sockets
 through ``pls_group_syn``, which flattens ``msg_tx``, with
-``+define+PLS_MAX_SOCKETS=8`` passed to the flow. ABC's speed script aborts on
-an internal assertion (``Aig_ManDupDfs``) with this netlist, so the relay is
-mapped with the flow's area script. Yosys took 1 min 31 s.
+``+define+PLS_MAX_SOCKETS=8`` passed to the flow. Yosys took 8 min 44 s of
+wall time and 240 s of processor time on the shared machine.
+
+ABC in the flow's Yosys build aborted on an internal assertion
+(``Aig_ManDupDfs`` in its choice computation) with two earlier netlists of
+the relay, once with the speed script and once with the area script. Each of
+those netlists mapped with the other script, and the current one maps with the
+speed script as every other unit does. A change of the relay's logic can
+bring the abort back, and the area script (``ABC_AREA=1``) is then the first
+thing to try.
 
 .. list-table::
    :header-rows: 1
@@ -911,16 +918,16 @@ mapped with the flow's area script. Yosys took 1 min 31 s.
    * - figure
      - value
    * - cells, flops, area
-     - 76,165, 8,335, 9,266 um²
+     - 71,672, 8,373, 8,770 um²
    * - worst slack at 3,000 ps, slow corner
-     - +808 ps, TNS 0
+     - +1,058 ps, TNS 0
    * - worst slack by class
-     - input to register +808 ps, register to register +1,338 ps, input to
-       output +1,397 ps, register to output +2,245 ps
+     - input to output +1,058 ps, input to register +1,201 ps, register to
+       register +1,711 ps, register to output +2,193 ps
 
-The worst paths run from the ``system_master`` strap through the message
-decode and the placement of the acknowledgement queue's six pushes into its
-entries.
+The worst paths start at the ``system_master`` strap, which selects the
+master's entry of ``msg_rx``. They end at ``hold_init_ack`` and at the entries
+of the ``LockReq`` queue.
 
 Bound checker
 ~~~~~~~~~~~~~
