@@ -864,7 +864,9 @@ replay report on a member link of a message that carries an epoch becomes a
 ``Fault`` of that type and epoch. Both are counted as logged instead while
 ``InitAck`` is owed, the cycle of the master's ``Init`` included, and a replay
 report of ``LockReq``, ``Deny``, ``Init`` or ``InitAck`` is always only
-counted.
+counted. The send stage loads nothing in the cycle of the master's ``Init``,
+but a ``Fault`` that it already offers then is still handed over, because an
+offer on ``msg_tx`` is held until it is taken.
 
 Send stage
 ~~~~~~~~~~
@@ -940,7 +942,8 @@ Bound checker
 * no member queue, the ``LockReq`` queue or the acknowledgement queue
   overflows;
 * a ``LockReq`` is handed over only while ``send_room`` toward the system
-  master is at least 3, and no ``Fault`` leaves while ``hold_init_ack`` is high;
+  master is at least 3, and no ``Fault`` first offered after the master's
+  ``Init`` leaves while ``hold_init_ack`` is high;
 * an answer leaves only as often as the checker's own count of the members'
   answers completed a collection of its type, and with the epoch the master
   opened last for that type;

@@ -389,7 +389,8 @@ module pls_group
     end
   end
 
-  assign load = live && (!out_valid_q || msg_tx.ready);
+  // Nothing is loaded in the cycle of the master's Init, whose queues are cleared
+  assign load = live && (!out_valid_q || msg_tx.ready) && !master_init;
   assign bypass = load && bypass_open;
   assign own_init_take = load && own_init_q;
   assign ack_take = load && !own_init_q && ack_head_valid && up_open;
