@@ -404,6 +404,8 @@ module pls_group
     end else if (load) begin
       out_valid_q <= own_init_q || (ack_head_valid && up_open) || bypass_open || down_pick_valid ||
           (lockreq_head_valid && lockreq_open);
+    end else if (msg_tx.ready) begin
+      out_valid_q <= 1'b0;
     end
   end
 
