@@ -902,8 +902,8 @@ Synthesis
 
 ``make synth DESIGN=pls_group`` synthesizes the relay alone at eight sockets
 through ``pls_group_syn``, which flattens ``msg_tx``, with
-``+define+PLS_MAX_SOCKETS=8`` passed to the flow. Yosys took 8 min 44 s of
-wall time and 240 s of processor time on the shared machine.
+``+define+PLS_MAX_SOCKETS=8`` passed to the flow. Yosys took 4 min 55 s of
+wall time and 196 s of processor time on the shared machine.
 
 ABC in the flow's Yosys build aborted on an internal assertion
 (``Aig_ManDupDfs`` in its choice computation) with two earlier netlists of
@@ -920,16 +920,16 @@ thing to try.
    * - figure
      - value
    * - cells, flops, area
-     - 71,672, 8,373, 8,770 um²
+     - 69,982, 8,373, 8,674 um²
    * - worst slack at 3,000 ps, slow corner
-     - +1,058 ps, TNS 0
+     - +1,156 ps, TNS 0
    * - worst slack by class
-     - input to output +1,058 ps, input to register +1,201 ps, register to
-       register +1,711 ps, register to output +2,193 ps
+     - input to register +1,156 ps, input to output +1,379 ps, register to
+       register +1,677 ps, register to output +2,220 ps
 
 The worst paths start at the ``system_master`` strap, which selects the
-master's entry of ``msg_rx``. They end at ``hold_init_ack`` and at the entries
-of the ``LockReq`` queue.
+master's entry of ``msg_rx``, and end at the entries of the ``LockReq``
+queue.
 
 Bound checker
 ~~~~~~~~~~~~~

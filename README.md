@@ -247,13 +247,13 @@ Units synthesized alone at 3.0 ns, slow corner, each with no negative slack
 | regulator (`pls_reg`) | +1,488 ps | +1,488 ps | 12,638 | 1,352 | 6,148 with 20 macros |
 | register file (`pls_csr`) | +1,479 ps | +1,802 ps | 15,793 | 2,390 | 4,462 with 10 macros |
 | far-atomics engine (`pls_far`) | +1,690 ps | +1,984 ps | 59,265 | 9,146 | 9,328 with 5 macros |
-| relay (`pls_group`, eight sockets) | +1,058 ps | +1,711 ps | 71,672 | 8,373 | 8,770 |
+| relay (`pls_group`, eight sockets) | +1,156 ps | +1,677 ps | 69,982 | 8,373 | 8,674 |
 
 The root-port shim, intake, stop controller, recovery, executor and register
 file rows are of commit `4dc0e46` and the regulator's of commit `ca5680e`. The
 cluster shim, messenger, arbiter and far-atomics rows are of earlier commits
 and were not taken again in this release. The relay's row is of commit
-`29a7492`, from `make synth DESIGN=pls_group`.
+`8eb30b9`, from `make synth DESIGN=pls_group`.
 
 ## Known issues
 
