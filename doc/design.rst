@@ -928,7 +928,7 @@ thing to try.
        register +1,677 ps, register to output +2,220 ps
 
 The worst paths start at the ``system_master`` strap, which selects the
-master's entry of ``msg_rx``, and end at the entries of the ``LockReq``
+master's entry of ``msg_rx``, and end at the entries of the acknowledgement
 queue.
 
 Bound checker
