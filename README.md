@@ -247,11 +247,13 @@ Units synthesized alone at 3.0 ns, slow corner, each with no negative slack
 | regulator (`pls_reg`) | +1,488 ps | +1,488 ps | 12,638 | 1,352 | 6,148 with 20 macros |
 | register file (`pls_csr`) | +1,479 ps | +1,802 ps | 15,793 | 2,390 | 4,462 with 10 macros |
 | far-atomics engine (`pls_far`) | +1,690 ps | +1,984 ps | 59,265 | 9,146 | 9,328 with 5 macros |
+| relay (`pls_group`, eight sockets) | +1,156 ps | +1,677 ps | 69,982 | 8,373 | 8,674 |
 
 The root-port shim, intake, stop controller, recovery, executor and register
 file rows are of commit `4dc0e46` and the regulator's of commit `ca5680e`. The
 cluster shim, messenger, arbiter and far-atomics rows are of earlier commits
-and were not taken again in this release.
+and were not taken again in this release. The relay's row is of commit
+`8eb30b9`, from `make synth DESIGN=pls_group`.
 
 ## Known issues
 
@@ -428,13 +430,15 @@ Eight sockets, not yet built:
 
 - Of the eight-socket feature only the two-level protocol model
   (`model/pls_group.m`, `make model`), its specification (the Eight sockets
-  section of `doc/interface.rst`) and the two-bank arbiter (`pls_arb` with
-  `PLS_MAX_SOCKETS=8`, its unit test and proofs) exist. The relay
-  (`pls_group`), the strapped topology, the messenger's link mapping, the
-  two-level sequencer rules, the `Fault` message, the topology register and
-  every system test of the two-groups-of-two and eight-socket builds are not
-  built, so the covering tests of the design review's H2 to H5 are planned
-  and have not run.
+  section of `doc/interface.rst`), the two-bank arbiter (`pls_arb` with
+  `PLS_MAX_SOCKETS=8`, its unit test and proofs) and the relay as a unit
+  (`pls_group`, linted alone at eight and four sockets, with its bound
+  checker and a synthesis shell) exist. `pls_top` does not instantiate the
+  relay. The strapped topology, the messenger's link mapping, the two-level
+  sequencer rules with the system master's handling of `Fault`, the topology
+  register and every system test of the two-groups-of-two and eight-socket
+  builds are not built, so the covering tests of the design review's H2 to H5
+  are planned and have not run.
 - The two-level model leaves out two events in one run, link down, the member
   queue's size and the stuck agent's number, and its abort runs have fewer than
   three requesters. Its timer figures for two levels are derived, not checked.
