@@ -29,6 +29,14 @@ case $unit in
     module=arb
     defines=(+define+PLS_MAX_SOCKETS=8)
     ;;
+  group)
+    tests="broadcast grant upward collect stale room ack_first unlock_order depth member_init replay master_init upward_down init_wait member_down inactive random"
+    defines=(+define+PLS_MAX_SOCKETS=8)
+    ;;
+  group4)
+    tests="broadcast grant upward collect stale room ack_first unlock_order depth member_init replay master_init upward_down init_wait member_down inactive random"
+    module=group
+    ;;
   far) tests="ops errors random backpressure rate chain close same_cycle reset" ;;
   xmsg) tests="deliver loss dup replay credits broadcast idle_ack link_down per_source init_wait both_restart" ;;
   reg) tests="refill debit charge eligibility collide reprogram share" ;;
