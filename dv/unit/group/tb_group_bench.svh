@@ -6,12 +6,14 @@ localparam int unsigned InitWaitBase = TailAccesses * AccessLimitMax;
 localparam int unsigned AnswerLead = 2;  // steps from a cause to the first offer of its answer
 localparam int unsigned RestartLag = 3;
 localparam int unsigned HoldLag = 3;
-localparam int unsigned ExpiryLag = 2;
+localparam int unsigned ExpiryLag = 0;
 localparam int unsigned QuietLag = 6;
 localparam int unsigned AgeBound = 800;
 localparam int unsigned DrainBound = 30000;
 localparam longint unsigned WatchdogCycles = 800000;
 localparam int unsigned NumEvents = 5;
+localparam int unsigned ReplayRoomLow = 7;  // upward messages due from which a replay Fault may be refused
+localparam int unsigned OwnInitLag = 3;  // the own socket's Init takes two cycles through the loopback
 localparam longint unsigned Never = 64'hffff_ffff_ffff_ffff;
 
 typedef struct {
@@ -157,6 +159,7 @@ socket_mask_t link_prev = '0;
 bit offer_held = 1'b0;
 msg_tx_t held_flit;
 longint unsigned offer_start = 0;
+logic offer_link_up = 1'b0;
 longint unsigned last_move = 0;
 longint unsigned bcast_due = 0;
 lock_msg_t bcast_msg;
@@ -180,6 +183,7 @@ int restarts_seen = 0;
 int acks_dropped = 0;
 int members_dropped = 0;
 int bcast_checked = 0;
+int acks_past_lockreqs = 0;  // upward messages that left while a LockReq was due
 
 // HELPERS
 // With +keep_going a run goes on after its first failure and shows the later ones
@@ -409,6 +413,7 @@ function automatic void member_init(int s);
     fail("testbench: Init from the relay's own socket");
     return;
   end
+  waiting[s] = 1'b0;
   if (owe) event_cause(EvReplayLogged, 1'b0);
   else push_fault(MsgInit, '0, socket_t'(s));
   if (collect == CollectAbort) begin
@@ -467,7 +472,10 @@ function automatic void member_message(int s, lock_msg_t msg);
     MsgStopAck: collect_ack(s, msg, CollectStop);
     MsgFlushAck: collect_ack(s, msg, CollectFlush);
     MsgAbortAck: collect_ack(s, msg, CollectAbort);
-    MsgInit: member_init(s);
+    MsgInit: begin
+      member_init(s);
+      check_release();
+    end
     MsgInitAck: ;
     default: fail($sformatf("testbench: member %0d sent %s", s, describe(msg)));
   endcase
@@ -479,8 +487,16 @@ function automatic void replay_report(report_t report);
     fail($sformatf("testbench: replay report for socket %0d", report.socket));
     return;
   end
-  if (carries_epoch(report.mtype) && !owe) push_fault(report.mtype, report.epoch, report.socket);
-  else event_cause(EvReplayLogged, 1'b1);
+  if (!carries_epoch(report.mtype) || owe) begin
+    event_cause(EvReplayLogged, 1'b1);
+  end else if (answer_q.size() >= ReplayRoomLow) begin
+    push_fault(report.mtype, report.epoch, report.socket);
+    answer_q[$].optional   = 1'b1;
+    answer_q[$].last_offer = Never;
+    event_cause(EvReplayLogged, 1'b0);
+  end else begin
+    push_fault(report.mtype, report.epoch, report.socket);
+  end
 endfunction
 
 function automatic void check_release();
@@ -492,10 +508,9 @@ function automatic void check_release();
   release_step = cycle;
 endfunction
 
-// The own socket answers once its Init has left and the executor is idle
-function automatic void own_answer(bit sent_earlier);
-  if (!waiting[own] || !own_init_sent || !exec_idle) return;
-  if (sent_earlier && own_init_step >= cycle) return;
+// The own socket answers once its Init has reached it and the executor is idle
+function automatic void own_answer();
+  if (!waiting[own] || !own_init_sent || !exec_idle || cycle < own_init_step + OwnInitLag) return;
   waiting[own] = 1'b0;
   own_answer_step = cycle;
   check_release();
@@ -511,8 +526,8 @@ function automatic void take_init_acks();
   end
 endfunction
 
+// Every member's message of a cycle is taken before the system master's
 function automatic void take_inputs();
-  if (msg_rx.valid[master]) master_message(msg_rx.msg[master]);
   for (int s = 0; s < int'(NumSockets); s++) begin
     if (!msg_rx.valid[s] || s == int'(master)) continue;
     if (!member_mask[s]) begin
@@ -521,6 +536,7 @@ function automatic void take_inputs();
     end
     member_message(s, msg_rx.msg[s]);
   end
+  if (msg_rx.valid[master]) master_message(msg_rx.msg[master]);
   if (linkstat.replay_valid)
     replay_report('{linkstat.replay_socket, linkstat.replay_type, linkstat.replay_epoch});
 
@@ -670,6 +686,9 @@ function automatic void take_lockreq(lock_msg_t msg);
   int index;
   longint unsigned head_since;
   bit have_head;
+  if (!offer_link_up)
+    fail($sformatf("LockReq of requester %0d offered while the upward link is down", msg.requester
+         ));
   if (SendDepth - occupancy[master] < LockReqRoom)
     fail($sformatf(
          "LockReq of requester %0d sent with %0d entries of send room, two must stay free",
@@ -759,6 +778,12 @@ function automatic void take_answer(lock_msg_t msg);
     end
     answers_sent++;
   end
+  foreach (lockreq_q[i]) begin
+    if (!lockreq_q[i].optional) begin
+      acks_past_lockreqs++;
+      break;
+    end
+  end
   if (msg.mtype == MsgFault) faults_sent++;
   if (msg.mtype == MsgUnlock) unlocks_sent++;
   answer_q.delete(index);
@@ -805,7 +830,10 @@ function automatic void observe_tx();
   end
   if (offer_held && !(msg_tx.valid && flit == held_flit))
     fail($sformatf("msg_tx dropped or changed %s before it was taken", describe(held_flit.msg)));
-  if (msg_tx.valid && !offer_held) offer_start = cycle;
+  if (msg_tx.valid && !offer_held) begin
+    offer_start   = cycle;
+    offer_link_up = linkstat.link_up[master];
+  end
   if (msg_tx.valid && !active)
     fail($sformatf("%s offered while active is low", describe(flit.msg)));
   if (bcast_due == cycle) begin
@@ -880,7 +908,7 @@ function automatic void observe_hold();
     return;
   end
   if (owe) begin
-    if (cycle > init_step && !hold)
+    if (cycle >= init_step && !hold)
       fail($sformatf(
            "hold_init_ack low %0d cycles after the master's Init, members %b unanswered",
            cycle - init_step,
@@ -888,8 +916,11 @@ function automatic void observe_hold();
            ));
     return;
   end
-  // The Init being taken now may already raise it
-  if (msg_rx.valid[master] && msg_rx.msg[master].mtype == MsgInit) return;
+  // High already in the cycle the Init is delivered
+  if (msg_rx.valid[master] && msg_rx.msg[master].mtype == MsgInit) begin
+    if (!hold) fail("hold_init_ack low in the cycle of the master's Init");
+    return;
+  end
   lag = released_by_expiry ? ExpiryLag : HoldLag;
   if (hold && !(released && cycle < release_step + lag) && linkstat.link_up[master])
     fail(released ? $sformatf(
@@ -1043,14 +1074,13 @@ task automatic step();
   end
 
   take_init_acks();
-  own_answer(1'b1);
+  own_answer();
   observe_tx();
   observe_restart();
   check_expiry();
   observe_hold();
   observe_events();
   take_inputs();
-  own_answer(1'b0);
   purge_optional();
   check_ages();
 

@@ -331,8 +331,7 @@ endfunction
 
 function automatic void master_send(lock_msg_t msg);
   send(master, msg);
-  if (msg.mtype inside {MsgStopReq, MsgFlush, MsgAbort, MsgResume, MsgInit})
-    quiet_until = cycle + 2;
+  if (msg.mtype == MsgInit) quiet_until = cycle + 2;
 endfunction
 
 function automatic void master_abort(abort_cause_e cause);
@@ -643,12 +642,21 @@ task automatic test_collect();
   strict_forward = 1'b0;
   for (int round = 0; round < 24; round++) begin
     int path;
+    int late;
     test_epoch++;
     path = round % 4;
     master_says(stop_req(test_epoch, random_member_requester()));
     cycles(3);
     if (path == 3) begin
-      answer_all(MsgStopAck, test_epoch, member_other_than(-1));
+      // The last StopAck in the cycle of the Abort still completes the stop
+      late = member_other_than(-1);
+      answer_all(MsgStopAck, test_epoch, late);
+      wait_members_quiet();
+      send(late, lock_message(MsgStopAck, late, test_epoch));
+      send(master, abort(test_epoch, CauseHoldTimeout, random_member_requester()));
+      cycles(3);
+      answer_all(MsgAbortAck, test_epoch, -1);
+      cycles(8);
     end else begin
       answer_all(MsgStopAck, test_epoch, -1);
       cycles(8);
@@ -658,23 +666,21 @@ task automatic test_collect();
       master_says(lock_message(MsgFlush, master, test_epoch));
       cycles(3);
       answer_all(MsgFlushAck, test_epoch, -1);
-    end else if (path >= 2) begin
+    end else if (path == 2) begin
       master_says(abort(test_epoch, CauseHoldTimeout, random_member_requester()));
       cycles(3);
       answer_all(MsgAbortAck, test_epoch, -1);
       cycles(8);
-      if (path == 2) begin
-        master_says(lock_message(MsgFlush, master, test_epoch));
-        cycles(3);
-        answer_all(MsgFlushAck, test_epoch, -1);
-      end
+      master_says(lock_message(MsgFlush, master, test_epoch));
+      cycles(3);
+      answer_all(MsgFlushAck, test_epoch, -1);
     end
     cycles(8);
     master_says(lock_message(MsgResume, master, test_epoch));
     cycles(6);
   end
   settle();
-  if (answers_sent != 42) fail($sformatf("%0d answers sent, expected 42", answers_sent));
+  if (answers_sent != 48) fail($sformatf("%0d answers sent, expected 48", answers_sent));
 endtask
 
 task automatic test_stale();
@@ -790,8 +796,6 @@ task automatic test_room();
   settle();
 endtask
 
-int passed_lockreqs = 0;
-
 task automatic test_ack_first();
   int list[$];
   member_list(list);
@@ -811,12 +815,12 @@ task automatic test_ack_first();
     master_says(lock_message(MsgFlush, master, test_epoch));
     cycles(3);
     answer_all(MsgFlushAck, test_epoch, -1);
-    if (lockreq_q.size() > 0) passed_lockreqs++;
     cycles(urange(5, 20));
     master_says(lock_message(MsgResume, master, test_epoch));
     settle();
   end
-  if (passed_lockreqs == 0) fail("no acknowledgement was made while LockReqs were queued");
+  if (acks_past_lockreqs < 12)
+    fail($sformatf("only %0d acknowledgements left while LockReqs waited", acks_past_lockreqs));
 endtask
 
 task automatic test_unlock_order();
@@ -915,7 +919,8 @@ task automatic test_member_init();
   cycles(20);
   if (faults_sent != 1) fail("no Fault(Init) for a member's restart");
 
-  // A restart during the abort clears the member's answer
+  // A restart during the abort clears the member's answer. The own socket
+  // answers last, so the collection is still open at the restart.
   for (int round = 0; round < 4; round++) begin
     test_epoch++;
     master_says(stop_req(test_epoch, member_requester(low, 1)));
@@ -925,19 +930,15 @@ task automatic test_member_init();
     send(low, abort_ack(low, test_epoch, 1'b0, 1'b1, 1'b1, 5 + round));
     cycles(3);
     foreach (list[i]) begin
-      if (list[i] == low || i % 2 == 1) continue;
-      send(list[i], abort_ack(list[i], test_epoch, 1'b0, 1'b0, 1'b1, 20 - round));
+      if (list[i] == low || list[i] == int'(own)) continue;
+      send(list[i], abort_ack(list[i], test_epoch, 1'b0, 1'b0, round % 2 == 1, 20 - round));
       cycles(1);
     end
     send(low, lock_message(MsgInit, low, '0));
     cycles(20);
     send(low, abort_ack(low, test_epoch, 1'b0, 1'b0, 1'b0, 0));
     cycles(2);
-    foreach (list[i]) begin
-      if (list[i] == low || i % 2 == 0) continue;
-      send(list[i], abort_ack(list[i], test_epoch, 1'b0, 1'b0, 1'b0, 0));
-      cycles(1);
-    end
+    send(own, abort_ack(own, test_epoch, 1'b0, 1'b0, 1'b0, 0));
     cycles(20);
     master_says(lock_message(MsgResume, master, test_epoch));
     settle();
