@@ -34,6 +34,11 @@ pls_reg        refill, debit, charge, eligibility, collide, reprogram, share,
                once on the behavioural array and once on the macro models
 pls_far        ops, errors, random, backpressure, rate, chain, close,
                same_cycle, reset
+pls_group      broadcast, grant, upward, collect, stale, room, ack_first,
+               unlock_order, depth, member_init, replay, master_init,
+               upward_down, init_wait, member_down, inactive, random (unit
+               ``group`` at 8 sockets, two groups of four, and ``group4`` in
+               the four-socket build, two groups of two)
 pls_far_reject reject and reset: requests at random rates against random
                response back-pressure, with resets, and every response compared
                with the request it answers
@@ -93,6 +98,175 @@ arrival. The tests are as follows.
      - 1,264 grants, 2,875 Denies
 
 Each test takes about a second of simulation, and the build about a minute.
+
+The relay testbench (``dv/unit/group``) plays the messenger and the executor of
+the relay's copy around ``pls_group``. Each seed draws the relay's group, its own
+socket and a system master outside the group. The testbench drives ``msg_rx``
+from the system master and from every member, the own socket through the
+loopback, and takes ``msg_tx`` with random ready. Behind ``send_room`` it keeps a
+send queue of four per socket, which fills with the relay's transfers and drains
+at a random rate per link, and single links can be stalled. It answers
+``restart_links`` by taking the link down and sending the member's ``InitAck``
+later, and it reports a lost link as a falling ``link_up`` followed by the far
+end's ``Init`` in the next cycle. It also drives ``exec_idle`` and the replay
+reports.
+
+The reference model is written from the specification (section Eight sockets).
+It keeps the messages due for each member in order, the ``LockReq`` messages due
+upward in arrival order, and the other upward messages (``Unlock``, the answers
+and ``Fault``) as a set. Every transfer on ``msg_tx`` is split by destination and
+compared with what is due there. Forwarded messages are compared whole, answers
+by type, epoch, ``src`` and, for ``AbortAck``, ``committed``, ``debt`` and the
+stuck socket and agent, and ``Fault`` by its three fields. Every message due must
+have left by the end of each test. The model also checks that:
+
+* a ``LockReq`` leaves only with at least three entries of send room, its offer
+  begins only while the upward link is up, and it does not begin more than two
+  cycles after the cause of an acknowledgement, ``Unlock`` or ``Fault`` that is
+  still due
+* an answer does not leave before an ``Unlock`` that its member sent ahead of
+  the acknowledgement the answer counts
+* nothing goes to a member that has not answered the relay's ``Init``, except
+  the own socket's ``Init``
+* ``msg_tx`` holds its message until it is taken, and nothing is offered while
+  ``active`` is low
+* ``restart_links`` names every member other than the own socket once per
+  ``Init`` of the system master, and at no other time
+* ``hold_init_ack`` is high while the model owes ``InitAck``, and low otherwise
+* each event pulses at least once per cycle in which the specification gives it
+  a cause, and no more often than its causes
+
+Where the documents leave the cycle open, we check these bounds:
+
+=================================== ==========================================
+point                               bound
+=================================== ==========================================
+broadcast into empty member queues  one transfer to every member in the cycle
+                                    after it is taken (broadcast test)
+``restart_links``                   from the cycle in which the master's
+                                    ``Init`` is on ``msg_rx`` (or the upward
+                                    link drops) to three cycles after it is
+                                    taken
+``hold_init_ack`` rise              in the cycle in which the ``Init`` is on
+                                    ``msg_rx``
+``hold_init_ack`` fall on answers   within three cycles of the last answer
+``hold_init_ack`` fall on the wait  high for exactly 6 x 2,048 +
+                                    ``link_timeout`` cycles, counting the
+                                    cycle of the ``Init``
+own socket's answer                 the first cycle with ``exec_idle`` high
+                                    from the third after its ``Init`` left,
+                                    as the design notes give it
+member's ``InitAck``                may open its queue in the cycle it is on
+                                    ``msg_rx``
+message due                         six cycles after the last transfer in
+                                    broadcast, grant, upward, collect and
+                                    stale, otherwise 800 cycles after its
+                                    destination was last stalled or waiting
+=================================== ==========================================
+
+The model reads the specification as follows where it could be read two ways.
+
+* ``Init`` and ``InitAck`` on member links belong to the messenger. The relay
+  sends only the own socket's ``Init`` on ``msg_tx``, and any other ``Init`` or
+  ``InitAck`` there fails.
+* A member's queue is emptied when its ``link_up`` falls, not on its ``Init``
+  alone, because the member's new copy still gets what the system master sent to
+  the earlier one (Decision 3).
+* ``FlushAck(E)`` is collected in the flush after ``Abort(E)``. Decision 1 drops
+  ``StopAck(E)`` and ``FlushAck(E)`` outside their own collection only.
+* When a member restarts after it answered an open stop or flush collection,
+  the group's answer may or may not follow.
+* ``stale_ack`` must count an acknowledgement of another epoch during an open
+  collection. Other dropped acknowledgements may be counted.
+* Decisions 8 to 11 are followed: the members' messages of a cycle are taken
+  before the master's, a member's ``Init`` ends its wait for ``InitAck``, a
+  ``LockReq`` waits while the upward link is down, and a replay ``Fault`` may be
+  refused (and then logged) once seven or more upward messages are due.
+
+What members send in the cycle of the master's ``Init`` is dropped, but whether
+that counts as a ``lockreq_drop`` is open, so no member sends in that cycle. The
+tests are as follows.
+
+============= ==================================================================
+test          what it shows
+============= ==================================================================
+broadcast     ``StopReq``, ``Flush``, ``Abort`` and ``Resume`` of 10 epochs,
+              spaced and back to back, each forwarded unchanged to every member
+              in one transfer in the cycle after it is taken.
+grant         ``Grant`` and ``Deny`` to requesters of every member, the own
+              socket included, reach only the requester's socket.
+upward        ``LockReq`` from every member in one cycle and in consecutive
+              cycles, and ``Unlock``, leave unchanged and in arrival order.
+collect       24 epochs through stop, flush and abort collections with answers
+              in random order and cycles, and a last ``StopAck`` in the cycle of
+              the ``Abort`` (Decision 8). One answer per collection and exactly
+              48 in all, ``AbortAck`` with ORed ``committed`` and ``debt`` and
+              the lowest stuck member.
+stale         Acknowledgements of other epochs and other kinds during every
+              collection, ``StopAck(E)`` before and after the ``AbortAck(E)``
+              answer, late ones after ``Resume``, and the flush after the abort.
+room          Two ``LockReq`` fill the send room down to two entries and the
+              rest wait. ``StopAck`` and ``Unlock`` take the two kept entries,
+              and a ``Fault`` takes the next entry that frees while the
+              ``LockReq`` messages still wait.
+ack_first     Eight ``LockReq`` per member queued against a slow upward link
+              while answers, ``Unlock`` and ``Fault`` arrive, in 12 rounds.
+unlock_order  A member's ``Unlock`` one and three cycles before its
+              acknowledgement that completes a stop or abort, with the upward
+              room closed and then freed one entry at a time.
+depth         A stalled member gets 16 ``Deny`` and 12 broadcasts. Four go to
+              its send queue, 24 wait in its relay queue, and all arrive in
+              order once the link drains.
+member_init   A member's ``Init`` answered with ``Fault(Init)``. During an abort
+              its earlier ``AbortAck`` (with debt and a stuck agent) is cleared
+              and ``Abort`` is sent to it again. Messages queued for it survive
+              the restart.
+replay        A replay report of every type on every member link, and on the
+              upward link, then reports while ``InitAck`` is owed (Decision 5).
+master_init   The master's ``Init`` with ``LockReq`` and member messages queued,
+              a member that answers late and the own socket's executor busy.
+              Members' messages before their ``InitAck`` are dropped, and
+              messages for them wait (Decision 6).
+upward_down   As master_init, with the upward link going down first.
+init_wait     The init wait with no member answering, at two ``link_timeout``
+              values and an ``init_timeout`` far above and below it. A
+              ``StopReq`` after the expiry waits for each member's ``InitAck``.
+member_down   A member's link goes down with its queue full, during a stop and
+              during an abort. Only the resent ``Abort`` reaches it afterwards.
+inactive      3,000 cycles of traffic, ``Init``, replay reports and link changes
+              with ``active`` low and nothing sent, then the grant test after a
+              reset with ``active`` high.
+random        About 50,000 cycles. Members answer what reaches them and the
+              master runs epochs from what reaches it, under random ready,
+              stalls, ``exec_idle``, replay reports and member restarts, with
+              six drawn events (a member's link loss, the master's ``Init`` or
+              the upward link's loss) and one reset of the relay's copy.
+============= ==================================================================
+
+To show that the checks can fail, the plusarg ``+plant=NAME`` changes what the
+testbench sees or drives. On seed 1 of ``group``, ``epoch`` (one answer's epoch
+changed) failed collect and random, ``lose`` (one downward transfer hidden)
+failed grant and random, ``hold`` (``hold_init_ack`` seen low for one cycle)
+and ``restart`` (``restart_links`` hidden) failed master_init, ``event`` (every
+event hidden) failed stale and random, and ``room`` (``send_room`` to the system
+master always 4) failed room and random.
+
+We ran both units on seeds 1 and 2 against the relay at commit 1fb979f, with the
+relay's bound checker (``pls_group_chk``) bound in. ``group`` passed 30 of its 34
+runs and ``group4`` 28 of 34, and the checker fired no assertion. The failures
+come from two points where the relay departs from the specification:
+
+* broadcast fails in both builds on both seeds. The relay sends each copy of a
+  broadcast to one member per transfer, the first two cycles after it takes
+  the message, where the specification asks for every member in the cycle
+  after.
+* member_init fails in both builds on both seeds, and random in ``group4`` on
+  both seeds. A member's restart during the abort collection clears only its
+  bit, so the debt and stuck agent of its earlier ``AbortAck`` still reach the
+  group's answer, where the specification clears that member's answer.
+
+Each unit builds in about 20 s and runs its 34 tests in about 20 s more with two
+jobs.
 
 The regulator testbench keeps its own model of both buckets of every tenant: the
 refill of one tenant per cycle by its rate up to 64 times its depth, the lock
