@@ -265,8 +265,8 @@ come from two points where the relay departs from the specification:
   bit, so the debt and stuck agent of its earlier ``AbortAck`` still reach the
   group's answer, where the specification clears that member's answer.
 
-Each unit builds in about 20 s and runs its 34 tests in about 20 s more with two
-jobs.
+With two jobs on the shared machine, a unit's build and its 34 runs took 40 to
+45 s, most of it the build.
 
 The regulator testbench keeps its own model of both buckets of every tenant: the
 refill of one tenant per cycle by its rate up to 64 times its depth, the lock
