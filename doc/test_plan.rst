@@ -181,7 +181,8 @@ The model reads the specification as follows where it could be read two ways.
 * Decisions 8 to 11 are followed: the members' messages of a cycle are taken
   before the master's, a member's ``Init`` ends its wait for ``InitAck``, a
   ``LockReq`` waits while the upward link is down, and a replay ``Fault`` may be
-  refused (and then logged) once seven or more upward messages are due.
+  refused (and then logged) once seven or more upward messages are due, one
+  below the relay's limit of 8 queued because one may sit on ``msg_tx``.
 
 What members send in the cycle of the master's ``Init`` is dropped, but whether
 that counts as a ``lockreq_drop`` is open, so no member sends in that cycle. The
@@ -231,8 +232,9 @@ upward_down   As master_init, with the upward link going down first.
 init_wait     The init wait with no member answering, at two ``link_timeout``
               values and an ``init_timeout`` far above and below it. A
               ``StopReq`` after the expiry waits for each member's ``InitAck``.
-member_down   A member's link goes down with its queue full, during a stop and
-              during an abort. Only the resent ``Abort`` reaches it afterwards.
+member_down   A member's link goes down with messages queued for it, during a
+              stop and during an abort. Only the resent ``Abort`` reaches it
+              afterwards.
 inactive      3,000 cycles of traffic, ``Init``, replay reports and link changes
               with ``active`` low and nothing sent, then the grant test after a
               reset with ``active`` high.
