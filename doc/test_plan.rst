@@ -255,17 +255,19 @@ master always 4) failed room and random.
 
 We ran both units on seeds 1 and 2 against the relay at commit 1fb979f, with the
 relay's bound checker (``pls_group_chk``) bound in. ``group`` passed 30 of its 34
-runs and ``group4`` 28 of 34, and the checker fired no assertion. The failures
-come from two points where the relay departs from the specification:
+runs and ``group4`` 28 of 34. broadcast failed because each copy of a broadcast
+went to one member per transfer, starting two cycles after the take, and
+member_init (and random in ``group4``) because a member's restart during the
+abort collection left the debt and stuck agent of its earlier ``AbortAck`` in
+the group's answer. Both were fixed in the relay at commit 1263151.
 
-* broadcast fails in both builds on both seeds. The relay sends each copy of a
-  broadcast to one member per transfer, the first two cycles after it takes
-  the message, where the specification asks for every member in the cycle
-  after.
-* member_init fails in both builds on both seeds, and random in ``group4`` on
-  both seeds. A member's restart during the abort collection clears only its
-  bit, so the debt and stuck agent of its earlier ``AbortAck`` still reach the
-  group's answer, where the specification clears that member's answer.
+At commit c9fcbe9, ``group4`` passed all 34 runs and ``group`` 33 of 34. Seed 2 of
+random fails on the checker's assertion that no ``Fault`` leaves while
+``InitAck`` is owed. A ``Fault`` that waited for upward room was loaded into
+the relay's send stage in the cycle in which the master's ``Init`` arrived, was
+held there by ``msg_tx`` ready, and left after the ``Init`` was taken. The
+reference model allows this, because a message already offered cannot be
+withdrawn, so the checker and Decision 5 disagree with the channel rule here.
 
 With two jobs on the shared machine, a unit's build and its 34 runs took 40 to
 45 s, most of it the build.

@@ -1039,6 +1039,14 @@ task automatic drive_inputs();
   end
   if (report_outbox.size() > 0) begin
     report = report_outbox.pop_front();
+    if (trace_on)
+      $display(
+          "[%0d] replay report %s epoch %0d socket %0d",
+          cycle,
+          report.mtype.name(),
+          report.epoch,
+          report.socket
+      );
     linkstat.replay_valid  <= 1'b1;
     linkstat.replay_socket <= report.socket;
     linkstat.replay_type   <= report.mtype;
