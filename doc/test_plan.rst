@@ -133,6 +133,8 @@ have left by the end of each test. The model also checks that:
 * ``restart_links`` names every member other than the own socket once per
   ``Init`` of the system master, and at no other time
 * ``hold_init_ack`` is high while the model owes ``InitAck``, and low otherwise
+* no ``Fault`` is offered after the master's ``Init`` is taken while ``InitAck``
+  is owed (Decision 5)
 * each event pulses at least once per cycle in which the specification gives it
   a cause, and no more often than its causes
 

@@ -759,6 +759,14 @@ function automatic void take_answer(lock_msg_t msg);
     return;
   end
   item = answer_q[index];
+  if (msg.mtype == MsgFault && owe && offer_start > init_step)
+    fail($sformatf(
+         "%s offered %0d cycles after the master's Init, while InitAck is owed",
+         describe_up(
+             msg
+         ),
+         offer_start - init_step
+         ));
   if (msg.mtype inside {MsgStopAck, MsgFlushAck, MsgAbortAck}) begin
     foreach (answer_q[i]) begin
       if (answer_q[i].optional || answer_q[i].msg.mtype != MsgUnlock) continue;
