@@ -263,8 +263,8 @@ member_init (and random in ``group4``) because a member's restart during the
 abort collection left the debt and stuck agent of its earlier ``AbortAck`` in
 the group's answer. Both were fixed in the relay at commit 1263151.
 
-At commit c9fcbe9, ``group4`` passed all 34 runs and ``group`` 33 of 34. Seed 2 of
-random fails on the checker's assertion that no ``Fault`` leaves while
+At commits c9fcbe9 and ff46a67, ``group4`` passed all 34 runs and ``group`` 33 of
+34. Seed 2 of random fails on the checker's assertion that no ``Fault`` leaves while
 ``InitAck`` is owed. A ``Fault`` that waited for upward room was loaded into
 the relay's send stage in the cycle in which the master's ``Init`` arrived, was
 held there by ``msg_tx`` ready, and left after the ``Init`` was taken. The
