@@ -2,35 +2,42 @@
 module pls_xmsg
   import pls_pkg::*;
 #(
-    parameter int unsigned NUM_SOCKETS = 4
+    parameter int unsigned NUM_SOCKETS   = 4,
+    parameter int unsigned NUM_LINKS     = (NUM_SOCKETS > 4) ? MaxLinks : NUM_SOCKETS,
+    parameter int unsigned NUM_PRODUCERS = NumMsgProducers
 ) (
-    input logic       clk,
-    input logic       rst_n,
-    input socket_t    socket_id,
-    input socket_t    master_socket,
-    input logic       exec_idle,      // the executor has no access outstanding or left to issue
+    input logic         clk,
+    input logic         rst_n,
+    input socket_t      socket_id,
+    input socket_t      master_socket,
+    input logic         exec_idle,      // the executor has no access outstanding or left to issue
     // Only the link timers apply here
     /* verilator lint_off UNUSEDSIGNAL */
-    input timer_cfg_t timers,
+    input timer_cfg_t   timers,
+    // Read above four sockets only
+    input link_peers_t  link_peers,     // far socket of each link port, own if unused
     /* verilator lint_on UNUSEDSIGNAL */
+    input socket_mask_t restart_links,  // start the links to these sockets over
+    input logic         hold_init_ack,  // hold the InitAck to the master
 
-    pls_chan_if.rx msg_tx[NumMsgProducers],  // msg_tx_t from each producer
+    pls_chan_if.rx msg_tx[NUM_PRODUCERS],  // msg_tx_t from each producer
     pls_msg_rx_if.xmsg msg_rx,
     pls_linkstat_if.xmsg linkstat,
 
-    // LINKS, INDEXED BY PEER SOCKET, OWN INDEX UNUSED
-    output logic       [NUM_SOCKETS-1:0] link_tx_valid,
-    output link_flit_t [NUM_SOCKETS-1:0] link_tx_flit,
-    input  logic       [NUM_SOCKETS-1:0] link_rx_valid,
-    input  link_flit_t [NUM_SOCKETS-1:0] link_rx_flit
+    // LINKS, BY PEER SOCKET UP TO FOUR SOCKETS, BY STRAP ABOVE
+    output logic       [NUM_LINKS-1:0] link_tx_valid,
+    output link_flit_t [NUM_LINKS-1:0] link_tx_flit,
+    input  logic       [NUM_LINKS-1:0] link_rx_valid,
+    input  link_flit_t [NUM_LINKS-1:0] link_rx_flit
 );
 
-  localparam int unsigned NumPeers = NUM_SOCKETS - 1;
-  localparam int unsigned LinkIndexW = (NUM_SOCKETS > 2) ? $clog2(NUM_SOCKETS) : 1;
+  localparam bit Mapped = NUM_SOCKETS > 4;
+  localparam int unsigned NumPeers = Mapped ? NUM_LINKS : NUM_SOCKETS - 1;
+  localparam int unsigned LinkIndexW = (NUM_LINKS > 2) ? $clog2(NUM_LINKS) : 1;
   localparam int unsigned QueueDepth = 4;
   localparam int unsigned QueueCountW = $clog2(QueueDepth + 1);
   localparam int unsigned BufferCountW = $clog2(ReplayDepth + 1);
-  localparam int unsigned ProducerW = $clog2(NumMsgProducers);
+  localparam int unsigned ProducerW = $clog2(NUM_PRODUCERS);
   localparam int unsigned NumReportSources = 2 * NumPeers;
   localparam int unsigned ReportSourceW = (NumReportSources > 1) ? $clog2(NumReportSources) : 1;
   localparam int unsigned TxReportDepth = 2;
@@ -43,50 +50,73 @@ module pls_xmsg
   } report_t;
 
   // PRODUCER PORTS
-  logic    [NumMsgProducers-1:0] producer_valid;
-  logic    [NumMsgProducers-1:0] producer_ready;
-  msg_tx_t [NumMsgProducers-1:0] producer_flit;
+  logic    [NUM_PRODUCERS-1:0] producer_valid;
+  logic    [NUM_PRODUCERS-1:0] producer_ready;
+  msg_tx_t [NUM_PRODUCERS-1:0] producer_flit;
 
-  for (genvar p = 0; p < NumMsgProducers; p++) begin : g_producer
+  for (genvar p = 0; p < NUM_PRODUCERS; p++) begin : g_producer
     assign producer_valid[p] = msg_tx[p].valid;
     assign producer_flit[p]  = msg_tx[p].flit;
     assign msg_tx[p].ready   = producer_ready[p];
   end
 
   // PEER NUMBERING
-  // Peer p is the p-th socket after skipping our own
+  // Up to four sockets peer p is the p-th socket after skipping our own, and
+  // its link port is that socket's. Above four, peer p is link port p and its
+  // far socket is strapped.
   socket_t                  peer_socket [NumPeers];
-  logic    [LinkIndexW-1:0] peer_link   [NumPeers];  // peer_socket cut to the link ports
+  logic    [LinkIndexW-1:0] peer_link   [NumPeers];
+  logic    [  NumPeers-1:0] peer_used;
+  logic    [  NumPeers-1:0] peer_rst_n;
   logic    [  NumPeers-1:0] peer_room;
   logic    [MaxSockets-1:0] socket_room;
 
-  always_comb begin
-    for (int p = 0; p < NumPeers; p++) begin
-      peer_socket[p] = (socket_t'(p) >= socket_id) ? socket_t'(p + 1) : socket_t'(p);
-      peer_link[p]   = LinkIndexW'(peer_socket[p]);
+  if (Mapped) begin : g_strapped
+    if (NUM_LINKS > MaxLinks) begin : g_too_many
+      $error("NUM_LINKS exceeds MaxLinks");
+    end
+
+    always_comb begin
+      for (int p = 0; p < NumPeers; p++) begin
+        peer_socket[p] = link_peers[p];
+        peer_link[p]   = LinkIndexW'(p);
+        peer_used[p]   = link_peers[p] != socket_id;
+      end
+    end
+  end else begin : g_by_socket
+    always_comb begin
+      for (int p = 0; p < NumPeers; p++) begin
+        peer_socket[p] = (socket_t'(p) >= socket_id) ? socket_t'(p + 1) : socket_t'(p);
+        peer_link[p]   = LinkIndexW'(peer_socket[p]);
+        peer_used[p]   = 1'b1;
+      end
     end
   end
+
+  // A port the straps leave unused is held in reset, so it sends nothing,
+  // runs no timer and delivers nothing.
+  assign peer_rst_n = rst_n ? peer_used : '0;
 
   always_comb begin
     socket_room = '1;
     for (int p = 0; p < NumPeers; p++) begin
-      socket_room[peer_socket[p]] = peer_room[p];
+      if (peer_used[p]) socket_room[peer_socket[p]] = peer_room[p];
     end
   end
 
   // PRODUCER ARBITER
   // A message is taken only when every destination link has queue room, so a
   // broadcast enters all of them in one cycle.
-  logic         [NumMsgProducers-1:0] eligible;
-  logic         [      ProducerW-1:0] rr_q;
-  logic                               accept_valid;
-  logic         [      ProducerW-1:0] accept_index;
-  msg_tx_t                            accept_flit;
-  socket_mask_t                       system_sockets;
+  logic         [NUM_PRODUCERS-1:0] eligible;
+  logic         [    ProducerW-1:0] rr_q;
+  logic                             accept_valid;
+  logic         [    ProducerW-1:0] accept_index;
+  msg_tx_t                          accept_flit;
+  socket_mask_t                     system_sockets;
 
   assign system_sockets = socket_mask_t'((1 << NUM_SOCKETS) - 1);
 
-  for (genvar p = 0; p < NumMsgProducers; p++) begin : g_eligible
+  for (genvar p = 0; p < NUM_PRODUCERS; p++) begin : g_eligible
     assign eligible[p] = rst_n && producer_valid[p] &&
         ((producer_flit[p].dst & system_sockets & ~socket_room) == '0);
   end
@@ -95,10 +125,10 @@ module pls_xmsg
     logic [ProducerW:0] candidate;
     accept_valid = 1'b0;
     accept_index = rr_q;
-    for (int i = 0; i < NumMsgProducers; i++) begin
+    for (int i = 0; i < NUM_PRODUCERS; i++) begin
       candidate = (ProducerW + 1)'(rr_q) + (ProducerW + 1)'(i);
-      if (candidate >= (ProducerW + 1)'(NumMsgProducers)) begin
-        candidate = candidate - (ProducerW + 1)'(NumMsgProducers);
+      if (candidate >= (ProducerW + 1)'(NUM_PRODUCERS)) begin
+        candidate = candidate - (ProducerW + 1)'(NUM_PRODUCERS);
       end
       if (!accept_valid && eligible[candidate[ProducerW-1:0]]) begin
         accept_valid = 1'b1;
@@ -118,7 +148,7 @@ module pls_xmsg
     if (!rst_n) begin
       rr_q <= '0;
     end else if (accept_valid) begin
-      rr_q <= (accept_index == ProducerW'(NumMsgProducers - 1)) ? '0 : accept_index + 1'b1;
+      rr_q <= (accept_index == ProducerW'(NUM_PRODUCERS - 1)) ? '0 : accept_index + 1'b1;
     end
   end
 
@@ -178,11 +208,12 @@ module pls_xmsg
     logic init_sent;
     seq_t init_answer;
     logic restart;
+    logic start_over;
     logic push_valid;
 
     assign peer_rx_valid[p] = link_rx_valid[peer_link[p]];
     assign peer_rx_flit[p] = link_rx_flit[peer_link[p]];
-    assign push_valid = accept_valid && accept_flit.dst[peer_socket[p]];
+    assign push_valid = accept_valid && accept_flit.dst[peer_socket[p]] && peer_used[p];
 
     assign tx_report[p] = '{
             socket: peer_socket[p],
@@ -197,7 +228,7 @@ module pls_xmsg
 
     pls_xmsg_rx u_rx (
         .clk          (clk),
-        .rst_n        (rst_n),
+        .rst_n        (peer_rst_n[p]),
         .peer_socket  (peer_socket[p]),
         .link_valid   (peer_rx_valid[p]),
         .link_flit    (peer_rx_flit[p]),
@@ -205,6 +236,7 @@ module pls_xmsg
         .init_sent    (init_sent),
         .init_answer  (init_answer),
         .restart      (restart),
+        .start_over   (start_over),
         .deliver_valid(peer_deliver_valid[p]),
         .deliver_msg  (peer_deliver_msg[p]),
         .up           (up),
@@ -225,7 +257,7 @@ module pls_xmsg
         .QUEUE_DEPTH(QueueDepth)
     ) u_tx (
         .clk              (clk),
-        .rst_n            (rst_n),
+        .rst_n            (peer_rst_n[p]),
         .socket_id        (socket_id),
         .link_timeout     (timers.link_timeout),
         .ack_interval     (timers.ack_interval),
@@ -243,11 +275,13 @@ module pls_xmsg
         .peer_init_seq    (peer_init_seq),
         .peer_answered    (peer_answered),
         .rx_delivering    (delivering),
-        .answer_hold      (peer_socket[p] == master_socket && !exec_idle),
+        .answer_hold      (peer_socket[p] == master_socket && (!exec_idle || hold_init_ack)),
+        .restart_link     (restart_links[peer_socket[p]]),
         .init_wait        (init_wait),
         .init_sent        (init_sent),
         .init_answer      (init_answer),
         .restart          (restart),
+        .start_over       (start_over),
         .link_valid       (peer_tx_valid[p]),
         .link_flit        (peer_tx_flit[p]),
         .link_up          (peer_link_up[p]),
@@ -289,9 +323,11 @@ module pls_xmsg
     rx_msg   = '0;
     link_up  = '0;
     for (int p = 0; p < NumPeers; p++) begin
-      rx_valid[peer_socket[p]] = peer_deliver_valid[p];
-      rx_msg[peer_socket[p]]   = peer_deliver_msg[p];
-      link_up[peer_socket[p]]  = peer_link_up[p];
+      if (peer_used[p]) begin
+        rx_valid[peer_socket[p]] = peer_deliver_valid[p];
+        rx_msg[peer_socket[p]]   = peer_deliver_msg[p];
+        link_up[peer_socket[p]]  = peer_link_up[p];
+      end
     end
     rx_valid[socket_id] = loop_valid_q;
     rx_msg[socket_id]   = loop_msg_q;
@@ -308,7 +344,10 @@ module pls_xmsg
       linkstat.send_room[s] = SendRoomW'(QueueDepth);
     end
     for (int p = 0; p < NumPeers; p++) begin
-      linkstat.send_room[peer_socket[p]] = SendRoomW'(QueueDepth) - SendRoomW'(peer_queue_count[p]);
+      if (peer_used[p]) begin
+        linkstat.send_room[peer_socket[p]] = SendRoomW'(QueueDepth) -
+            SendRoomW'(peer_queue_count[p]);
+      end
     end
   end
 

@@ -13,7 +13,8 @@ module pls_xmsg_rx
     input logic init_wait,
     input logic init_sent,
     input seq_t init_answer,
-    input logic restart,
+    input logic restart,     // link down, reported as a restart of the peer
+    input logic start_over,  // link down or restarted by the relay
 
     // DELIVERY
     output logic      deliver_valid,
@@ -96,7 +97,7 @@ module pls_xmsg_rx
       deliver_valid_q <= deliver || restart;
       report_valid_q  <= accept && !is_answer && link_flit.replayed;
 
-      if (restart) begin
+      if (start_over) begin
         up_q <= 1'b0;
       end else if (fresh_answer) begin
         up_q <= 1'b1;

@@ -32,12 +32,14 @@ module pls_xmsg_tx
     input logic peer_answered,
     input logic rx_delivering,
     input logic answer_hold,    // the answer to the master's Init waits for an idle executor
+    input logic restart_link,   // start over as after link down, without reporting it
 
     // OWN INIT, FOR THE RECEIVE HALF
     output logic init_wait,
     output logic init_sent,
     output seq_t init_answer,
     output logic restart,
+    output logic start_over,
 
     // LINK
     output logic       link_valid,
@@ -136,6 +138,7 @@ module pls_xmsg_tx
   logic ack_progress;
   timer_t oldest_age;
   logic timer_fire;
+  logic link_lost;
   logic go_down;
   logic start_round;
   logic data_open;
@@ -188,7 +191,8 @@ module pls_xmsg_tx
   assign oldest_age = now - stamp_q[slot(base_q)];
   assign timer_fire = !replay_active_q && sent != '0 && !ack_progress && !peer_init &&
       !peer_answered && !rx_delivering && oldest_age > link_timeout;
-  assign go_down = timer_fire && rounds_q >= link_down_replays;
+  assign link_lost = timer_fire && rounds_q >= link_down_replays;
+  assign go_down = link_lost || restart_link;
   assign start_round = timer_fire && !go_down;
 
   // No data leaves while an InitAck of ours is unacknowledged. The peer's
@@ -361,9 +365,10 @@ module pls_xmsg_tx
       end
     end
 
-    // A link without progress after its replays starts over as after a reset.
-    // It numbers on from the messages it drops but never uses 0, so its Init
-    // cannot be taken for that of a copy leaving reset.
+    // A link without progress after its replays, or one the relay restarts,
+    // starts over as after a reset. It numbers on from the messages it drops
+    // but never uses 0, so its Init cannot be taken for that of a copy leaving
+    // reset.
     if (go_down) begin
       mode_d          = ModeInit;
       init_owed_d     = 1'b1;
@@ -462,7 +467,8 @@ module pls_xmsg_tx
   assign init_wait    = mode_q == ModeInit;
   assign init_sent    = sent != '0;
   assign init_answer  = base_q + 1'b1;
-  assign restart      = go_down;
+  assign restart      = link_lost;
+  assign start_over   = go_down;
   assign report_valid = report_valid_q;
   assign report_type  = report_type_q;
   assign report_epoch = report_epoch_q;
