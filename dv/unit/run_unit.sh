@@ -18,8 +18,10 @@ rtl=$(cd "${PLS_RTL:-$root/rtl}" && pwd)
 time_limit=${UNIT_TIME_LIMIT:-300}
 opt_fast=${OPT_FAST:--Os}
 
-# A unit named after a build of another one shares its folder, RTL and checker
+# A unit named after a build of another one shares its folder, RTL and checker,
+# and its testbench where it names one
 module=$unit
+bench=$unit
 defines=()
 case $unit in
   ioshim) tests="order drain_hold drain_push hold_debt link_order mmio reset_settle" ;;
@@ -31,6 +33,12 @@ case $unit in
     ;;
   far) tests="ops errors random backpressure rate chain close same_cycle reset" ;;
   xmsg) tests="deliver loss dup replay credits broadcast idle_ack link_down per_source init_wait both_restart" ;;
+  xmsg8)
+    tests="deliver replay loss broadcast credits link_down unused_port restart_links hold_init_ack"
+    module=xmsg
+    bench=xmsg
+    defines=(+define+PLS_MAX_SOCKETS=8)
+    ;;
   reg) tests="refill debit charge eligibility collide reprogram share" ;;
   far_reject) tests="reject reset" ;;
   *) echo "FAIL $unit: unknown unit"; echo "0 passed, 1 failed"; exit 1 ;;
@@ -79,22 +87,22 @@ if [ "${UNIT_MACROS:-0}" = 1 ]; then
 fi
 checker=$root/dv/chk/pls_${module}_chk.sv
 [ -f "$checker" ] && sources+=("$checker")
-sources+=("$tb_dir/tb_pls_$unit.sv")
+sources+=("$tb_dir/tb_pls_$bench.sv")
 
 mkdir -p "$work"
 if [ -n "${TB_DIR:-}" ]; then
-  binary=$TB_DIR/$unit/obj/tb_pls_$unit
+  binary=$TB_DIR/$unit/obj/tb_pls_$bench
   [ -x "$binary" ] || fail_all "no testbench at $binary"
 else
   rm -rf "$work/obj"
   if ! verilator --binary --timing --assert --timescale 1ns/1ps -Wno-fatal -Werror-PINMISSING -O2 -j "${JOBS:-4}" \
-    -MAKEFLAGS "OPT_FAST=$opt_fast" --top-module "tb_pls_$unit" --Mdir "$work/obj" -o "tb_pls_$unit" \
+    -MAKEFLAGS "OPT_FAST=$opt_fast" --top-module "tb_pls_$bench" --Mdir "$work/obj" -o "tb_pls_$bench" \
     -I"$rtl" -I"$tb_dir" -y "$rtl" +libext+.sv "${defines[@]}" \
     "${sources[@]}" >"$work/build.log" 2>&1; then
     tail -n 20 "$work/build.log"
     fail_all "build failed, see $work/build.log"
   fi
-  binary=$work/obj/tb_pls_$unit
+  binary=$work/obj/tb_pls_$bench
   # A macro build without a macro model would test the array twice
   if [ "${UNIT_MACROS:-0}" = 1 ] && ! grep -q "u_macro" "$work"/obj/*.h; then
     fail_all "no register-file macro in the build"

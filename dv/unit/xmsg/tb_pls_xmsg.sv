@@ -5,6 +5,8 @@ module tb_pls_xmsg;
 
   // LIMITS
   localparam int unsigned NumSockets = MaxSockets;
+  localparam int unsigned NumLinks = (NumSockets > 4) ? MaxLinks : NumSockets;
+  localparam bit Strapped = NumSockets > 4;
   localparam int unsigned NumProducers = NumMsgProducers;
   localparam int unsigned WatchdogCycles = 120000;
   localparam int unsigned ReportBound = 32;
@@ -38,7 +40,10 @@ module tb_pls_xmsg;
   logic rst_n[NumSockets];
   timer_cfg_t timers;
   socket_t master_socket = '0;
+  socket_t master_of[NumSockets];  // each copy's own master
   logic exec_idle[NumSockets];
+  logic hold_init_ack[NumSockets];
+  socket_mask_t restart_links[NumSockets];
 
   // TESTBENCH SIDE OF EVERY COPY
   logic tx_valid[NumSockets][NumProducers];
@@ -55,6 +60,41 @@ module tb_pls_xmsg;
   link_flit_t [NumSockets-1:0] ltx_flit[NumSockets];
   logic [NumSockets-1:0] lrx_valid[NumSockets];
   link_flit_t [NumSockets-1:0] lrx_flit[NumSockets];
+
+  // LINK PORTS
+  // Up to four sockets port l is socket l. Above four the straps name the far
+  // socket of each port, and a port strapped to the own socket is unused.
+  link_peers_t straps[NumSockets];
+  int port_of[NumSockets][NumSockets];  // port of copy a toward socket b, -1 without one
+  bit linked[NumSockets][NumSockets];
+  socket_mask_t reach[NumSockets];  // linked sockets and the own one
+  logic [NumLinks-1:0] port_tx_valid[NumSockets];
+  link_flit_t [NumLinks-1:0] port_tx_flit[NumSockets];
+  logic [NumLinks-1:0] port_rx_valid[NumSockets];
+  link_flit_t [NumLinks-1:0] port_rx_flit[NumSockets];
+  logic [NumLinks-1:0] junk_valid[NumSockets];  // flits into unused ports
+  link_flit_t [NumLinks-1:0] junk_flit[NumSockets];
+
+  always_comb begin
+    for (int c = 0; c < int'(NumSockets); c++) begin
+      for (int b = 0; b < int'(NumSockets); b++) begin
+        ltx_valid[c][b] = 1'b0;
+        ltx_flit[c][b]  = '0;
+        if (port_of[c][b] >= 0) begin
+          ltx_valid[c][b] = port_tx_valid[c][port_of[c][b]];
+          ltx_flit[c][b]  = port_tx_flit[c][port_of[c][b]];
+        end
+      end
+      for (int l = 0; l < int'(NumLinks); l++) begin
+        port_rx_valid[c][l] = junk_valid[c][l];
+        port_rx_flit[c][l]  = junk_flit[c][l];
+        if (int'(straps[c][l]) != c) begin
+          port_rx_valid[c][l] = lrx_valid[c][straps[c][l]];
+          port_rx_flit[c][l]  = lrx_flit[c][straps[c][l]];
+        end
+      end
+    end
+  end
 
   for (genvar c = 0; c < NumSockets; c++) begin : g_copy
     pls_chan_if #(.T(msg_tx_t)) producer[NumProducers] ();
@@ -80,16 +120,19 @@ module tb_pls_xmsg;
         .clk          (clk),
         .rst_n        (rst_n[c]),
         .socket_id    (socket_t'(c)),
-        .master_socket(master_socket),
+        .master_socket(master_of[c]),
         .exec_idle    (exec_idle[c]),
         .timers       (timers),
+        .link_peers   (straps[c]),
+        .restart_links(restart_links[c]),
+        .hold_init_ack(hold_init_ack[c]),
         .msg_tx       (producer),
         .msg_rx       (delivery),
         .linkstat     (linkstat),
-        .link_tx_valid(ltx_valid[c]),
-        .link_tx_flit (ltx_flit[c]),
-        .link_rx_valid(lrx_valid[c]),
-        .link_rx_flit (lrx_flit[c])
+        .link_tx_valid(port_tx_valid[c]),
+        .link_tx_flit (port_tx_flit[c]),
+        .link_rx_valid(port_rx_valid[c]),
+        .link_rx_flit (port_rx_flit[c])
     );
   end
 
@@ -115,6 +158,7 @@ module tb_pls_xmsg;
   bit allow_replay = 1'b0;  // a test without faults expects no replay at all
   bit [NumSockets-1:0] source_mask = '1;
   bit [NumSockets-1:0] dest_mask = '1;
+  bit junk_on = 1'b0;  // random flits into every unused port
 
   // MODEL
   expect_t expect_q[NumSockets][NumSockets][NumProducers][$];
@@ -149,6 +193,7 @@ module tb_pls_xmsg;
   int replays_seen = 0;
   int reports_seen = 0;
   int init_acks_seen = 0;
+  int junk_flits = 0;
 
   // Link model
   wire_t wire_q[NumSockets][NumSockets][$];
@@ -222,7 +267,7 @@ module tb_pls_xmsg;
   // MESSAGE IDENTITY
   // The requester, tenant and stuck-agent fields carry a unique id
   function automatic int id_of(lock_msg_t msg);
-    return int'({msg.stuck_agent, msg.tenant, msg.requester});
+    return int'({msg.stuck_agent, msg.tenant, msg.requester[5:0]});
   endfunction
 
   function automatic bit from_messenger(lock_msg_t msg);
@@ -279,12 +324,63 @@ module tb_pls_xmsg;
 
   function automatic socket_mask_t random_dst(int source);
     socket_mask_t dst;
+    socket_mask_t allowed;
+    allowed = dest_mask & reach[source];
     do begin
-      dst = socket_mask_t'($urandom) & dest_mask;
+      dst = socket_mask_t'($urandom) & allowed;
       if (!chance(own_pct)) dst[source] = 1'b0;
-    end while (dst == '0 && dest_mask != '0 &&
-               (dest_mask != socket_mask_t'(1 << source) || own_pct != 0));
+    end while (dst == '0 && allowed != '0 &&
+               (allowed != socket_mask_t'(1 << source) || own_pct != 0));
     return dst;
+  endfunction
+
+  // A random socket linked to the source
+  function automatic int pick_peer(int source);
+    int peers[$];
+    if (!Strapped) return (source + 1 + $urandom % (NumSockets - 1)) % NumSockets;
+    for (int b = 0; b < int'(NumSockets); b++) if (linked[source][b]) peers.push_back(b);
+    return peers[$urandom%peers.size()];
+  endfunction
+
+  // TOPOLOGY
+  // Two groups of four with a group master each, and one of the two group
+  // masters is the system master. Every member has one unused port, and each
+  // copy's straps are shuffled.
+  task automatic build_topology();
+    int order[$];
+    int group[NumSockets];
+    int leader[2];
+    int ports[$];
+    for (int s = 0; s < int'(NumSockets); s++) order.push_back(s);
+    order.shuffle();
+    for (int i = 0; i < int'(NumSockets); i++) group[order[i]] = i / 4;
+    leader[0] = order[$urandom%4];
+    leader[1] = order[4+$urandom%4];
+    master_socket = socket_t'(leader[$urandom%2]);
+    for (int a = 0; a < int'(NumSockets); a++)
+      for (int b = 0; b < int'(NumSockets); b++)
+        linked[a][b] = a != b && (group[a] == group[b] || (a == leader[group[a]] && b == leader[group[b]]));
+    for (int a = 0; a < int'(NumSockets); a++) begin
+      master_of[a] = socket_t'(a == leader[group[a]] ? int'(master_socket) : leader[group[a]]);
+      ports.delete();
+      for (int b = 0; b < int'(NumSockets); b++) if (linked[a][b]) ports.push_back(b);
+      while (ports.size() < int'(NumLinks)) ports.push_back(a);
+      ports.shuffle();
+      for (int l = 0; l < int'(NumLinks); l++) straps[a][l] = socket_t'(ports[l]);
+    end
+  endtask
+
+  function automatic void set_ports();
+    for (int a = 0; a < int'(NumSockets); a++) begin
+      reach[a] = '0;
+      reach[a][a] = 1'b1;
+      for (int b = 0; b < int'(NumSockets); b++) begin
+        port_of[a][b] = -1;
+        if (linked[a][b]) reach[a][b] = 1'b1;
+      end
+      for (int l = 0; l < int'(NumLinks); l++)
+      if (int'(straps[a][l]) != a || !Strapped) port_of[a][straps[a][l]] = l;
+    end
   endfunction
 
   function automatic void queue_message(int source, int producer, socket_mask_t dst);
@@ -502,11 +598,13 @@ module tb_pls_xmsg;
            ));
     end
 
-    if (flit.msg.mtype == MsgInitAck && b == int'(master_socket)) begin
-      if (init_wait_check && !exec_idle[a])
+    if (flit.msg.mtype == MsgInitAck && b == int'(master_of[a]) && init_wait_check) begin
+      if (!exec_idle[a])
         fail($sformatf("socket %0d answered the master's Init with its executor busy", a));
-      init_ack_cycle[a][b] = cycle;
+      if (hold_init_ack[a])
+        fail($sformatf("socket %0d answered the master's Init while told to hold it", a));
     end
+    if (flit.msg.mtype == MsgInitAck) init_ack_cycle[a][b] = cycle;
     seq = flit.seq;
     id  = from_messenger(flit.msg) ? -1 : id_of(flit.msg);
     if (id >= 0) begin
@@ -666,6 +764,23 @@ module tb_pls_xmsg;
     end
   endfunction
 
+  task automatic drive_junk();
+    link_flit_t flit;
+    logic [127:0] bits;
+    for (int c = 0; c < int'(NumSockets); c++) begin
+      for (int l = 0; l < int'(NumLinks); l++) begin
+        junk_valid[c][l] <= 1'b0;
+        if (!junk_on || int'(straps[c][l]) != c || !chance(30)) continue;
+        bits = {$urandom, $urandom, $urandom, $urandom};
+        flit = bits[$bits(link_flit_t)-1:0];
+        if (chance(30)) flit.msg.mtype = chance(50) ? MsgInit : MsgInitAck;
+        junk_valid[c][l] <= 1'b1;
+        junk_flit[c][l]  <= flit;
+        junk_flits++;
+      end
+    end
+  endtask
+
   task automatic drive_links();
     for (int a = 0; a < int'(NumSockets); a++) begin
       for (int b = 0; b < int'(NumSockets); b++) begin
@@ -689,7 +804,7 @@ module tb_pls_xmsg;
         foreach (expect_q[r][b][p][i]) expect_q[r][b][p][i].may_lose = 1'b1;
         foreach (expect_q[b][r][p][i]) expect_q[b][r][p][i].may_lose = 1'b1;
       end
-      if (b == r) continue;
+      if (!linked[r][b]) continue;
       init_expected[r][b] = 1'b1;
       init_deadline[r][b] = 0;
       init_arrived[b][r] = 0;
@@ -711,7 +826,7 @@ module tb_pls_xmsg;
 
   function automatic void reset_released(int r);
     for (int b = 0; b < int'(NumSockets); b++) begin
-      if (b == r) continue;
+      if (!linked[r][b]) continue;
       init_deadline[r][b] = cycle + 4 * timers.link_timeout + 4 * latency[r][b] + 64;
       mon_lenient_until[r][b] = cycle + 4 * timers.link_timeout;
       mon_lenient_until[b][r] = cycle + 4 * timers.link_timeout;
@@ -773,16 +888,23 @@ module tb_pls_xmsg;
   task automatic check_copy(int c);
     int sources;
     if (ltx_valid[c][c]) fail($sformatf("socket %0d drives its own link", c));
+    for (int l = 0; l < int'(NumLinks); l++)
+      if (Strapped && int'(straps[c][l]) == c && port_tx_valid[c][l])
+        fail($sformatf("socket %0d sent a flit on its unused port %0d", c, l));
     sources = 0;
     for (int s = 0; s < int'(NumSockets); s++) begin
+      if (s != c && !linked[c][s] && ls_link_up[c][s])
+        fail($sformatf("socket %0d reports a link up to %0d, which has no port", c, s));
       if (!rx_valid[c][s]) continue;
+      if (s != c && !linked[c][s])
+        fail($sformatf("socket %0d delivered a message from %0d, which has no port", c, s));
       sources++;
       delivered(c, s, rx_msg[c][s]);
     end
     if (sources > max_same_cycle_sources) max_same_cycle_sources = sources;
     check_reports(c);
     for (int b = 0; b < int'(NumSockets); b++) begin
-      if (b == c) continue;
+      if (!linked[c][b]) continue;
       if (ack_owed[c][b] && cycle > ack_owed_deadline[c][b] && !cut[c][b] && rst_n[b])
         fail($sformatf("socket %0d owes an acknowledgement to %0d past the interval", c, b));
       if (init_expected[b][c] && init_deadline[b][c] != 0 && cycle > init_deadline[b][c])
@@ -857,6 +979,7 @@ module tb_pls_xmsg;
     end
 
     drive_links();
+    if (Strapped) drive_junk();
     drive_producers();
   endtask
 
@@ -958,23 +1081,24 @@ module tb_pls_xmsg;
   task automatic scenario_broadcast();
     int id;
     int source;
-    socket_mask_t all;
-    all = '1;
+    int first;
     for (int round = 0; round < 8; round++) begin
       wait_idle();
       source = $urandom % NumSockets;
+      first  = pick_peer(source);
       @(negedge clk);
       id = next_id;
-      queue_message(source, ProducerSeq, all);
-      for (int b = 0; b < int'(NumSockets); b++) wait_delivered(id, b, DrainBound);
+      queue_message(source, ProducerSeq, reach[source]);
       for (int b = 0; b < int'(NumSockets); b++)
-      if (b != source && link_entry[id][b] != link_entry[id][(source+1)%NumSockets])
+      if (reach[source][b]) wait_delivered(id, b, DrainBound);
+      for (int b = 0; b < int'(NumSockets); b++)
+      if (linked[source][b] && link_entry[id][b] != link_entry[id][first])
         fail($sformatf(
              "broadcast %0d entered link to %0d at cycle %0d, other links at %0d",
              id,
              b,
              link_entry[id][b],
-             link_entry[id][(source+1)%NumSockets]
+             link_entry[id][first]
              ));
     end
   endtask
@@ -986,10 +1110,8 @@ module tb_pls_xmsg;
     int fast;
     int id;
     int unsigned start;
-    socket_mask_t all;
-    all = '1;
     source = $urandom % NumSockets;
-    slow = (source + 1 + $urandom % (NumSockets - 1)) % NumSockets;
+    slow = pick_peer(source);
     timers.link_timeout = 20'd1000;
     for (int round = 0; round < 3; round++) begin
       wait_idle();
@@ -1001,9 +1123,9 @@ module tb_pls_xmsg;
       cycles(30);
       id = next_id;
       start = cycle;
-      queue_message(source, ProducerSeq, all);
+      queue_message(source, ProducerSeq, reach[source]);
       for (int b = 0; b < int'(NumSockets); b++) begin
-        if (b == slow) continue;
+        if (b == slow || !reach[source][b]) continue;
         wait_delivered(id, b, 4 * timers.ack_interval + 100);
         if (deliver_cycle[id] - start > latency[source][b] + BroadcastSlack + ReplayDepth)
           fail($sformatf(
@@ -1027,7 +1149,7 @@ module tb_pls_xmsg;
     for (int round = 0; round < 6; round++) begin
       wait_idle();
       source   = $urandom % NumSockets;
-      receiver = (source + 1 + $urandom % (NumSockets - 1)) % NumSockets;
+      receiver = pick_peer(source);
       @(negedge clk);
       id = next_id;
       queue_message(source, ProducerLocal, socket_mask_t'(1 << receiver));
@@ -1052,7 +1174,7 @@ module tb_pls_xmsg;
     allow_replay  = 1'b1;
     wait_idle();
     source   = $urandom % NumSockets;
-    receiver = (source + 1 + $urandom % (NumSockets - 1)) % NumSockets;
+    receiver = pick_peer(source);
     if (!ls_link_up[source][receiver]) fail("link up missing before the cut");
     @(negedge clk);
     cut[source][receiver] = 1'b1;
@@ -1138,13 +1260,13 @@ module tb_pls_xmsg;
     reset_copy(master, 3);
     cycles(hold);
     for (int b = 0; b < int'(NumSockets); b++)
-      if (b != master && init_delivered[master][b] == 0)
+      if (linked[master][b] && init_delivered[master][b] == 0)
         fail($sformatf("Init of the master never reached socket %0d while its executor was busy", b
              ));
     for (int b = 0; b < int'(NumSockets); b++) exec_idle[b] = 1'b1;
     cycles(4 * timers.ack_interval + 4 * 12 + 20);
     for (int b = 0; b < int'(NumSockets); b++)
-      if (b != master && init_ack_cycle[b][master] == 0)
+      if (linked[master][b] && init_ack_cycle[b][master] == 0)
         fail($sformatf("socket %0d never answered the master's Init once its executor was idle", b
              ));
     init_wait_check = 1'b0;
@@ -1162,7 +1284,7 @@ module tb_pls_xmsg;
     timers.link_timeout = 20'd700;
     for (int round = 0; round < 6; round++) begin
       first  = $urandom % NumSockets;
-      second = (first + 1 + $urandom % (NumSockets - 1)) % NumSockets;
+      second = pick_peer(first);
       cycles(urange(200, 400));
 
       // Variants: plain, slow link with a full window, first Init lost
@@ -1220,21 +1342,184 @@ module tb_pls_xmsg;
     int target;
     int unsigned start;
     int last;
+    int sources;
+    int most;
+    most = 0;
     for (int a = 0; a < int'(NumSockets); a++)
       for (int b = 0; b < int'(NumSockets); b++) latency[a][b] = 2;
     for (int round = 0; round < 4; round++) begin
       wait_idle();
-      target = $urandom % NumSockets;
+      target  = $urandom % NumSockets;
+      sources = 0;
       @(negedge clk);
       start = cycle;
+      for (int a = 0; a < int'(NumSockets); a++) if (reach[a][target]) sources++;
+      if (sources > most) most = sources;
       for (int i = 0; i < 10; i++)
       for (int a = 0; a < int'(NumSockets); a++)
-      queue_message(a, i % NumProducers, socket_mask_t'(1 << target));
+      if (reach[a][target]) queue_message(a, i % NumProducers, socket_mask_t'(1 << target));
       last = next_id - 1;
       wait_delivered(last, target, 2000);
     end
-    if (max_same_cycle_sources < int'(NumSockets))
+    if (max_same_cycle_sources < most)
       fail($sformatf("at most %0d sources delivered in one cycle", max_same_cycle_sources));
+  endtask
+
+  // The relay restarts some of its links while traffic flows. Each restarted
+  // peer takes one Init from it, the relay takes none back, and the other
+  // links carry on.
+  task automatic scenario_restart_links();
+    int relay;
+    int peer;
+    int others[$];
+    socket_mask_t mask;
+    int seen[NumSockets];
+    int back[NumSockets];
+    int unsigned waited;
+    int unsigned bound;
+    allow_replay = 1'b1;
+    for (int round = 0; round < 6; round++) begin
+      cycles(urange(200, 400));
+      relay = $urandom % NumSockets;
+      mask = '0;
+      peer = pick_peer(relay);
+      mask[peer] = 1'b1;
+      if (chance(50)) mask[pick_peer(relay)] = 1'b1;
+      for (int b = 0; b < int'(NumSockets); b++) begin
+        seen[b] = init_seen[relay][b];
+        back[b] = init_delivered[b][relay];
+      end
+      check_link_up = 1'b0;
+      @(negedge clk);
+      restart_links[relay] = mask;
+      for (int b = 0; b < int'(NumSockets); b++) if (mask[b]) restart_model(relay, b);
+      @(negedge clk);
+      restart_links[relay] = '0;
+      cycles(1);
+
+      // The relay's end acknowledges nothing until its link is up again, and
+      // the far end's Init voids what it owed
+      for (int b = 0; b < int'(NumSockets); b++) begin
+        if (!mask[b]) continue;
+        ack_owed[relay][b] = 1'b0;
+        if (ls_link_up[relay][b])
+          fail($sformatf("link from %0d to %0d still up after its restart", relay, b));
+      end
+
+      // Up again both ways, with one Init each way of the mask and none back
+      bound  = 4 * timers.link_timeout + 200;
+      waited = 0;
+      while (1) begin
+        bit up;
+        up = 1'b1;
+        for (int b = 0; b < int'(NumSockets); b++)
+        if (mask[b] && !(ls_link_up[relay][b] && ls_link_up[b][relay] && !init_expected[relay][b]))
+          up = 1'b0;
+        if (up) break;
+        cycles(1);
+        if (++waited > bound)
+          fail($sformatf("links of %0d never came up after the restart", relay));
+      end
+      check_link_up = 1'b1;
+      for (int b = 0; b < int'(NumSockets); b++) begin
+        if (!linked[relay][b]) continue;
+        if (init_seen[relay][b] != seen[b] + int'(mask[b]))
+          fail($sformatf(
+               "socket %0d took %0d Init from %0d after restarting %b",
+               b,
+               init_seen[relay][b] - seen[b],
+               relay,
+               mask
+               ));
+        if (init_delivered[b][relay] != back[b])
+          fail($sformatf("socket %0d was told that %0d restarted", relay, b));
+      end
+
+      // Later messages arrive once and in order
+      traffic_on = 1'b0;
+      for (int b = 0; b < int'(NumSockets); b++) if (mask[b]) check_restarted_link(relay, b);
+      traffic_on = 1'b1;
+    end
+  endtask
+
+  // The model of one link started over by its own end: what either side held
+  // may be lost, the far end waits for the Init, and the near end reports nothing
+  function automatic void restart_model(int near, int far);
+    longint unsigned settle;
+    settle = cycle + 4 * timers.link_timeout + 4 * (latency[near][far] + latency[far][near]) + 64;
+    for (int p = 0; p < int'(NumProducers); p++) begin
+      foreach (expect_q[near][far][p][i]) expect_q[near][far][p][i].may_lose = 1'b1;
+      foreach (expect_q[far][near][p][i]) expect_q[far][near][p][i].may_lose = 1'b1;
+    end
+    lose_until[near][far] = cycle + 2;
+    resync_wait[far][near] = 1'b1;
+    mon_lenient_until[near][far] = settle;
+    mon_lenient_until[far][near] = settle;
+    mon_ack_known[near][far] = 1'b0;
+    mon_ack_known[far][near] = 1'b0;
+    ack_owed[near][far] = 1'b0;
+    ack_owed[far][near] = 1'b0;
+    ack_last_known[near][far] = 1'b0;
+    ack_last_known[far][near] = 1'b0;
+    init_expected[near][far] = 1'b1;
+    init_deadline[near][far] = settle;
+    foreach (report_q[near][i]) report_q[near][i].required = 1'b0;
+    foreach (report_q[far][i]) report_q[far][i].required = 1'b0;
+  endfunction
+
+  // The master restarts while one of its children holds its InitAck. The
+  // other children answer at once, and the held child still answers its own
+  // children.
+  task automatic scenario_hold_init_ack();
+    int master;
+    int held;
+    int member;
+    int unsigned hold;
+    master = int'(master_socket);
+    held   = pick_peer(master);
+    for (int b = 0; b < int'(NumSockets); b++)
+      for (int c = 0; c < int'(NumSockets); c++)
+        if (linked[master][b] && c != b && int'(master_of[c]) == b) held = b;
+    hold = timers.link_timeout / 2;
+    allow_replay = 1'b1;
+    wait_idle();
+    init_wait_check = 1'b1;
+    for (int b = 0; b < int'(NumSockets); b++) init_ack_cycle[b][master] = 0;
+    hold_init_ack[held] = 1'b1;
+    reset_copy(master, 3);
+    cycles(hold);
+    for (int b = 0; b < int'(NumSockets); b++) begin
+      if (!linked[master][b]) continue;
+      if (init_delivered[master][b] == 0)
+        fail($sformatf("Init of the master never reached socket %0d", b));
+      if (b != held && init_ack_cycle[b][master] == 0)
+        fail($sformatf("socket %0d never answered the master's Init", b));
+    end
+    if (init_ack_cycle[held][master] != 0)
+      fail($sformatf("socket %0d answered the master's Init while holding it", held));
+
+    // A child of the held socket restarts and is answered
+    member = -1;
+    for (int b = 0; b < int'(NumSockets); b++)
+      if (linked[held][b] && b != master && int'(master_of[b]) == held) member = b;
+    if (member >= 0) begin
+      init_ack_cycle[held][member] = 0;
+      reset_copy(member, 3);
+      cycles(hold);
+      if (init_ack_cycle[held][member] == 0)
+        fail($sformatf("socket %0d held its InitAck to %0d, which is not its master", held, member
+             ));
+    end
+    if (init_ack_cycle[held][master] != 0)
+      fail($sformatf("socket %0d answered the master's Init while holding it", held));
+
+    @(negedge clk);
+    hold_init_ack[held] = 1'b0;
+    cycles(4 * timers.ack_interval + 4 * 12 + 20);
+    if (init_ack_cycle[held][master] == 0)
+      fail($sformatf("socket %0d never answered the master's Init once released", held));
+    init_wait_check = 1'b0;
+    check_restarted_link(held, master);
   endtask
 
   // MAIN
@@ -1247,6 +1532,25 @@ module tb_pls_xmsg;
 
     timers = TimerCfgDefault;
     master_socket = socket_t'($urandom % NumSockets);
+    if (Strapped) begin
+      build_topology();
+    end else begin
+      for (int a = 0; a < int'(NumSockets); a++) begin
+        master_of[a] = master_socket;
+        for (int b = 0; b < int'(NumSockets); b++) linked[a][b] = a != b;
+        for (int l = 0; l < int'(NumLinks); l++) straps[a][l] = socket_t'(l);
+      end
+    end
+    set_ports();
+    for (int a = 0; a < int'(NumSockets); a++) begin
+      hold_init_ack[a] = 1'b0;
+      restart_links[a] = '0;
+      junk_valid[a] = '0;
+      junk_flit[a] = '0;
+    end
+    if (trace_on)
+      for (int a = 0; a < int'(NumSockets); a++)
+      $display("socket %0d straps %p master %0d", a, straps[a], master_of[a]);
     timers.ack_interval = 20'd12;
     timers.link_timeout = 20'd96;
     timers.link_down_replays = 4'd3;
@@ -1298,7 +1602,12 @@ module tb_pls_xmsg;
         msg_pct = 3;
       end
       "credits", "link_down": msg_pct = 4;
-      "init_wait": timers.link_timeout = 20'd400;
+      "unused_port": begin
+        junk_on = 1'b1;
+        drop_permille = 10;
+        allow_replay = 1'b1;
+      end
+      "init_wait", "hold_init_ack": timers.link_timeout = 20'd400;
       default: ;
     endcase
 
@@ -1319,8 +1628,9 @@ module tb_pls_xmsg;
     cycles(urange(1500, 2500));
 
     case (test_name)
-      "deliver", "loss", "dup", "replay": begin
+      "deliver", "loss", "dup", "replay", "unused_port": begin
         cycles(6000);
+        if (test_name == "unused_port" && junk_flits == 0) fail("no flit reached an unused port");
         if (test_name == "replay" && replays_seen == 0) fail("no replay happened");
         if ((test_name == "dup" || test_name == "loss") && resyncs == 0)
           fail("no repeated Init reached a running peer");
@@ -1350,6 +1660,11 @@ module tb_pls_xmsg;
         scenario_init_wait();
       end
       "both_restart": scenario_both_restart();
+      "restart_links": scenario_restart_links();
+      "hold_init_ack": begin
+        traffic_on = 1'b0;
+        scenario_hold_init_ack();
+      end
       default: fail({"unknown test ", test_name});
     endcase
 
