@@ -6,7 +6,7 @@ export TMPDIR := /tmp
 # Files written by scripts/regmap.py from doc/registers.toml
 REGMAP_OUTPUTS = include/pls_regs.h doc/registers.rst rtl/pls_csr_map_pkg.sv dv/tb/tb_regs.svh
 
-.PHONY: all ci lint elab test model formal mutants synth sta pnr pnr_report pnr_gate seeds long coverage clean
+.PHONY: all ci lint elab test model formal equiv mutants synth sta pnr pnr_report pnr_gate seeds long coverage clean
 
 all: lint elab test
 
@@ -58,6 +58,10 @@ model:
 
 formal:
 	@bash formal/run.sh $(BUILD)/formal
+
+# Units at four sockets or fewer against their RTL of an earlier commit
+equiv:
+	@bash scripts/equiv.sh $(BUILD)/equiv
 
 mutants:
 	@bash scripts/mutants.sh $(BUILD)/mutants

@@ -112,6 +112,36 @@ two-bank harness was checked the same way on altered copies:
 A wait count of zero is left out of the tie check, because such a request may
 have arrived after the pick was computed.
 
+Equivalence
+-----------
+
+The link straps and the relay's controls must leave the messenger of the
+default build as it was. ``make equiv`` proves with eqy that ``pls_xmsg`` at two
+and at four sockets, with ``link_peers``, ``restart_links`` and
+``hold_init_ack`` at 0, is equivalent to the messenger of commit ``3f10338``.
+Both are read through the flat-port wrapper ``pls_xmsg_eqy`` and flattened, and
+eqy cuts them at the nets whose names they share. Each partition is proved by
+SAT induction of depth 5, with SymbiYosys at depth 4 as the fallback.
+
+A net that carries two names in one design and is two nets in the other would
+give a partition two free inputs where there is one signal, and the partition
+would fail although the designs agree. The resets below the wrapper (a gate of
+the wrapper's reset in the new design) and the transmit half's ``go_down`` and
+``restart`` (one net before the relay could restart a link) are therefore left
+unmatched, and they are proved inside the partitions that read them.
+
+============ ========== ========== ========================
+proof        partitions result     eqy wall time, two jobs
+============ ========== ========== ========================
+``xmsg_s4``  4,884      equivalent 4 minutes 17 s
+``xmsg_s2``  2,689      equivalent 2 minutes 47 s
+============ ========== ========== ========================
+
+Every partition closed by SAT induction, and the fallback was never used. The
+whole target took 12 minutes 46 s on a shared machine. As a check on the
+harness, a copy whose ``InitAck`` to the master waits for a busy executor
+instead of an idle one fails at two sockets in the partition of that hold.
+
 Assumptions
 -----------
 

@@ -106,6 +106,10 @@ Outside CI:
   then 20 fresh seeds each of the stop, contention, reset and link-fault tests at
   two and four sockets (`SEED_COUNT=0` runs the fixed list alone).
 - `make model` runs the rumur models (Debian package `rumur`).
+- `make equiv` proves with eqy (`scripts/equiv.sh`) that the messenger at two
+  and four sockets, with the link straps and the relay's inputs at 0, is
+  equivalent to its RTL of commit `3f10338`, which it reads from git. It needs
+  the repository's history, so it is not part of `make ci`.
 - `make synth` synthesizes the default build of `pls_top` at four sockets in the
   OpenROAD flow's ASAP7 platform, and `make sta` times the netlist in OpenSTA
   with every data input launched from a flop (`syn/sta_ring.py`), because
@@ -167,6 +171,7 @@ Debian, which compiles the system testbench (`TB_CXX` names another compiler).
 | whole CI run pinned to 2 cores | 41.8 minutes (2,510 s) and 4,973 s of processor time on commit `a304bb3` (the RTL and tests of `cf11256`) from a clean clone with an empty HOME, under `taskset -c 0,1`: lint 148 s, elaboration 151 s, proofs 408 s, test 2,134 s (3,351 s of processor time), mutants 1,093 s (1,424 s). It printed 305 passed, 0 failed. Layouts of 6 threads ran on the same machine for most of the run | 60 minutes and 6,000 s of processor time | `taskset -c 0,1 .ci/run` |
 | fresh seeds of the stop, contention, reset and link-fault tests | Three full rounds, each of the 16 lines of the fixed seed list and 240 fresh lines (20 seeds each of `traffic_quiesce`, `contention`, `reset_other`, `reset_holder`, `link_fault` and `lock_mid_quiesce` at 2 and 4 sockets), no fresh seed in two rounds. Round one on commit `ca5680e`: 255 passed, 1 failed (`traffic_quiesce 4 421630`), 2 hours and 12,381 s of processor time. Round two on commit `501a51c`: 252 passed, 4 failed (`traffic_quiesce 4` 209433 and 896084, `reset_other 4` 346091 and 682381), 2 hours and 11,574 s. The `traffic_quiesce` failures were the testbench's check of DMA writes after a `StopAck`: it missed the older writes that a waiting completion pushes into the fabric, which the interface specification allows. The `reset_other` failures were the model's check of a socket's ports at a `StopAck` that had waited past its `Resume` and left after the next `StopReq` reached the socket. Both checks were fixed in the testbench, no RTL changed for them, and the five seeds are in the fixed list and pass (`dv/run_tests.sh`). Round three on commit `9eaa3eb`, the release RTL, with the 21 lines of the fixed list and 240 fresh lines: 261 passed, 0 failed, 2 hours 5 minutes and 12,001 s of processor time | no new failure | `make seeds` |
 | arbiter grant bound and single holder, one bank and two banks, and the sequencer's single holder and init phase | 6 proofs: 5 unbounded (abc pdr) and a cover run at depth 20. The two-bank grant bound is proved with two requesters per bank, and the init phase with `init_limit` below 16 | proved | `make formal` |
+| messenger at two and four sockets, link straps and relay inputs at 0, against its RTL of commit `3f10338` | equivalent: 4,884 and 2,689 partitions, each closed by SAT induction, 12 minutes 46 s for both on two jobs of a shared machine | equivalent | `make equiv` |
 | flat lock model and messenger models | 4 lock configurations (64,422 to 2,490,424 states, 2 to 143 s) and 3 link configurations (9,014, 480,583 and 100,616 states, 0 to 8 s), on two threads of a shared machine | pass, each under 5 minutes | `make model` |
 | two-level lock protocol model (eight sockets) | 14 configurations, 72,756 to 1,538,024 states and 4 to 105 s each on one thread of a shared machine. It found five counterexamples, G1 to G5 of the model notes, whose fixes are in the specification's Eight sockets section | pass, each under 5 minutes | `make model` |
 | whole `pls_top` synthesized in ASAP7, 4 sockets, commit `4200e8c` | 575,683 cells, 79,710 flops, 91,650 um2, 65 fakeregfile_32x46 and 50 fakeregfile_64x64 macros from the RAM wrapper; 35 minutes of Yosys | none | `make synth` |
@@ -177,7 +182,9 @@ maximum and the tail floor. Two later RTL changes are not in it: the
 executor's `access_idle` now comes from a flop (one flop and its next-state
 logic in `pls_rmw`), and `pls_arb` gained a two-bank path that is not built at
 four sockets, whose one-bank path Yosys proved equivalent to that of
-`4200e8c` at two and four sockets.
+`4200e8c` at two and four sockets. The messenger's link straps and the relay's
+inputs came later still, and eqy proves the messenger with those inputs at 0
+equivalent at two and four sockets to its RTL of `3f10338` (`make equiv`).
 
 Units laid out alone at 3.0 ns (`make pnr DESIGN=pls_<unit>`): setup at the
 slow corner and hold at the fast corner after routing, power at the slow
