@@ -355,6 +355,52 @@ executor's ``access_idle``. In this design the 8 entries include
 ``Init`` and ``InitAck``, so the data window is 7 while an ``InitAck`` is
 unacknowledged.
 
+With four sockets or fewer link port l is the link to socket l, and the port of
+the copy's own number is left unused. Above four sockets the messenger has
+``NUM_LINKS`` ports, and ``link_peers`` names the socket at the far end of each.
+The mapping stays inside the messenger. Deliveries, replay reports, ``link_up``
+and ``send_room`` are given per socket, and a message's ``dst`` bit for socket s
+enters the port strapped to s. A port strapped to the copy's own number is held
+in reset, so it sends nothing, runs no link timer, never goes down and delivers
+nothing. A socket that no port names has no link and reads as not up, and the
+bound checker fails a message that names it. Yosys proves the messenger at two
+and four sockets, with the new inputs at 0, equivalent to its RTL before the
+straps (``make equiv``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 35 45
+
+   * - parameter
+     - default
+     - use
+   * - ``NUM_LINKS``
+     - ``NUM_SOCKETS``, 4 above four sockets
+     - link ports
+   * - ``NUM_PRODUCERS``
+     - 5
+     - producer ports, one more in a build with the relay
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 15 65
+
+   * - input
+     - type
+     - meaning
+   * - ``link_peers``
+     - ``link_peers_t``
+     - Far socket of each port as sampled in reset, read above four sockets
+       only.
+   * - ``restart_links``
+     - ``socket_mask_t``
+     - One-cycle pulse from the relay. Each named link starts over as after
+       link down and sends ``Init``. The messenger delivers no restart of that
+       peer, because the relay asked for it.
+   * - ``hold_init_ack``
+     - ``logic``
+     - Holds the ``InitAck`` to the master while high, beside ``access_idle``.
+
 Arbiter
 -------
 

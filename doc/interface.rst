@@ -1162,6 +1162,10 @@ strap               width at eight meaning
 A copy has one link port to every other member of its group, and a group
 master has one more to each other group's master, so a copy has at most four
 link ports. No link joins members of two groups unless both are group masters.
+A port whose ``link_peer_i`` names the copy's own socket is unused. It sends
+nothing, ignores what arrives on it and never goes down. A copy has no link to
+a socket that none of its ports names, sends it nothing and reports its link as
+not up.
 A socket's master is its group master, and the system master's children are
 the members of its own group and the other group masters. The system master
 counts acknowledgements per child.

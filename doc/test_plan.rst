@@ -29,7 +29,10 @@ pls_arb        order, same_cycle, deny, eligible, drop_init, fairness,
 pls_arb at     saturate, stale_head, stale_both, mixed (unit ``arb_banks``,
 8 sockets      built with ``+define+PLS_MAX_SOCKETS=8``)
 pls_xmsg       deliver, loss, dup, replay, credits, broadcast, idle_ack,
-               link_down, per_source, init_wait
+               link_down, per_source, init_wait, both_restart
+pls_xmsg at    deliver, replay, loss, broadcast, credits, link_down,
+8 sockets      unused_port, restart_links, hold_init_ack (unit ``xmsg8``,
+               built with ``+define+PLS_MAX_SOCKETS=8``)
 pls_reg        refill, debit, charge, eligibility, collide, reprogram, share,
                once on the behavioural array and once on the macro models
 pls_far        ops, errors, random, backpressure, rate, chain, close,
@@ -93,6 +96,78 @@ arrival. The tests are as follows.
      - 1,264 grants, 2,875 Denies
 
 Each test takes about a second of simulation, and the build about a minute.
+
+The eight-socket messenger testbench is the four-socket one built with
+``+define+PLS_MAX_SOCKETS=8`` (unit ``xmsg8``). Each seed draws two groups of
+four sockets with a group master in each, and one of the two is the system
+master. Every copy has four link ports. A member's straps name its three group
+peers and its own socket in a shuffled order, so it has one unused port, and a
+group master's name its three members and the other group master. The
+testbench wires the links from its own strap table and keeps its model per pair
+of sockets, so a message that leaves on the wrong port reaches a socket that is
+not its destination, and a delivery or replay report under the wrong socket
+fails. Messages name only linked sockets and the own one. In every test a
+socket without a port must never read as up or deliver, and an unused port
+must never send. The tests are as follows.
+
+* deliver, replay, loss, broadcast, credits and link_down: the four-socket
+  tests of the same names over the strapped links. A broadcast goes to every
+  linked socket and the loopback, and must enter all its links in one cycle.
+* unused_port: random flits, 30% of them ``Init`` or ``InitAck``, arrive on
+  every unused port while traffic with lost messages flows for 6,000 cycles.
+  The run fails if no such flit arrived.
+* restart_links: six times under traffic, one copy pulses ``restart_links`` for
+  one or two of its linked sockets. Those links must read as down within two
+  cycles. Each named socket must take exactly one ``Init`` from the copy, the
+  other linked sockets none, and the copy no ``Init`` back. Once the links are
+  up again, 16 messages each way must arrive once and in order.
+* hold_init_ack: the system master is reset while the other group master holds
+  ``hold_init_ack``. Every other linked socket must answer the master's
+  ``Init``, and the held one must not, also while one of its members restarts
+  and is answered by it. Once released it must answer within 116 cycles, and
+  its link to the master must then carry 16 messages each way in order.
+
+.. list-table:: Results of ``dv/unit/run_unit.sh xmsg8`` (seeds 1 and 2)
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - test
+     - seed 1
+     - seed 2
+   * - deliver
+     - 26,765 messages, 51,683 deliveries
+     - 29,529 messages, 56,833 deliveries
+   * - replay
+     - 20,418 deliveries, 179 replays
+     - 21,445 deliveries, 178 replays
+   * - loss
+     - 33,129 deliveries, 764 replays, 4 repeated ``Init``
+     - 33,584 deliveries, 729 replays, 1 repeated ``Init``
+   * - broadcast
+     - 14,291 deliveries
+     - 19,702 deliveries
+   * - credits
+     - 7,833 deliveries
+     - 8,703 deliveries
+   * - link_down
+     - 7,838 deliveries, 3 replays
+     - 8,707 deliveries, 3 replays
+   * - unused_port
+     - 47,863 deliveries, 414 replays
+     - 42,585 deliveries, 387 replays
+   * - restart_links
+     - 24,820 deliveries, 37 ``InitAck``
+     - 32,740 deliveries, 39 ``InitAck``
+   * - hold_init_ack
+     - 14,310 deliveries, 36 ``InitAck``
+     - 19,719 deliveries, 38 ``InitAck``
+
+Each test takes under two seconds of simulation. Five faults put into a copy of
+the RTL by hand were each caught by the test aimed at them: a restart request
+ignored, a restart delivered as the peer's restart, ``hold_init_ack`` ignored,
+unused ports left out of reset, and the straps read one port off. The bound
+checker's assertion that no message names a socket without a port fired when
+the testbench was changed to address every socket.
 
 The regulator testbench keeps its own model of both buckets of every tenant: the
 refill of one tenant per cycle by its rate up to 64 times its depth, the lock
