@@ -1020,6 +1020,51 @@ behind an AND gate. It also counts the checked outputs that are unknown before
 the first clock edge with reset not yet asserted, which shows that the check
 can see an unknown state.
 
+An output that the simulation leaves unknown in or after reset is then proved
+independent of the initial state, because the cell models give X in places
+where the cell function does not (see the messenger below). The proof runs in
+Yosys and ABC on the cell functions read from the ASAP7 liberty files. Two
+copies of the routed netlist start from independent, arbitrary values on every
+flop and are driven by the same free inputs (any value in every cycle, not
+only 0 and 1). Reset is held for the same 5 cycles as in the simulation, and
+the output must be equal in both copies in the cycle the simulation samples in
+reset and in each of the 8 cycles after it. Reset is free in the sampled cycle,
+so the proof covers both the reset sample and the release. We prove it in two
+steps:
+
+- The 5 reset cycles of one copy are unrolled and swept with SAT, which finds
+  every flop that holds the same constant for every initial state and every
+  input.
+- The two copies then start from that reset state, with those flops at their
+  constants and every other flop free in each copy, and a bounded model check
+  compares the output over 9 cycles. The reset state contains every state that
+  reset can reach, so a pass holds from power-up.
+
+A difference found from the reset state is checked again from power-up,
+through the 5 reset cycles, and the check then prints the differing initial
+flop values of the counterexample. The bound of 8 cycles is twice the
+simulation's window after reset. The messenger's proofs take up to 3 minutes
+per output at 8 cycles and grow steeply beyond it. The register-file macros
+are modelled by ``syn/models`` with every entry and the read register free in
+each copy. Every output ends in one of these states:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - outcome
+     - meaning
+   * - known in simulation
+     - known in reset and after it with inputs at 0 and at 1, and no proof runs
+   * - known after reset by proof
+     - unknown in simulation, and equal in both copies for the 8 cycles
+   * - failed
+     - a difference, a proof that did not finish within an hour, a missing
+       tool or a crash
+
+The check passes only when no output failed. ``--prove-all`` proves every
+checked output, including those known in simulation.
+
 The messenger (``pls_xmsg``) fails this check although all of its control
 state is reset. Its 4 checked outputs are all unknown before reset, and the
 ones below stay unknown in reset and after it (``link_tx_valid`` is known). The
@@ -1072,12 +1117,9 @@ We confirmed this on both netlists of the run:
   miter the proof fails, so it can see a missing reset.
 
 The unknown outputs are therefore X pessimism of the cell models and not a
-missing reset. The RTL is unchanged and ``make pnr_gate`` still fails for the
-messenger. We did not add a waiver by flop name, because it would also hide a
-real missing reset on the same flops. The check could settle such outputs
-soundly by running the miter above on every unit it reports and failing when
-the proof fails or does not finish. This has not been done, and the miter is
-not part of the repository.
+missing reset. The RTL is unchanged. We did not add a waiver by flop name,
+because it would also hide a real missing reset on the same flops. The check
+now settles such outputs with the proof described above.
 
 Layout results
 ~~~~~~~~~~~~~~

@@ -118,7 +118,9 @@ Outside CI:
   and its port bits (`syn/pnr_die.py`), and prints the unit's row
   (`scripts/pnr_report.py`). `make pnr_gate DESIGN=pls_<unit>` runs the routed
   netlist in Icarus from unknown state and checks that every control output is
-  known after reset. The whole `pls_top` is synthesized and timed but not laid
+  known after reset. An output left unknown there must be proved in Yosys and
+  ABC to be the same from any initial state, in reset and for 8 cycles after
+  it. The whole `pls_top` is synthesized and timed but not laid
   out: at 575,683 cells it is about ten times the largest unit that fits the
   machine (60,000 cells take 18 GB of its 24 GB), and on a chip its units sit
   beside the agents they serve. Pins go on every M4 and M5 track only where the
