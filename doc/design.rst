@@ -1065,10 +1065,10 @@ each copy. Every output ends in one of these states:
 The check passes only when no output failed. ``--prove-all`` proves every
 checked output, including those known in simulation.
 
-The messenger (``pls_xmsg``) fails this check although all of its control
-state is reset. Its 4 checked outputs are all unknown before reset, and the
-ones below stay unknown in reset and after it (``link_tx_valid`` is known). The
-synthesized netlist (``1_2_yosys.v``) fails in the same way as the routed one.
+The messenger (``pls_xmsg``) fails the simulation although all of its
+control state is reset. Its 4 checked outputs are all unknown before reset,
+and the ones below stay unknown in reset and after it (``link_tx_valid`` is
+known). The synthesized netlist (``1_2_yosys.v``) fails in the same way as the routed one.
 
 .. list-table::
    :header-rows: 1
@@ -1119,7 +1119,8 @@ We confirmed this on both netlists of the run:
 The unknown outputs are therefore X pessimism of the cell models and not a
 missing reset. The RTL is unchanged. We did not add a waiver by flop name,
 because it would also hide a real missing reset on the same flops. The check
-now settles such outputs with the proof described above.
+now settles such outputs with the proof described above, and the messenger's
+three outputs are known after reset by proof.
 
 Layout results
 ~~~~~~~~~~~~~~
