@@ -1585,14 +1585,31 @@ setup, 4,802 cells) was of an older RTL. The executor (commit ``c83264d``) took
 again on commit ``0443b19``, because its RTL had changed since its first layout
 (+1,263 ps setup, 2,652 cells), in 4 minutes with 4 threads.
 
-The root-port shim's first attempt (commit ``0443b19``, 6 threads, a 132.57 um
-die set by its 7,388 port bits with pins on every track) stopped in clock tree
-synthesis. Hold repair found 5,656 endpoints with hold violations, the worst
--288 ps at ``wdata_in`` of the hold buffer's ``fakeregfile_32x46`` macros,
-and stopped at the flow's buffer limit after inserting 9,136 buffers. The
-second attempt has not been made. Its worst hold
-slack over both corners is +8 ps, at the slow corner, and its reset check
-passes with 62 checked outputs (41 unknown before reset).
+The root-port shim was attempted twice and has no layout. The first attempt
+(commit ``0443b19``, 6 threads, a 132.57 um die set by its 7,388 port bits
+with pins on every track) stopped in clock tree synthesis. Hold repair found
+5,656 endpoints with hold violations, the worst -288 ps at ``wdata_in`` of the
+hold buffer's ``fakeregfile_32x46`` macros, and stopped at the flow's buffer
+limit after inserting 9,136 buffers. Every one of those endpoints was reached
+from an input port. The port delays were then taken from the ideal clock edge,
+while the macros' clock arrived 224 to 386 ps later through the tree, so an
+input written straight into a macro needed the whole tree latency as hold
+delay. The far flop of a port sits on the same tree, so ``constraint.sdc`` now
+takes the port delays from the clock's arrival at one of the unit's flops once
+the clock is propagated. On the first attempt's placement that left 234 hold
+endpoints, the worst at -15 ps, and +143 ps of setup slack.
+
+The second attempt (commit ``4896679``, the same RTL, 6 threads, 26 minutes)
+passed clock tree synthesis with 345 hold buffers and stopped in global
+routing with 633 overflowing edges (379 on M6, 172 on M4, 65 on M2). The
+overflow lies along the die's edges, a few microns inside the pins, among the
+port nets. Pins on every track of a die that the ports set leave too few
+tracks for the port nets to turn inward. A larger die with pins on every
+second track was not tried.
+
+The stop controller's worst hold slack over both corners is +8 ps, at the
+slow corner, and its reset check passes with 62 checked outputs (41 unknown
+before reset).
 
 The reset check (``make pnr_gate``) finds every checked output known in and
 after reset, with inputs at 0 and at 1: 19 outputs of the cluster shim (1 and
@@ -1600,8 +1617,9 @@ after reset, with inputs at 0 and at 1: 19 outputs of the cluster shim (1 and
 before reset), 5 of the arbiter (all 5 unknown before reset), 2 of the
 regulator and 4 of the register file (all unknown before reset).
 
-It fails on the messenger, whose unknown outputs are the X pessimism
-described above. It passes on the recovery unit (6 checked outputs, 4 and 5 of
+On the messenger three outputs stay unknown in simulation, the X pessimism
+described above, and the proof finds each of them independent of the initial
+state for 8 cycles after reset, so the check passes. It passes on the recovery unit (6 checked outputs, 4 and 5 of
 them unknown before reset with inputs at 0 and 1) and the executor (13 checked
 outputs, 11 unknown before reset). Before the payload rule both failed, on the
 error log's payload ``events.error_entry`` and on the executor's result

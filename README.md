@@ -211,7 +211,8 @@ of processor time on a machine shared with the seed rounds, with a peak of
 after the first pass, none after the last). The reset check of the routed
 netlist (`make pnr_gate`) passed on the cluster shim, the stop controller and
 the arbiter, and passes on the recovery unit, the executor and the stop
-controller laid out again. It fails on the messenger (known issues).
+controller laid out again. On the messenger it passes with three outputs
+proved after simulation left them unknown.
 
 The messenger took 46 minutes with 4 threads (`PNR_CORES=4`), 30 of them in
 detailed routing, with a peak of 9.5 GB, and had every pin on every track. The
@@ -283,15 +284,12 @@ Targets missed or not yet measured:
   not been laid out. Layouts run one at a time and have taken from 4
   minutes to 3 hours of the machine each. The intake has 19,672 port bits, which
   gives a die of about 271 um and a long detailed route.
-- The reset check of the routed netlist (`make pnr_gate`) fails on the
-  messenger. There `msg_tx_ready`, `msg_rx.valid` and `linkstat.replay_valid`
-  stay unknown in and after reset. They trace to bit 1 of its two round-robin
-  pointers, whose reset synthesis folds into next-state logic that combines the
-  bit with its own complement, so the cell models give X where the logic gives
-  0. A bounded Yosys miter of the synthesized and routed netlists (two copies
-  from free states, reset held 5 cycles, outputs compared for 5 cycles after)
-  showed no checked output depending on the initial state. That miter was run
-  by hand and is not part of the check. The RTL is unchanged.
+- The reset check's proof is bounded. On the messenger, whose `msg_tx_ready`,
+  `msg_rx.valid` and `linkstat.replay_valid` stay unknown in the cell models'
+  simulation (X pessimism on bit 1 of its two round-robin pointers), it shows
+  them independent of the initial state for 8 cycles after reset, not for
+  ever. A bound of 16 did not finish in 10 minutes, because the unreset queue
+  and replay storage must be shown not to reach the outputs.
 - The regulator's 20 macros hold 16 to 32 bits of their 64 per entry, and the
   register file's eight macros of 32-bit tallies use half of theirs, so at
   least 40% of the 30 macros' bits are unused. The platform's other shapes
