@@ -128,8 +128,11 @@ Outside CI:
   out: at 575,683 cells it is about ten times the largest unit that fits the
   machine (60,000 cells take 18 GB of its 24 GB), and on a chip its units sit
   beside the agents they serve. Pins go on every M4 and M5 track only where the
-  ports set the die (the cluster shim and the intake), and on every second
-  track elsewhere.
+  ports set the die (the cluster shim, the root-port shim and the intake), and
+  on every second track elsewhere. Once the clock is propagated, the port
+  delays of `syn/constraint.sdc` are taken from the clock's arrival at one of
+  the unit's flops, because a port's far flop sits on the same clock tree. The
+  layouts before commit `4896679` took them from the ideal clock edge.
 
 `make ci` runs lint, elaboration and the proofs beside the test stage's builds,
 starts each build's tests as soon as that build is done, and starts the mutants
