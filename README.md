@@ -279,14 +279,33 @@ Targets missed or not yet measured:
   the stop controller, the recovery unit, the arbiter, the register file, the
   messenger, the executor and the regulator have positive setup and hold
   slack and no DRC violation. The regulator needed a second attempt, with its
-  pins on every second track. The root-port shim's first attempt (commit
-  `0443b19`, 6 threads) stopped in clock tree synthesis after 20 minutes: 5,656
-  endpoints had hold violations, the worst -288 ps at the write data of its
-  hold buffer's `fakeregfile_32x46` macros, and hold repair reached the flow's
-  buffer limit after 9,136 buffers. The far-atomics engine and the intake have
-  not been laid out. Layouts run one at a time and have taken from 4
-  minutes to 3 hours of the machine each. The intake has 19,672 port bits, which
-  gives a die of about 271 um and a long detailed route.
+  pins on every second track.
+- The root-port shim missed its layout in both attempts, so it has no row. The
+  first (commit `0443b19`) stopped in clock tree synthesis: 5,656 endpoints,
+  all reached from input ports, had hold violations (worst -288 ps at the write
+  data of its hold buffer's `fakeregfile_32x46` macros) while the port delays
+  were taken from the ideal clock edge, and hold repair reached the flow's
+  buffer limit. The second (commit `4896679`, port delays from the clock tree)
+  passed clock tree synthesis with 345 hold buffers and stopped in global
+  routing with 633 overflowing edges along the die's edges, where its 7,388
+  port bits sit on every track of a 132.57 um die. Its best figure is the
+  placed design's +143 ps of setup slack after clock tree synthesis. A larger
+  die with pins on every second track was not tried.
+- The far-atomics engine has no layout. Its first attempt (commit `3f10338`,
+  6 threads) was killed by the machine's memory in detailed routing, with the
+  router at 20.9 GB of the 24 GB. The second continued from the same global
+  route with 2 threads, which held the router near 19 GB, and was stopped after
+  an hour, in the first repair iteration of detailed routing (15,907
+  violations after the first pass), because it could not end within the
+  session. Its best figures are those after global routing: 60,309 cells,
+  +1,034 ps setup and +0.5 ps hold slack, no overflow.
+- The intake has not been laid out. It has 19,672 port bits, which gives a
+  die of about 271 um and a long detailed route. Layouts run one at a time and
+  have taken from 4 minutes to 3 hours of the machine each.
+- The layouts before commit `4896679` took their port delays from the ideal
+  clock edge, which credits each input path with the clock tree's latency for
+  setup and charges it to hold. Their rows were not taken again with the
+  present constraint.
 - The reset check's proof is bounded. On the messenger, whose `msg_tx_ready`,
   `msg_rx.valid` and `linkstat.replay_valid` stay unknown in the cell models'
   simulation (X pessimism on bit 1 of its two round-robin pointers), it shows
