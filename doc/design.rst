@@ -1600,12 +1600,21 @@ the clock is propagated. On the first attempt's placement that left 234 hold
 endpoints, the worst at -15 ps, and +143 ps of setup slack.
 
 The second attempt (commit ``4896679``, the same RTL, 6 threads, 26 minutes)
-passed clock tree synthesis with 345 hold buffers and stopped in global
-routing with 633 overflowing edges (379 on M6, 172 on M4, 65 on M2). The
+passed clock tree synthesis with 345 hold buffers (+139 ps setup and +0.03 ps
+hold slack after it) and stopped in global routing with 633 overflowing edges (379 on M6, 172 on M4, 65 on M2). The
 overflow lies along the die's edges, a few microns inside the pins, among the
 port nets. Pins on every track of a die that the ports set leave too few
 tracks for the port nets to turn inward. A larger die with pins on every
 second track was not tried.
+
+The far-atomics engine (commit ``3f10338``, 2,306 port bits, a 157.14 um die
+with pins on every second track) placed, passed clock tree synthesis with
+1,353 hold buffers and routed globally without overflow, with +1,034 ps setup
+and +0.5 ps hold slack and 60,309 cells after global routing. Its detailed
+routing did not end. With 6 threads the router reached 20.9 GB in its first
+repair iteration and was killed by the machine's memory. Continued from the
+global route with 2 threads, it held near 19 GB, took 32 minutes for the first
+pass (15,907 violations) and was stopped in the first repair iteration.
 
 The stop controller's worst hold slack over both corners is +8 ps, at the
 slow corner, and its reset check passes with 62 checked outputs (41 unknown

@@ -288,8 +288,8 @@ Targets missed or not yet measured:
   buffer limit. The second (commit `4896679`, port delays from the clock tree)
   passed clock tree synthesis with 345 hold buffers and stopped in global
   routing with 633 overflowing edges along the die's edges, where its 7,388
-  port bits sit on every track of a 132.57 um die. Its best figure is the
-  placed design's +143 ps of setup slack after clock tree synthesis. A larger
+  port bits sit on every track of a 132.57 um die. Its best figures are those
+  after clock tree synthesis: +139 ps setup and +0.03 ps hold slack. A larger
   die with pins on every second track was not tried.
 - The far-atomics engine has no layout. Its first attempt (commit `3f10338`,
   6 threads) was killed by the machine's memory in detailed routing, with the
