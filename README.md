@@ -13,9 +13,10 @@ and is written in SystemVerilog for the open ASAP7 flow.
 
 Release 1.0 is not yet stated. Every feature below is in the RTL of `rtl/`,
 wired into `pls_top` and tested at the top level, and the whole block is
-synthesized and timed, but three of the eleven units have no layout yet: the
-root-port shim, whose first attempt stopped in clock tree synthesis, the
-far-atomics engine and the intake. The measured results name the make target
+synthesized and timed, but three of the eleven units have no layout: the
+root-port shim, which missed in both of its attempts, the far-atomics engine,
+whose two attempts ended in detailed routing on the machine's memory and time,
+and the intake, not yet attempted. The measured results name the make target
 that measured each figure, and the figures that miss their target are listed
 under known issues.
 
