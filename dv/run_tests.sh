@@ -7,7 +7,9 @@
 # TB_CXX (the C++ compiler of the builds, default clang++-14),
 # TB_DIR (run the testbenches already built there instead of building), PLUSARGS (added to every test)
 # A list line may name a build variant after its socket count, as in 4:reg_off,
-# and a longer time limit in seconds as the option +time_limit=N.
+# and a longer time limit in seconds as the option +time_limit=N. The variant
+# groups straps the copies as two groups (4:groups, or 8:groups with the
+# eight-socket define).
 set -u
 
 repo="$(cd "$(dirname "$0")/.." && pwd)"
@@ -60,11 +62,13 @@ build_one() {
     "") ;;
     far_off) options+=(-GFAR_ENABLE=0) ;;
     reg_off) options+=(-GREG_ENABLE=0) ;;
+    groups) options+=(+define+TB_GROUPS) ;;
     *)
       echo "unknown build variant $variant" >&2
       return 1
       ;;
   esac
+  [[ "$sockets" -gt 4 ]] && options+=(+define+PLS_MAX_SOCKETS=8)
   if compgen -G "$repo/dv/chk/*.sv" > /dev/null; then
     checkers=("$repo"/dv/chk/*.sv)
   fi

@@ -31,9 +31,10 @@ module tb_abort_order (
   // An AbortAck sent in the cycle of the last completion is accepted, while a
   // request accepted in the same cycle as the AbortAck counts as outstanding.
   always @(posedge sif.clk) begin
-    automatic socket_t master = sif.master_socket;
-    automatic link_flit_t tx = sif.link_tx_flit[master];
-    automatic link_flit_t rx = sif.link_rx_flit[master];
+    automatic socket_t master = sif.up_socket;
+    automatic socket_t port = sif.up_port;
+    automatic link_flit_t tx = sif.link_tx_flit[port];
+    automatic link_flit_t rx = sif.link_rx_flit[port];
 
     if (!sif.rst_n) begin
       open_by_tag.delete();
@@ -49,7 +50,7 @@ module tb_abort_order (
 
       // ABORT ARRIVAL
       // Counted once per epoch because a replayed copy or a duplicate can follow.
-      if (sif.socket_id != master && sif.link_rx_valid[master] && rx.msg_valid
+      if (sif.socket_id != master && sif.link_rx_valid[port] && rx.msg_valid
           && rx.msg.mtype == MsgAbort && !(abort_counted && rx.msg.epoch == last_abort_epoch))
       begin
         abort_counted = 1'b1;
@@ -62,7 +63,7 @@ module tb_abort_order (
       // Only first transmissions are checked. A replay repeats the answer given
       // at the first send and can leave after Resume, when the next lock may
       // already have accesses in flight.
-      if (sif.socket_id != master && sif.link_tx_valid[master] && tx.msg_valid
+      if (sif.socket_id != master && sif.link_tx_valid[port] && tx.msg_valid
           && tx.msg.mtype == MsgAbortAck && !tx.replayed) begin
         acks_checked++;
         if (outstanding != 0) begin

@@ -1,5 +1,5 @@
 // ADDRESS MAP
-// addr[41:40] region, addr[37:36] socket, addr[7:6] home slice of a memory line,
+// addr[41:40] region, addr[37:36] socket (addr[38:36] at eight sockets), addr[7:6] home slice of a memory line,
 // addr[17:16] root port and addr[15:0] register offset of an MMIO address.
 localparam int unsigned RegionLsb = 40;
 localparam int unsigned SocketLsb = 36;
@@ -17,7 +17,7 @@ function automatic int unsigned tb_region(paddr_t addr);
 endfunction
 
 function automatic int unsigned tb_socket_of(paddr_t addr);
-  return int'(addr[SocketLsb+:2]);
+  return int'(addr[SocketLsb+:SocketW]);
 endfunction
 
 function automatic int unsigned tb_slice_of(paddr_t addr);
@@ -37,7 +37,7 @@ function automatic paddr_t tb_mem_addr(int unsigned region, int unsigned socket,
   paddr_t addr;
   addr = '0;
   addr[RegionLsb+:2] = 2'(region);
-  addr[SocketLsb+:2] = 2'(socket);
+  addr[SocketLsb+:SocketW] = SocketW'(socket);
   addr[LineOffsetW+:28] = 28'(line_index);
   addr[LineOffsetW-1:0] = 6'(offset);
   return addr;
@@ -48,7 +48,7 @@ function automatic paddr_t tb_mmio_addr(int unsigned socket, int unsigned root_p
   paddr_t addr;
   addr = '0;
   addr[RegionLsb+:2] = 2'(RegionMmio);
-  addr[SocketLsb+:2] = 2'(socket);
+  addr[SocketLsb+:SocketW] = SocketW'(socket);
   addr[RootPortLsb+:2] = 2'(root_port);
   addr[LineOffsetW+:10] = 10'(reg_line);
   addr[LineOffsetW-1:0] = 6'(offset);
@@ -164,11 +164,82 @@ class tb_cfg;
   int unsigned ack_drop_source = 1;
   int unsigned ack_drop_destination = 0;
 
+  // GROUPS
+  // One group is the system of a default build. A grouped build has two, the
+  // system master's and one relayed group whose master runs the relay.
+  bit grouped = 1'b0;
+  int unsigned group_of[MaxSockets];
+  int unsigned group_master[MaxGroups];
+  int unsigned relay = 0;  // group master of the relayed group
+
   function new(int unsigned num_sockets, int unsigned master, string test_name);
     this.num_sockets = num_sockets;
     this.master = master;
     this.test_name = test_name;
     foreach (link_latency_fixed[i, j]) link_latency_fixed[i][j] = 0;
     foreach (link_cut[i, j]) link_cut[i][j] = 1'b0;
+    foreach (group_of[i]) group_of[i] = 0;
+    foreach (group_master[g]) group_master[g] = master;
+  endfunction
+
+  // Two groups of equal size, the system master's group holding the lower
+  // half of the sockets
+  function void set_groups();
+    grouped = 1'b1;
+    master  = 0;
+    relay   = num_sockets / 2;
+    foreach (group_of[s]) group_of[s] = s >= relay ? 1 : 0;
+    group_master[0] = 0;
+    group_master[1] = relay;
+  endfunction
+
+  // Socket whose messages a socket answers: its group master, or the system
+  // master for a group master
+  function int unsigned up_of(int unsigned socket);
+    if (socket == group_master[group_of[socket]]) return master;
+    return group_master[group_of[socket]];
+  endfunction
+
+  // Sockets that the system master addresses directly
+  function bit is_child(int unsigned socket);
+    return socket != master && socket < num_sockets && up_of(socket) == master;
+  endfunction
+
+  function bit is_relay(int unsigned socket);
+    return grouped && socket == relay;
+  endfunction
+
+  // Members of the relayed group other than the relay's own socket
+  function bit relayed_member(int unsigned socket);
+    return grouped && socket < num_sockets && group_of[socket] == 1 && socket != relay;
+  endfunction
+
+  function bit in_group_of(int unsigned socket, int unsigned group_socket);
+    return group_of[socket] == group_of[group_socket];
+  endfunction
+
+  function bit linked(int unsigned source, int unsigned destination);
+    if (source == destination || source >= num_sockets || destination >= num_sockets) return 1'b0;
+    if (!grouped) return 1'b1;
+    if (group_of[source] == group_of[destination]) return 1'b1;
+    return source == group_master[group_of[source]] &&
+        destination == group_master[group_of[destination]];
+  endfunction
+
+  // Link port of a socket toward a peer. Up to four sockets the ports are
+  // indexed by socket. Above that the group's other members come first in
+  // socket order, then the other group's master.
+  function int port_of(int unsigned socket, int unsigned peer);
+    int port;
+    if (!linked(socket, peer)) return -1;
+    if (num_sockets <= MaxGroupSockets) return int'(peer);
+    port = 0;
+    for (int s = 0; s < num_sockets; s++) begin
+      if (s == socket || !linked(socket, s)) continue;
+      if (group_of[s] != group_of[socket]) continue;
+      if (s == peer) return port;
+      port++;
+    end
+    return port;
   endfunction
 endclass

@@ -114,8 +114,10 @@ class tb_env;
   bit fc_req_hold[MaxSockets][NumClusters];  // fabric holds the request channel
   bit line_stalled[line_addr_t];  // home never completes accesses to the line
 
-  function new(int unsigned num_sockets, int unsigned master, int unsigned seed, string test_name);
-    cfg   = new(num_sockets, master, test_name);
+  function new(int unsigned num_sockets, int unsigned master, int unsigned seed, string test_name,
+               bit grouped = 1'b0);
+    cfg = new(num_sockets, master, test_name);
+    if (grouped) cfg.set_groups();
     mem   = new(this);
     model = new(this);
     fcov  = new(this);
@@ -752,26 +754,33 @@ class tb_env;
   endfunction
 
   // LINKS
+  // Link ports are indexed by peer socket up to four sockets, and by the
+  // link_peer_i straps above.
   function void step_links();
     for (int s = 0; s < cfg.num_sockets; s++)
     for (int d = 0; d < cfg.num_sockets; d++) begin
-      if (s == d) continue;
-      if (!in_reset[s] && vif[s].link_tx_valid_q[d]) begin
-        model.on_tx(s, d, vif[s].link_tx_flit_q[d]);
-        if (vif[s].link_tx_flit_q[d].msg_valid && vif[s].link_tx_flit_q[d].msg.mtype == MsgInit)
+      int port;
+      if (!cfg.linked(s, d)) continue;
+      port = cfg.port_of(s, d);
+      if (!in_reset[s] && vif[s].link_tx_valid_q[port]) begin
+        model.on_tx(s, d, vif[s].link_tx_flit_q[port]);
+        if (vif[s].link_tx_flit_q[port].msg_valid &&
+            vif[s].link_tx_flit_q[port].msg.mtype == MsgInit)
           init_left[s][d] = cycle - 1;
-        fcov.link_sent(s, d, vif[s].link_tx_flit_q[d]);
-        links[s][d].send(vif[s].link_tx_flit_q[d], cycle);
+        fcov.link_sent(s, d, vif[s].link_tx_flit_q[port]);
+        links[s][d].send(vif[s].link_tx_flit_q[port], cycle);
       end
     end
+    for (int d = 0; d < cfg.num_sockets; d++) vif[d].link_rx_valid = '0;
     for (int d = 0; d < cfg.num_sockets; d++)
     for (int s = 0; s < cfg.num_sockets; s++) begin
       link_flit_t flit;
-      vif[d].link_rx_valid[s] = 1'b0;
-      if (s == d) continue;
+      int port;
+      if (!cfg.linked(s, d)) continue;
+      port = cfg.port_of(d, s);
       if (links[s][d].deliver(cycle, flit)) begin
-        vif[d].link_rx_valid[s] = 1'b1;
-        drive_link_rx[d][s] = flit;
+        vif[d].link_rx_valid[port] = 1'b1;
+        drive_link_rx[d][port] = flit;
         if (!in_reset[d]) begin
           fcov.link_received(s, d, flit);
           model.on_rx(s, d, flit);

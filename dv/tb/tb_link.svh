@@ -37,9 +37,10 @@ class tb_link;
     // round it sends only the first. A replayed Unlock is the commit of its
     // epoch and aborts nothing.
     if (flit.msg_valid) begin
-      if (flit.replayed && (destination == cfg.master ||
-                            !(last_replayed && flit.seq == last_seq + 1'b1)) &&
-          !(flit.msg.mtype inside {MsgLockReq, MsgDeny, MsgUnlock, MsgInit, MsgInitAck}))
+      if (flit.replayed && (destination == cfg.master || cfg.is_relay(
+              destination
+          ) || !(last_replayed && flit.seq == last_seq + 1'b1)) &&
+              !(flit.msg.mtype inside {MsgLockReq, MsgDeny, MsgUnlock, MsgInit, MsgInitAck}))
         replayed_epoch[int'(flit.msg.epoch)] = 1'b1;
       last_replayed = flit.replayed;
       last_seq = flit.seq;

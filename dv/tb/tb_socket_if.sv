@@ -7,6 +7,11 @@ interface tb_socket_if (
   logic rst_n;
   socket_t socket_id;
   socket_t master_socket;
+  socket_t up_socket;  // the socket's own master, its group master in a grouped build
+  socket_t up_port;  // link port toward up_socket
+  group_map_t socket_group;
+  group_masters_t group_master;
+  link_peers_t link_peer;
 
   logic [NumClusters-1:0] cl_req_valid;
   logic [NumClusters-1:0] cl_req_ready;

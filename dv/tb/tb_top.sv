@@ -6,6 +6,9 @@ module tb_top;
   parameter bit FAR_ENABLE = 1'b1;
   parameter bit REG_ENABLE = 1'b1;
 
+  // Above four sockets a copy has MaxLinks ports named by its link_peer_i strap.
+  localparam int unsigned LinkPorts = NUM_SOCKETS > MaxGroupSockets ? MaxLinks : NUM_SOCKETS;
+
   logic clk;
   socket_t master_socket;
   tb_env env;
@@ -25,16 +28,31 @@ module tb_top;
 
     assign sif.socket_id = socket_t'(s);
     assign sif.master_socket = master_socket;
+`ifndef TB_GROUPS
+    assign sif.up_socket = master_socket;
+    assign sif.up_port = master_socket;
+    assign sif.socket_group = '0;
+    assign sif.group_master = '0;
+    assign sif.link_peer = '0;
+`endif
 
     pls_top #(
-        .NUM_SOCKETS(NUM_SOCKETS),
-        .FAR_ENABLE (FAR_ENABLE),
-        .REG_ENABLE (REG_ENABLE)
+        .NUM_SOCKETS (NUM_SOCKETS),
+        .FAR_ENABLE  (FAR_ENABLE),
+`ifdef TB_GROUPS
+        .GROUP_ENABLE(1'b1),
+`endif
+        .REG_ENABLE  (REG_ENABLE)
     ) u_top (
         .clk(clk),
         .rst_n(sif.rst_n),
         .socket_id_i(sif.socket_id),
         .master_socket_i(sif.master_socket),
+`ifdef TB_GROUPS
+        .socket_group_i(sif.socket_group),
+        .group_master_i(sif.group_master),
+        .link_peer_i(sif.link_peer),
+`endif
         .cl_req_valid_i(sif.cl_req_valid),
         .cl_req_ready_o(sif.cl_req_ready),
         .cl_req_i(sif.cl_req_flit),
@@ -141,10 +159,10 @@ module tb_top;
         .hs_line_wanted_i(sif.hs_line_wanted),
         .hs_stop_o(sif.hs_stop),
         .hs_stop_ack_i(sif.hs_stop_ack),
-        .link_tx_valid_o(sif.link_tx_valid[NUM_SOCKETS-1:0]),
-        .link_tx_flit_o(sif.link_tx_flit[NUM_SOCKETS-1:0]),
-        .link_rx_valid_i(sif.link_rx_valid[NUM_SOCKETS-1:0]),
-        .link_rx_flit_i(sif.link_rx_flit[NUM_SOCKETS-1:0]),
+        .link_tx_valid_o(sif.link_tx_valid[LinkPorts-1:0]),
+        .link_tx_flit_o(sif.link_tx_flit[LinkPorts-1:0]),
+        .link_rx_valid_i(sif.link_rx_valid[LinkPorts-1:0]),
+        .link_rx_flit_i(sif.link_rx_flit[LinkPorts-1:0]),
         .psel_i(sif.psel),
         .penable_i(sif.penable),
         .pwrite_i(sif.pwrite),
@@ -158,9 +176,9 @@ module tb_top;
         .irq_o(sif.irq)
     );
 
-    if (NUM_SOCKETS < MaxSockets) begin : g_unused_links
-      assign sif.link_tx_valid[MaxSockets-1:NUM_SOCKETS] = '0;
-      assign sif.link_tx_flit[MaxSockets-1:NUM_SOCKETS]  = '0;
+    if (LinkPorts < MaxSockets) begin : g_unused_links
+      assign sif.link_tx_valid[MaxSockets-1:LinkPorts] = '0;
+      assign sif.link_tx_flit[MaxSockets-1:LinkPorts]  = '0;
     end
 
     // copy of the driven flits after each step
@@ -265,6 +283,21 @@ module tb_top;
     end
   end
 
+  // GROUP STRAPS
+  // Unused link ports name the copy's own socket.
+  function automatic void strap_groups(int unsigned s);
+    virtual tb_socket_if v;
+    v = socket_vif[s];
+    v.socket_group = '0;
+    for (int i = 0; i < NUM_SOCKETS; i++) v.socket_group[i] = env.cfg.group_of[i] != 0;
+    for (int g = 0; g < MaxGroups; g++) v.group_master[g] = socket_t'(env.cfg.group_master[g]);
+    for (int p = 0; p < MaxLinks; p++) v.link_peer[p] = socket_t'(s);
+    for (int d = 0; d < NUM_SOCKETS; d++)
+    if (env.cfg.linked(s, d)) v.link_peer[env.cfg.port_of(s, d)] = socket_t'(d);
+    v.up_socket = socket_t'(env.cfg.up_of(s));
+    v.up_port   = socket_t'(s == env.cfg.up_of(s) ? s : env.cfg.port_of(s, env.cfg.up_of(s)));
+  endfunction
+
   // TEST
   initial begin
     int unsigned seed;
@@ -274,11 +307,19 @@ module tb_top;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("master=%d", master)) master = 0;
     if (!$value$plusargs("test=%s", test_name)) test_name = "smoke_lock";
+`ifdef TB_GROUPS
+    master = 0;
+`endif
     master_socket = socket_t'(master);
     process::self().srandom(seed);
 
     #1;
+`ifdef TB_GROUPS
+    env = new(NUM_SOCKETS, master, seed, test_name, 1'b1);
+    for (int s = 0; s < NUM_SOCKETS; s++) strap_groups(s);
+`else
     env = new(NUM_SOCKETS, master, seed, test_name);
+`endif
     env.cfg.reg_enable = REG_ENABLE;
     for (int s = 0; s < NUM_SOCKETS; s++) env.vif[s] = socket_vif[s];
     env.configure_far(FAR_ENABLE);
