@@ -3,6 +3,7 @@ package tb_pkg;
 
   typedef class tb_env;
   typedef class tb_ref;
+  typedef class tb_relay_ref;
   typedef class tb_test;
 
   `include "tb_amo.svh"
@@ -16,6 +17,7 @@ package tb_pkg;
   `include "tb_home.svh"
   `include "tb_regs.svh"
   `include "tb_ref.svh"
+  `include "tb_relay_ref.svh"
   `include "tb_fcov.svh"
   `include "tb_env.svh"
   `include "tb_test_far.svh"

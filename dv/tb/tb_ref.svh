@@ -106,6 +106,8 @@ class tb_ref;
   // tenant is eligible, so tests with limited budgets switch both checks off.
   bit check_grant_bound = 1'b1;
   bit check_age_all_tenants = 1'b1;
+  bit check_age = 1'b1;
+  int unsigned grant_bound = FairnessTenures;
   int unsigned worst_wait_tenures = 0;
   longint waiting_at_grant_sum = 0;
   int unsigned grants_measured = 0;
@@ -228,11 +230,13 @@ class tb_ref;
   int unsigned late_dropped = 0;  // late executor completions dropped at a root port
   int unsigned stray_completions = 0;
   bit trace;  // print every lock message as it leaves
+  tb_relay_ref relay;  // checks of the relay in a grouped build, null otherwise
 
   function new(tb_env env);
     this.env = env;
     this.cfg = env.cfg;
     trace = $test$plusargs("trace_messages");
+    if (cfg.grouped) relay = new(env, this);
     foreach (tx_synced[i, j]) begin
       tx_synced[i][j] = 1'b0;
       rx_synced[i][j] = 1'b0;
@@ -281,6 +285,17 @@ class tb_ref;
     return int'(cfg.master);
   endfunction
 
+  // Last restart of a socket, and for a relay of any socket of its group,
+  // since the system master treats those as the relay's own
+  function longint restart_of(int unsigned socket);
+    longint last;
+    last = restart_cycle[socket];
+    if (cfg.is_relay(socket))
+      for (int s = 0; s < cfg.num_sockets; s++)
+      if (cfg.relayed_member(s) && restart_cycle[s] > last) last = restart_cycle[s];
+    return last;
+  endfunction
+
   // REGISTER TABLE
   function int reg_index(string name);
     for (int i = 0; i < TbNumRegs; i++) if (TbRegName[i] == name) return i;
@@ -318,9 +333,10 @@ class tb_ref;
   endfunction
 
   // The floor holds whatever the other copies' access limits are, so it takes
-  // only the master's link timeout.
+  // only the master's link timeout. With two groups an answer crosses two
+  // links, and the floor takes three link timeouts.
   function int unsigned tail_floor();
-    return TailAccesses * AccessLimitMax + timer[master()]["TIMER_LINK"];
+    return TailAccesses * AccessLimitMax + (cfg.grouped ? 3 : 1) * timer[master()]["TIMER_LINK"];
   endfunction
 
   function int unsigned abort_ack_limit_of_master();
@@ -335,7 +351,7 @@ class tb_ref;
                                     int unsigned flush, int unsigned link);
     longint sum;
     sum = longint'(stop) + longint'(hold) + longint'(abort_ack) + 2 * longint'(flush) +
-        TailAccesses * AccessLimitMax + 4 * longint'(link);
+        TailAccesses * AccessLimitMax + (cfg.grouped ? 9 : 4) * longint'(link);
     return sum > LocalLimitMax ? LocalLimitMax : int'(sum);
   endfunction
 
@@ -1029,13 +1045,16 @@ class tb_ref;
   function void on_tx(int unsigned source, int unsigned destination, link_flit_t flit);
     if (!flit.msg_valid) return;
     count_sent(source, destination, flit);
-    if (destination == master() && source != master() && flit.msg.mtype == MsgInit &&
-        flit.seq != '0)
+    if (destination == cfg.up_of(
+            source
+        ) && source != destination && flit.msg.mtype == MsgInit && flit.seq != '0)
       link_dropped(source, flit.seq);
     // An end that sends Init has its receiver down until the peer's InitAck or
     // Init, and the peer may have numbered messages that it then dropped.
     if (flit.msg.mtype == MsgInit) rx_synced[destination][source] = 1'b0;
-    if (flit.msg.src != socket_t'(source))
+    if (flit.msg.src != socket_t'(source) && !(cfg.grouped && relay.src_allowed(
+            source, destination, flit.msg
+        )))
       env.error($sformatf("message from socket %0d names source %0d", source, flit.msg.src));
     // A session starts at Init or InitAck, and an Init is taken whatever its number.
     if (!tx_synced[source][destination] || flit.msg.mtype == MsgInit) begin
@@ -1049,6 +1068,8 @@ class tb_ref;
     end else if (flit.replayed) begin
       replays++;
       replays_on_link[source][destination]++;
+      if (relay != null && cfg.is_relay(source) && destination != master())
+        relay.replay_report(destination, flit.msg);
     end else begin
       env.error($sformatf(
                 "link %0d to %0d sent sequence %0d, expected %0d",
@@ -1062,8 +1083,10 @@ class tb_ref;
 
   function void on_rx(int unsigned source, int unsigned destination, link_flit_t flit);
     if (!flit.msg_valid) return;
-    if (source == master() && link_down[destination] && flit.msg.mtype == MsgInitAck &&
-        !flit.replayed && flit.ack_valid && answers_init(
+    if (source == cfg.up_of(
+            destination
+        ) && link_down[destination] && flit.msg.mtype == MsgInitAck && !flit.replayed &&
+            flit.ack_valid && answers_init(
             flit.ack, down_init_seq[destination]
         )) begin
       link_down[destination]  = 1'b0;
@@ -1076,13 +1099,15 @@ class tb_ref;
     end
     if (int'(flit.seq) != rx_next[source][destination]) return;
     rx_next[source][destination] = (rx_next[source][destination] + 1) % 256;
+    if (relay != null && cfg.is_relay(destination) && source != master() && flit.replayed)
+      relay.replay_report(source, flit.msg);
     count_delivered(source, destination, flit);
     message_delivered(source, destination, flit.msg);
   endfunction
 
   function bit resume_sent_all(int epoch);
     for (int d = 0; d < cfg.num_sockets; d++) begin
-      if (d == master()) continue;
+      if (!cfg.is_child(d)) continue;
       if (stop_sent.exists(
               epoch
           ) && stop_sent[epoch][d] && !(resume_sent.exists(
@@ -1152,7 +1177,7 @@ class tb_ref;
             env.error($sformatf(
                       "Grant %0d names requester %0d, not the holder", epoch, msg.requester));
           for (int d = 0; d < cfg.num_sockets; d++)
-          if (d != master() && !(stop_acked.exists(epoch) && stop_acked[epoch][d]))
+          if (cfg.is_child(d) && !(stop_acked.exists(epoch) && stop_acked[epoch][d]))
             env.error($sformatf("Grant %0d before StopAck of socket %0d", epoch, d));
           if (aborted.exists(epoch)) env.error($sformatf("Grant %0d after its Abort", epoch));
         end
@@ -1199,41 +1224,69 @@ class tb_ref;
         default: ;
       endcase
       if (msg.mtype == MsgStopReq && open_epoch != epoch) open_epoch = epoch;
-    end else if (destination == master()) begin
-      if (msg.mtype == MsgLockReq && active.exists(int'(msg.requester))) note_lockreq(source, msg);
-      if (msg.mtype == MsgInitAck) begin
-        if (master_resync[source]) check_init_ack(source);
-        master_resync[source] = 1'b0;
-        old_session[source]   = 1'b0;
-      end
-      if (msg.mtype == MsgStopAck && !old_session[source] && !stop_arrived(epoch, source))
-        env.error(
-            $sformatf(
-            "StopAck %0d of socket %0d left before its StopReq %0d came in", epoch, source, epoch));
+    end else begin
+      if (cfg.is_relay(source) && destination != master()) relay.down_sent(destination, msg);
+      if (destination == cfg.up_of(source)) upward_sent(source, destination, msg);
+    end
+  endfunction
 
-      // A StopAck can wait for link credits until after its Resume came in, and
-      // then the ports may already be open, so only the sending is counted. The
-      // next StopReq can have come in behind that Resume, and its stop is not the
-      // one that the StopAck answers.
-      if (msg.mtype == MsgStopAck && socket_stopped[source] && socket_stop_epoch[source] == epoch)
+  // A message from a socket to its own master. The relay's answers to the
+  // system master stand for its whole group.
+  function void upward_sent(int unsigned source, int unsigned destination, lock_msg_t msg);
+    int epoch;
+    epoch = int'(msg.epoch);
+    if (cfg.is_relay(source)) relay.up_sent(msg);
+    if (msg.mtype == MsgLockReq && active.exists(
+            int'(msg.requester)
+        ) && int'(msg.requester) / NumClusters == source)
+      note_lockreq(source, msg);
+    if (msg.mtype == MsgInitAck) begin
+      if (master_resync[source] && !cfg.is_relay(source)) check_init_ack(source);
+      master_resync[source] = 1'b0;
+      old_session[source]   = 1'b0;
+    end
+    if (msg.mtype == MsgStopAck && !old_session[source] && !stop_arrived(epoch, source))
+      env.error(
+          $sformatf(
+          "StopAck %0d of socket %0d left before its StopReq %0d came in", epoch, source, epoch));
+
+    // A StopAck can wait for link credits until after its Resume came in, and
+    // then the ports may already be open, so only the sending is counted. The
+    // next StopReq can have come in behind that Resume, and its stop is not the
+    // one that the StopAck answers.
+    if (msg.mtype == MsgStopAck && socket_stopped[source] && socket_stop_epoch[source] == epoch)
       begin
-        env.check_socket_stopped(source);
-        socket_drained[source] = 1'b1;
-      end else if (msg.mtype == MsgStopAck) begin
-        stop_acks_after_resume++;
-      end
-      if (msg.mtype == MsgAbortAck && !(abort_ack_msg.exists(
-              epoch
-          ) && abort_ack_msg[epoch].exists(
-              source
-          ))) begin
-        abort_ack_msg[epoch][source] = msg;
-        check_abort_ack(epoch, source, msg);
-      end
-      if (msg.mtype == MsgUnlock) begin
-        unlock_seen[epoch] = 1'b1;
-        if (msg.debt) debt_owed[epoch] = 1'b1;
-      end
+      env.check_socket_stopped(source);
+      socket_drained[source] = 1'b1;
+    end else if (msg.mtype == MsgStopAck) begin
+      stop_acks_after_resume++;
+    end
+    if (cfg.grouped && msg.mtype == MsgAbortAck && msg.stuck_valid &&
+          destination == master() && !cfg.is_relay(
+            source
+        ) && int'(msg_stuck_socket(
+            msg
+        )) != source)
+      env.error($sformatf(
+                "AbortAck %0d of socket %0d names socket %0d for its stuck agent",
+                epoch,
+                source,
+                msg_stuck_socket(
+                    msg
+                )
+                ));
+    if (msg.mtype == MsgAbortAck && !(abort_ack_msg.exists(
+            epoch
+        ) && abort_ack_msg[epoch].exists(
+            source
+        ))) begin
+      abort_ack_msg[epoch][source] = msg;
+      if (cfg.is_relay(source)) relay.check_group_abort_ack(epoch, msg);
+      else check_abort_ack(epoch, source, msg);
+    end
+    if (msg.mtype == MsgUnlock) begin
+      unlock_seen[epoch] = 1'b1;
+      if (msg.debt) debt_owed[epoch] = 1'b1;
     end
   endfunction
 
@@ -1292,10 +1345,15 @@ class tb_ref;
         MsgInitAck: begin
           if (master_reset >= 0 && init_ack_cycle[source] < 0) init_ack_cycle[source] = env.cycle;
         end
+        MsgFault: fault_delivered(source, msg);
         default: ;
       endcase
+    end else if (destination == cfg.up_of(source) && msg.mtype == MsgInit) begin
+      restart_cycle[source] = env.cycle;
     end
-    if (source == master()) begin
+    if (cfg.is_relay(destination) && source == master()) relay.taken(msg);
+    if (cfg.is_relay(destination) && source != master()) relay.up_taken(source, msg);
+    if (source == cfg.up_of(destination)) begin
       case (msg.mtype)
         MsgStopReq: begin
           stop_delivery[epoch][destination] = env.cycle;
@@ -1317,6 +1375,24 @@ class tb_ref;
     end
   endfunction
 
+  // The system master treats a Fault of a member's Init as that member's
+  // restart, and any other Fault as a replay report in the Fault's epoch.
+  function void fault_delivered(int unsigned source, lock_msg_t msg);
+    int unsigned member;
+    member = int'(msg_fault_socket(msg));
+    if (!cfg.is_relay(source) || !cfg.relayed_member(member)) begin
+      env.error(
+          $sformatf(
+          "Fault from socket %0d names socket %0d, which is no member of its group", source, member
+          ));
+      return;
+    end
+    if (msg_lost_type(msg) == MsgInit) begin
+      restart_cycle[member] = env.cycle;
+      if (open_epoch >= 0) restart_aborted[open_epoch] = 1'b1;
+    end
+  endfunction
+
   // Only peers are checked because the master's own AbortAck stays in its loopback.
   // A peer that restarted during the abort may leave its AbortAck out. Otherwise
   // the master waits for every AbortAck until the abort-ack limit in use. Past
@@ -1327,9 +1403,9 @@ class tb_ref;
     longint due;
     due = abort_time[epoch] + abort_ack_limit_in_use(epoch);
     for (int d = 0; d < cfg.num_sockets; d++) begin
-      if (d == master()) continue;
+      if (!cfg.is_child(d)) continue;
       if (abort_acked.exists(epoch) && abort_acked[epoch][d]) continue;
-      if (restart_cycle[d] >= abort_time[epoch]) continue;
+      if (restart_of(d) >= abort_time[epoch]) continue;
       if (env.cycle + AbortSlack < due)
         env.error($sformatf(
                   "Resume %0d to socket %0d before AbortAck %0d of socket %0d and %0d cycles before the abort-ack limit",
@@ -1367,7 +1443,7 @@ class tb_ref;
     init_resume[destination] = env.cycle;
     due = env.reset_release[master()] + init_limit;
     for (int d = 0; d < cfg.num_sockets; d++) begin
-      if (d == master() || init_ack_cycle[d] >= 0 || restart_cycle[d] > master_reset) continue;
+      if (!cfg.is_child(d) || init_ack_cycle[d] >= 0 || restart_of(d) > master_reset) continue;
       if (env.cycle + InitSlack < due)
         env.error($sformatf(
                   "Resume to socket %0d after the master's reset, before InitAck of socket %0d and %0d cycles before the init timeout in use (%0d)",
@@ -1434,13 +1510,13 @@ class tb_ref;
   // FLUSH BEFORE RESUME
   function bit peers_flush_acked(int epoch);
     for (int d = 0; d < cfg.num_sockets; d++)
-    if (d != master() && !(flush_acked.exists(epoch) && flush_acked[epoch][d])) return 1'b0;
+    if (cfg.is_child(d) && !(flush_acked.exists(epoch) && flush_acked[epoch][d])) return 1'b0;
     return 1'b1;
   endfunction
 
   function bit all_abort_acked(int epoch);
     for (int d = 0; d < cfg.num_sockets; d++)
-    if (d != master() && !(abort_acked.exists(epoch) && abort_acked[epoch][d])) return 1'b0;
+    if (cfg.is_child(d) && !(abort_acked.exists(epoch) && abort_acked[epoch][d])) return 1'b0;
     return 1'b1;
   endfunction
 
@@ -1450,7 +1526,7 @@ class tb_ref;
     first = -1;
     if (!flush_cycle.exists(epoch) || !abort_ack_last.exists(epoch)) return -1;
     for (int d = 0; d < cfg.num_sockets; d++) begin
-      if (d == master()) continue;
+      if (!cfg.is_child(d)) continue;
       if (!flush_sent[epoch][d] || flush_cycle[epoch][d] <= abort_ack_last[epoch]) return -1;
       if (first < 0 || flush_cycle[epoch][d] < first) first = flush_cycle[epoch][d];
     end
@@ -1528,7 +1604,7 @@ class tb_ref;
   function void check_abort_ack(int epoch, int unsigned source, lock_msg_t msg);
     bit holder_here;
     bit debt_here;
-    if (stop_time.exists(epoch) && restart_cycle[source] >= stop_time[epoch]) return;
+    if (stop_time.exists(epoch) && restart_of(source) >= stop_time[epoch]) return;
     holder_here = epoch_holder.exists(epoch) && int'(epoch_holder[epoch]) / NumClusters == source;
     if (msg.committed && !(holder_here && unlock_seen.exists(epoch)))
       env.error($sformatf(
@@ -1730,7 +1806,7 @@ class tb_ref;
     if (tenures - lock.tenures_at_arrival > worst_wait_tenures)
       worst_wait_tenures = tenures - lock.tenures_at_arrival;
     grants_measured++;
-    if (check_grant_bound && tenures - lock.tenures_at_arrival > FairnessTenures)
+    if (check_grant_bound && tenures - lock.tenures_at_arrival > grant_bound)
       env.error($sformatf(
                 "requester %0d waited %0d tenures", index, tenures - lock.tenures_at_arrival));
     foreach (active[other]) begin
@@ -1741,7 +1817,7 @@ class tb_ref;
         continue;
       waiting_at_grant_sum++;
       if (!check_age_all_tenants && waiting.req.tenant != lock.req.tenant) continue;
-      if (waiting.arrival_max < lock.arrival_min)
+      if (check_age && waiting.arrival_max < lock.arrival_min)
         env.error($sformatf(
                   "epoch %0d granted requester %0d (arrived %0d) ahead of requester %0d (arrived %0d)",
                   epoch,
@@ -1752,7 +1828,7 @@ class tb_ref;
                   ));
 
       // Same-cycle arrivals, skipped when a grant falls too close to tell its order
-      if (waiting.exact_arrival && lock.exact_arrival &&
+      if (!cfg.grouped && waiting.exact_arrival && lock.exact_arrival &&
           waiting.arrival_min == lock.arrival_min && waiting.socket != lock.socket &&
           waiting.grants_at_arrival == lock.grants_at_arrival &&
           !(last_stop_cycle >= lock.arrival_min - longint'(GrantSlack) &&
@@ -1802,7 +1878,7 @@ class tb_ref;
   function void track_cuts();
     for (int d = 0; d < cfg.num_sockets; d++) begin
       bit cut;
-      if (d == master()) continue;
+      if (!cfg.is_child(d)) continue;
       cut = cfg.link_cut[d][master()] || cfg.link_cut[master()][d];
       if (cut && !cut_now[d]) begin
         cut_start[d].push_back(env.cycle);
@@ -1816,6 +1892,7 @@ class tb_ref;
   // Hold window closes once the executor is done
   function void step();
     track_cuts();
+    if (relay != null) relay.step();
     expire_accesses();
     check_early_aborts();
     if (hold_open && holder != null && rmw_open[hold_socket] == 0 && holder.complete)
@@ -1847,11 +1924,12 @@ class tb_ref;
       active[index].answer_owed = 1'b0;
     end
     if (socket != master() && open_epoch >= 0) restart_aborted[open_epoch] = 1'b1;
+    if (relay != null) relay.socket_reset(socket);
     if (socket == master()) begin
       master_reset = env.cycle;
       init_limit   = init_limit_of_master();
       for (int d = 0; d < MaxSockets; d++) begin
-        init_open[d] = d != master() && d < cfg.num_sockets;
+        init_open[d] = cfg.is_child(d);
         init_ack_cycle[d] = -1;
         init_resume[d] = -1;
       end
@@ -2065,8 +2143,9 @@ class tb_ref;
     if (!active[index].lost || active[index].answer_owed)
       env.error($sformatf("locked request of requester %0d never answered", index));
     for (int d = 0; d < cfg.num_sockets; d++)
-    if (d != master() && link_open[d])
+    if (cfg.is_child(d) && link_open[d])
       env.error($sformatf("epoch %0d to socket %0d never ended in Resume", link_epoch[d], d));
+    if (relay != null) relay.final_check();
     if (hold_open) env.error("hold window still open at the end");
     if (stop_acks_after_resume != 0)
       $display(
