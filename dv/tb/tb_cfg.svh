@@ -226,6 +226,10 @@ class tb_cfg;
         destination == group_master[group_of[destination]];
   endfunction
 
+  function int unsigned link_ports();
+    return num_sockets > MaxGroupSockets ? MaxLinks : num_sockets;
+  endfunction
+
   // Link port of a socket toward a peer. Up to four sockets the ports are
   // indexed by socket. Above that the group's other members come first in
   // socket order, then the other group's master.

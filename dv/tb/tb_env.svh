@@ -771,6 +771,7 @@ class tb_env;
         links[s][d].send(vif[s].link_tx_flit_q[port], cycle);
       end
     end
+    if (cfg.grouped) check_unused_ports();
     for (int d = 0; d < cfg.num_sockets; d++) vif[d].link_rx_valid = '0;
     for (int d = 0; d < cfg.num_sockets; d++)
     for (int s = 0; s < cfg.num_sockets; s++) begin
@@ -790,6 +791,20 @@ class tb_env;
           rx_log_cycle[d].push_back(cycle);
         end
       end
+    end
+  endfunction
+
+  // A grouped copy must send nothing on a port that no link joins.
+  function void check_unused_ports();
+    for (int s = 0; s < cfg.num_sockets; s++) begin
+      bit used[MaxSockets];
+      if (in_reset[s]) continue;
+      foreach (used[p]) used[p] = 1'b0;
+      for (int d = 0; d < cfg.num_sockets; d++)
+      if (cfg.linked(s, d)) used[cfg.port_of(s, d)] = 1'b1;
+      for (int p = 0; p < cfg.link_ports(); p++)
+      if (!used[p] && vif[s].link_tx_valid_q[p])
+        error($sformatf("socket %0d sent on link port %0d, which no link joins", s, p));
     end
   endfunction
 
