@@ -6,7 +6,7 @@ export TMPDIR := /tmp
 # Files written by scripts/regmap.py from doc/registers.toml
 REGMAP_OUTPUTS = include/pls_regs.h doc/registers.rst rtl/pls_csr_map_pkg.sv dv/tb/tb_regs.svh
 
-.PHONY: all ci lint elab test model formal mutants synth sta pnr pnr_report pnr_gate seeds long coverage clean
+.PHONY: all ci lint elab test model formal mutants synth sta pnr pnr_report pnr_gate seeds long group coverage clean
 
 all: lint elab test
 
@@ -44,9 +44,18 @@ test:
 seeds:
 	@bash scripts/seeds.sh $(BUILD)
 
-# Use cases 2 and 3 (fairness, weighted shares, isolation), outside CI
+# Use cases 2 and 3 (fairness, weighted shares, isolation), and the
+# eight-socket build strapped as two groups, outside CI
 long:
-	@BUILD_DIR=$(BUILD)/long SOCKETS=4 JOBS=$${JOBS:-4} TEST_JOBS=$${TEST_JOBS:-3} bash dv/run_tests.sh dv/tests/cases/long.list
+	@status=0; \
+	BUILD_DIR=$(BUILD)/long SOCKETS=4 JOBS=$${JOBS:-4} TEST_JOBS=$${TEST_JOBS:-3} bash dv/run_tests.sh dv/tests/cases/long.list || status=1; \
+	BUILD_DIR=$(BUILD)/long SOCKETS=8 JOBS=$${JOBS:-4} TEST_JOBS=$${TEST_JOBS:-3} bash dv/run_tests.sh dv/tests/cases/group_long.list || status=1; \
+	exit $$status
+
+# The four-socket build strapped as two groups of two. Outside CI until the
+# relay and the group straps of pls_top are on main.
+group:
+	@BUILD_DIR=$(BUILD)/group SOCKETS=4 JOBS=$${JOBS:-4} TEST_JOBS=$${TEST_JOBS:-3} bash dv/run_tests.sh dv/tests/cases/group.list
 
 # Line and branch coverage of the last test run made with COVERAGE=1, and the
 # functional bins of its system test logs

@@ -1054,6 +1054,113 @@ group_master_own      G5   The system master's copy is      Socket 2 answers ``I
                                                             without a stop timeout.
 ===================== ==== ================================ ==================================
 
+Group tests
+-----------
+
+The system testbench builds a grouped system from the straps of the Eight
+sockets section of the port-level specification. A build variant ``groups``
+(``4:groups`` in a list) compiles ``pls_top`` with ``GROUP_ENABLE`` at 1 and
+straps the four-socket build as two groups of two: sockets 0 and 1 with socket 0
+as system master, and sockets 2 and 3 with socket 2 as the relay. ``8:groups``
+adds ``+define+PLS_MAX_SOCKETS=8`` and straps two groups of four, with sockets 0
+and 4 as group masters. Link models join each pair of sockets within a group
+and the two group masters, and no others. At eight sockets the ports of a copy
+are named by its ``link_peer_i`` straps: first the other members of its group
+in socket order, then the other group's master. Unused ports name the copy's
+own socket. The default build is unchanged.
+
+The reference model follows the two-level rules. A socket's stop state is taken
+from the messages of its own master, which for a relayed member is the relay,
+and the system master's checks (every ``StopAck`` before ``Grant``, every
+``AbortAck`` or the abort-ack limit before ``Resume``, the flush after an abort,
+the init timeout after a restart) run over its children: the members of its
+own group and the relay. A restart of a relayed member counts against the
+relay. With two groups the model takes the tail floor of the abort-ack limit
+and the init timeout as 6 x 2,048 plus three link timeouts, and the local limit
+with nine link timeouts. The relay is checked against these rules:
+
+* Every message it sends to a member is the next one that the system master
+  sent it for that member, with the fields of its type unchanged (``StopReq``,
+  ``Flush``, ``Abort`` and ``Resume`` to every member, ``Grant`` and ``Deny`` to
+  the requester's socket). The only exceptions are ``Init``, ``InitAck`` and the
+  ``Abort`` sent again to a member that restarted during the collection of
+  ``AbortAck``. Nothing is sent to a member between the relay's ``Init`` and the
+  member's ``InitAck``.
+* Every ``LockReq`` and ``Unlock`` that it sends up was taken from a member, or
+  comes from its own socket. ``Unlock`` keeps its debt.
+* A ``StopAck``, ``FlushAck`` or ``AbortAck`` leaves only for the collection
+  that is open and only after every member has answered it. No ``StopAck(E)``
+  leaves after the relay took ``Abort(E)``, and no ``FlushAck(E)`` unless a
+  ``Flush(E)`` followed that ``Abort``. Decision 1 of the specification can be
+  read as dropping the answer to the flush after an abort as well, but then
+  that flush could only end at its watchdog, so the model takes the narrower
+  reading.
+* Its ``AbortAck`` is committed exactly when the holder is in its group and sent
+  ``Unlock`` of the epoch, carries debt when a socket of the group owes it, and
+  names the stuck agent of the lowest-numbered member that named one, with that
+  member in ``stuck_socket``. A member's own ``AbortAck`` names itself.
+* Every ``Fault`` matches a replay of that type and epoch on the named member's
+  link, or a member's ``Init``, and every member's ``Init`` is answered with
+  ``InitAck`` within 64 cycles and reported once. No ``Fault`` leaves while the
+  relay owes the system master ``InitAck``.
+* After the system master's ``Init`` the relay answers only once every member
+  has answered or its init wait (6 x 2,048 plus its link timeout) has run, and
+  no later than 256 cycles after that wait.
+* Every ``StopReq`` sent on to a member is followed by a ``Resume``.
+
+The relay's own socket reaches it through the loopback, so its answers are not
+seen. Its stuck agent is accepted as it comes, and its ``InitAck`` to a relay's
+``Init`` is not checked against its executor. The specification does not say
+which socket a forwarded message names in ``src``, so the model accepts the
+relay or the original sender. It also does not rank same-cycle arrivals of
+``LockReq`` from two groups, so that check is left out of grouped builds. At
+eight sockets the arbiter ranks the heads of its two banks by their wait, so
+the age order is not checked there and a request may wait 128 tenures.
+
+The lines below are in ``dv/tests/cases/group.list`` and run with ``make
+group``, which is not part of CI. They need ``GROUP_ENABLE`` and the group straps
+on ``pls_top``, which main does not have yet, so each of them fails there at
+the build. The invariant checks of the Invariants section stay on in every line.
+Each line first sets ``TIMER_LOCAL`` of every copy to the local limit plus
+twelve of the longest link latency and one cycle, as the timer rules with more
+than one group require.
+
+========================= ====================================================
+test                      what it shows
+========================= ====================================================
+group_lock                A lock from the relayed member, from socket 1, from
+                          the relay's own socket and from the system master, each
+                          ``RspOk`` without an abort.
+group_contention          Locks of every cluster of both groups contend. Both
+                          groups are granted.
+group_stuck               Two home slices of socket 3 never acknowledge the stop.
+                          The stop times out, the relay's ``AbortAck`` names agent
+                          21 of socket 3, the system master logs socket 3 and that
+                          agent, and the next lock succeeds.
+group_loss_member         One ``StopReq`` lost from the relay to socket 3 (seed
+                          204), or one ``StopAck`` lost from socket 3 to the relay
+                          (205). The relay sends ``Fault``, the epoch aborts with
+                          ``CauseLinkLoss`` and the next lock succeeds.
+group_loss_masters        The same on the link between the group masters (206 and
+                          207).
+group_reset_member        Socket 3 is reset while a lock is held. The relay
+                          reports its ``Init`` as ``Fault``.
+group_reset_relay         The relay's copy is reset while a lock is held.
+group_reset_master        The system master's copy is reset while a lock is held.
+group_credits             Acknowledgements from the relay are lost until the
+                          system master's window toward it holds back the
+                          ``Resume`` after an ``Unlock``. The ``Resume`` to socket
+                          1 leaves within 64 cycles of the ``Unlock``, and the one
+                          to the relay reaches socket 3 once acknowledgements flow.
+========================= ====================================================
+
+Two lines of the eight-socket build are in ``dv/tests/cases/group_long.list``
+and run with ``make long``. ``group8_latency`` runs use case 1 from socket 5, a
+member of the relayed group, with every link at 100 cycles, and holds a
+single-line and a split-line lock to 12 link latencies plus 200 cycles (1,400
+cycles). ``group8_saturate`` keeps four locks per cluster outstanding on all
+128 requesters.
+
 Functional coverage
 -------------------
 

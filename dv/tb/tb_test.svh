@@ -6,6 +6,7 @@ class tb_test;
   tb_test_recovery recovery;
   tb_test_regs regs;
   tb_test_corner corner;
+  tb_test_group group;
 
   function new(tb_env env);
     this.env = env;
@@ -14,6 +15,7 @@ class tb_test;
     recovery = new(this);
     regs = new(this);
     corner = new(this);
+    group = new(this);
   endfunction
 
   function int unsigned non_master(int unsigned pick);
@@ -783,6 +785,10 @@ class tb_test;
       "lock_bad_attr": corner.bad_attr();
       "restart_unsent": corner.restart_unsent();
       "offer_link_back": corner.offer_link_back();
+      "group_lock", "group_contention", "group_stuck", "group_loss_member", "group_loss_masters",
+          "group_reset_member", "group_reset_relay", "group_reset_master", "group_credits",
+          "group8_latency", "group8_saturate":
+      group.run_test();
       default: env.error($sformatf("unknown test %s", cfg.test_name));
     endcase
     // Home scrubs are background traffic too. One that starts after the quiet
@@ -853,6 +859,7 @@ class tb_test;
     recovery.configure();
     regs.configure();
     corner.configure();
+    group.configure();
     void'($value$plusargs("max_cycles=%d", cfg.max_cycles));
     void'($value$plusargs("lock_permille=%d", cfg.lock_permille));
     void'($value$plusargs("dma_permille=%d", cfg.dma_permille));
