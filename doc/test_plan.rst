@@ -1063,11 +1063,15 @@ sockets section of the port-level specification. A build variant ``groups``
 straps the four-socket build as two groups of two: sockets 0 and 1 with socket 0
 as system master, and sockets 2 and 3 with socket 2 as the relay. ``8:groups``
 adds ``+define+PLS_MAX_SOCKETS=8`` and straps two groups of four, with sockets 0
-and 4 as group masters. Link models join each pair of sockets within a group
-and the two group masters, and no others. At eight sockets the ports of a copy
-are named by its ``link_peer_i`` straps: first the other members of its group
-in socket order, then the other group's master. Unused ports name the copy's
-own socket. The default build is unchanged.
+and 4 as group masters. Lock messages pass only between the members of a group
+and between the two group masters. At eight sockets link models join only those
+pairs, and the ports of a copy are named by its ``link_peer_i`` straps: first
+the other members of its group in socket order, then the other group's master.
+Unused ports name the copy's own socket, and a copy that sends on one fails the
+test. A four-socket copy starts a link on every port after reset, so there the
+testbench joins every pair, and a link between sockets that are not neighbours
+in the groups fails the test if it carries a message other than ``Init`` and
+``InitAck``. The default build is unchanged.
 
 The reference model follows the two-level rules. A socket's stop state is taken
 from the messages of its own master, which for a relayed member is the relay,
@@ -1079,6 +1083,9 @@ relay. With two groups the model takes the tail floor of the abort-ack limit
 and the init timeout as 6 x 2,048 plus three link timeouts, and the local limit
 with nine link timeouts. The relay is checked against these rules:
 
+* The relay takes the messages of one cycle with every member's before the
+  system master's, so a member's answer in the cycle of the master's next
+  message still completes its collection.
 * Every message it sends to a member is the next one that the system master
   sent it for that member, with the fields of its type unchanged (``StopReq``,
   ``Flush``, ``Abort`` and ``Resume`` to every member, ``Grant`` and ``Deny`` to

@@ -218,12 +218,23 @@ class tb_cfg;
     return group_of[socket] == group_of[group_socket];
   endfunction
 
-  function bit linked(int unsigned source, int unsigned destination);
+  // Sockets that exchange lock messages: the members of one group, and the
+  // group masters
+  function bit neighbours(int unsigned source, int unsigned destination);
     if (source == destination || source >= num_sockets || destination >= num_sockets) return 1'b0;
     if (!grouped) return 1'b1;
     if (group_of[source] == group_of[destination]) return 1'b1;
     return source == group_master[group_of[source]] &&
         destination == group_master[group_of[destination]];
+  endfunction
+
+  // A four-socket build with groups starts a link on every port, so every
+  // pair is joined there, and a link between sockets that are not neighbours
+  // carries only Init, InitAck and acknowledgements.
+  function bit linked(int unsigned source, int unsigned destination);
+    if (num_sockets <= MaxGroupSockets)
+      return source != destination && source < num_sockets && destination < num_sockets;
+    return neighbours(source, destination);
   endfunction
 
   function int unsigned link_ports();

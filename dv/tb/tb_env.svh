@@ -767,6 +767,16 @@ class tb_env;
         if (vif[s].link_tx_flit_q[port].msg_valid &&
             vif[s].link_tx_flit_q[port].msg.mtype == MsgInit)
           init_left[s][d] = cycle - 1;
+        if (!cfg.neighbours(
+                s, d
+            ) && vif[s].link_tx_flit_q[port].msg_valid &&
+                !(vif[s].link_tx_flit_q[port].msg.mtype inside {MsgInit, MsgInitAck}))
+          error($sformatf(
+                "socket %0d sent %s to socket %0d, which is not its neighbour in the groups",
+                s,
+                vif[s].link_tx_flit_q[port].msg.mtype.name(),
+                d
+                ));
         fcov.link_sent(s, d, vif[s].link_tx_flit_q[port]);
         links[s][d].send(vif[s].link_tx_flit_q[port], cycle);
       end

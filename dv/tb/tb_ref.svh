@@ -1068,7 +1068,7 @@ class tb_ref;
     end else if (flit.replayed) begin
       replays++;
       replays_on_link[source][destination]++;
-      if (relay != null && cfg.is_relay(source) && destination != master())
+      if (relay != null && cfg.is_relay(source) && cfg.relayed_member(destination))
         relay.replay_report(destination, flit.msg);
     end else begin
       env.error($sformatf(
@@ -1099,7 +1099,7 @@ class tb_ref;
     end
     if (int'(flit.seq) != rx_next[source][destination]) return;
     rx_next[source][destination] = (rx_next[source][destination] + 1) % 256;
-    if (relay != null && cfg.is_relay(destination) && source != master() && flit.replayed)
+    if (relay != null && cfg.is_relay(destination) && cfg.relayed_member(source) && flit.replayed)
       relay.replay_report(source, flit.msg);
     count_delivered(source, destination, flit);
     message_delivered(source, destination, flit.msg);
@@ -1225,7 +1225,8 @@ class tb_ref;
       endcase
       if (msg.mtype == MsgStopReq && open_epoch != epoch) open_epoch = epoch;
     end else begin
-      if (cfg.is_relay(source) && destination != master()) relay.down_sent(destination, msg);
+      if (cfg.is_relay(source) && cfg.relayed_member(destination))
+        relay.down_sent(destination, msg);
       if (destination == cfg.up_of(source)) upward_sent(source, destination, msg);
     end
   endfunction
@@ -1352,7 +1353,7 @@ class tb_ref;
       restart_cycle[source] = env.cycle;
     end
     if (cfg.is_relay(destination) && source == master()) relay.taken(msg);
-    if (cfg.is_relay(destination) && source != master()) relay.up_taken(source, msg);
+    if (cfg.is_relay(destination) && cfg.relayed_member(source)) relay.up_taken(source, msg);
     if (source == cfg.up_of(destination)) begin
       case (msg.mtype)
         MsgStopReq: begin

@@ -14,6 +14,7 @@ class tb_relay_ref;
   int unsigned socket;
 
   // DOWNWARD
+  lock_msg_t from_master[$];  // taken in this cycle, applied after the members' messages
   lock_msg_t down_q[MaxSockets][$];  // taken from the system master, not yet sent on
   bit member_wait[MaxSockets];  // the relay's Init sent, the member's InitAck not yet taken
   bit resend_abort[MaxSockets];  // member restarted while AbortAck was collected
@@ -87,7 +88,13 @@ class tb_relay_ref;
   endfunction
 
   // FROM THE SYSTEM MASTER
+  // The relay takes the messages of one cycle with every member's before the
+  // system master's.
   function void taken(lock_msg_t msg);
+    from_master.push_back(msg);
+  endfunction
+
+  function void apply_taken(lock_msg_t msg);
     int target;
     case (msg.mtype)
       MsgInit: begin
@@ -445,6 +452,7 @@ class tb_relay_ref;
     if (reset_socket != socket) return;
     init_owed  = 1'b0;
     collecting = 1'b0;
+    from_master.delete();
     lockreq_taken.delete();
     unlock_taken.delete();
     abort_taken.delete();
@@ -459,6 +467,8 @@ class tb_relay_ref;
   endfunction
 
   function void step();
+    foreach (from_master[i]) apply_taken(from_master[i]);
+    from_master.delete();
     for (int m = 0; m < cfg.num_sockets; m++)
     if (init_answer_due[m] >= 0 && env.cycle > init_answer_due[m] && !env.in_reset[socket]) begin
       error($sformatf("did not answer the Init of member %0d within %0d cycles", m, RelayAnswerSlack
