@@ -1112,7 +1112,8 @@ with nine link timeouts. The relay is checked against these rules:
   relay owes the system master ``InitAck``.
 * After the system master's ``Init`` the relay answers only once every member
   has answered or its init wait (6 x 2,048 plus its link timeout) has run, and
-  no later than 256 cycles after that wait.
+  no later than 256 cycles after that wait. A member's own ``Init`` counts as
+  its answer.
 * Every ``StopReq`` sent on to a member is followed by a ``Resume``.
 
 The relay's own socket reaches it through the loopback, so its answers are not

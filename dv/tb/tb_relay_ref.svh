@@ -221,6 +221,7 @@ class tb_relay_ref;
       MsgInit: begin
         down_q[member].delete();
         member_wait[member] = 1'b0;
+        if (init_acked[member] < 0) init_acked[member] = env.cycle;
         init_answer_due[member] = env.cycle + RelayAnswerSlack;
         if (!init_owed) init_reported[member] = 1'b1;
         if (collecting && collect_type == MsgAbortAck) begin
