@@ -1105,7 +1105,8 @@ with nine link timeouts. The relay is checked against these rules:
 * Its ``AbortAck`` is committed exactly when the holder is in its group and sent
   ``Unlock`` of the epoch, carries debt when a socket of the group owes it, and
   names the stuck agent of the lowest-numbered member that named one, with that
-  member in ``stuck_socket``. A member's own ``AbortAck`` names itself.
+  member in ``stuck_socket``. Every other socket's ``AbortAck`` carries its own
+  number in ``stuck_socket``.
 * Every ``Fault`` matches a replay of that type and epoch on the named member's
   link, or a member's ``Init``, and every member's ``Init`` is answered with
   ``InitAck`` within 64 cycles and reported once. No ``Fault`` leaves while the

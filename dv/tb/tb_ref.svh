@@ -1262,14 +1262,13 @@ class tb_ref;
     end else if (msg.mtype == MsgStopAck) begin
       stop_acks_after_resume++;
     end
-    if (cfg.grouped && msg.mtype == MsgAbortAck && msg.stuck_valid &&
-          destination == master() && !cfg.is_relay(
+    if (cfg.grouped && msg.mtype == MsgAbortAck && destination == master() && !cfg.is_relay(
             source
         ) && int'(msg_stuck_socket(
             msg
         )) != source)
       env.error($sformatf(
-                "AbortAck %0d of socket %0d names socket %0d for its stuck agent",
+                "AbortAck %0d of socket %0d names socket %0d in stuck_socket, not its own",
                 epoch,
                 source,
                 msg_stuck_socket(

@@ -241,9 +241,9 @@ class tb_relay_ref;
       dropped_before_init_ack++;
       return;
     end
-    if (msg.mtype == MsgAbortAck && msg.stuck_valid && int'(msg_stuck_socket(msg)) != member)
+    if (msg.mtype == MsgAbortAck && int'(msg_stuck_socket(msg)) != member)
       error($sformatf(
-            "member %0d answered AbortAck %0d naming socket %0d for its stuck agent",
+            "member %0d answered AbortAck %0d naming socket %0d in stuck_socket, not its own",
             member,
             epoch,
             msg_stuck_socket(
