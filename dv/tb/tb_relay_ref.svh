@@ -2,6 +2,9 @@
 // leave within this many cycles, which covers a full replay buffer ahead of them.
 localparam int unsigned RelayAnswerSlack = 64;
 localparam int unsigned RelayInitSlack = 256;
+// A message taken just before an Init that empties a member's queue may
+// already be on its way out in the cycles after the Init is taken.
+localparam int unsigned RelayForwardSlack = 2;
 
 // Reference of the relay of a grouped build, from the messages on its links:
 // what it forwards to each member, what it sends up, its collections and
@@ -16,6 +19,8 @@ class tb_relay_ref;
   // DOWNWARD
   lock_msg_t from_master[$];  // taken in this cycle, applied after the members' messages
   lock_msg_t down_q[MaxSockets][$];  // taken from the system master, not yet sent on
+  lock_msg_t emptied_q[MaxSockets][$];  // down_q as an Init emptied it
+  longint emptied_at[MaxSockets];
   bit member_wait[MaxSockets];  // the relay's Init sent, the member's InitAck not yet taken
   bit resend_abort[MaxSockets];  // member restarted while AbortAck was collected
   bit stop_open[MaxSockets];  // StopReq sent on, Resume not yet
@@ -64,7 +69,25 @@ class tb_relay_ref;
       init_reported[m] = 1'b0;
       init_answer_due[m] = -1;
       init_acked[m] = -1;
+      emptied_at[m] = -1;
     end
+  endfunction
+
+  function void empty_queue(int unsigned member);
+    emptied_q[member]  = down_q[member];
+    emptied_at[member] = env.cycle;
+    down_q[member].delete();
+  endfunction
+
+  // A message sent just after its queue was emptied, if it was the queue's head
+  function bit sent_from_emptied(int unsigned member, lock_msg_t msg);
+    if (emptied_at[member] < 0 || env.cycle > emptied_at[member] + RelayForwardSlack ||
+        emptied_q[member].size() == 0 || !same_fields(
+            msg, emptied_q[member][0]
+        ))
+      return 1'b0;
+    void'(emptied_q[member].pop_front());
+    return 1'b1;
   endfunction
 
   function string key_of(int unsigned member, msg_type_e mtype, epoch_t epoch);
@@ -104,7 +127,7 @@ class tb_relay_ref;
         collecting = 1'b0;
         lockreq_taken.delete();
         for (int m = 0; m < cfg.num_sockets; m++) begin
-          down_q[m].delete();
+          empty_queue(m);
           init_acked[m]   = -1;
           resend_abort[m] = 1'b0;
           if (cfg.relayed_member(m)) member_wait[m] = 1'b1;
@@ -171,6 +194,11 @@ class tb_relay_ref;
       init_answer_due[member] = -1;
       return;
     end
+    if (sent_from_emptied(member, msg)) begin
+      forwarded++;
+      track_stop(member, msg);
+      return;
+    end
     if (member_wait[member]) begin
       error($sformatf(
             "sent %s %0d to member %0d before its InitAck", msg.mtype.name(), msg.epoch, member));
@@ -202,6 +230,10 @@ class tb_relay_ref;
             expected.epoch,
             expected.requester
             ));
+    track_stop(member, msg);
+  endfunction
+
+  function void track_stop(int unsigned member, lock_msg_t msg);
     if (msg.mtype == MsgStopReq) begin
       stop_open[member]  = 1'b1;
       stop_epoch[member] = int'(msg.epoch);
@@ -219,7 +251,7 @@ class tb_relay_ref;
     end
     case (msg.mtype)
       MsgInit: begin
-        down_q[member].delete();
+        empty_queue(member);
         member_wait[member] = 1'b0;
         if (init_acked[member] < 0) init_acked[member] = env.cycle;
         init_answer_due[member] = env.cycle + RelayAnswerSlack;
