@@ -3,8 +3,9 @@
 localparam int unsigned RelayAnswerSlack = 64;
 localparam int unsigned RelayInitSlack = 256;
 // A message taken just before an Init that empties a member's queue may
-// already be on its way out in the cycles after the Init is taken.
-localparam int unsigned RelayForwardSlack = 2;
+// already be on its way out in the cycles after the Init is taken: one cycle
+// in the relay, the messenger's send stage and the port register.
+localparam int unsigned RelayForwardSlack = 4;
 
 // Reference of the relay of a grouped build, from the messages on its links:
 // what it forwards to each member, what it sends up, its collections and
