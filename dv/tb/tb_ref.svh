@@ -1034,12 +1034,12 @@ class tb_ref;
 
   // LINK MONITOR
   // A peer numbers on across the reset of the other end, so its sending side stays in step.
-  // The relay delivers what a reset member sent before its reset, and passes
-  // its LockReq messages up, so that receiver stays in step until the Init.
+  // The relay delivers and passes on what a reset neighbour sent before its
+  // reset, so the relay's receiver stays in step until the Init.
   function void link_reset(int unsigned socket);
     for (int i = 0; i < MaxSockets; i++) begin
       tx_synced[socket][i] = 1'b0;
-      if (!(cfg.is_relay(i) && cfg.relayed_member(socket))) rx_synced[socket][i] = 1'b0;
+      if (!cfg.is_relay(i)) rx_synced[socket][i] = 1'b0;
       rx_synced[i][socket] = 1'b0;
     end
   endfunction
