@@ -1170,6 +1170,29 @@ single-line and a split-line lock to 12 link latencies plus 200 cycles (1,400
 cycles). ``group8_saturate`` keeps four locks per cluster outstanding on all
 128 requesters.
 
+No line passes yet. On main every line fails at the build, since ``pls_top``
+has no group straps. We also ran ``group.list`` on a merge with the first RTL
+that joins the relay to the copy. There every line failed, ``group_credits``
+on the second fault below and the other ten on the unit checkers of that RTL.
+The recovery unit's checker still holds the local
+limit of ``StopReq`` to four link timeouts, and the arbiter's checker still
+expects a ``LockReq`` to name a requester of the socket whose link brought it.
+With those two assertions left out of the build, ``group_stuck`` passed and the
+other ten failed on two faults of the RTL:
+
+* The system master names a relayed member's request by the relay's socket.
+  Socket 3's ``LockReq`` for requester 50 leaves the relay unchanged, and the
+  system master's ``StopReq`` and ``Grant`` name requester 34, so the relay
+  gives the grant to its own socket and socket 3's lock never runs
+  (``group_lock``, seed 201, ``StopReq`` in cycle 1320). Under random traffic
+  the arbiter's checker then fires on its age order or on a second request of
+  one slot.
+* When the relay takes a member's power-up ``Init`` two cycles after the
+  system master's ``Init``, it sends the member ``Init`` instead of
+  ``InitAck``. The member waits a full link timeout, sends ``Init`` again, and
+  the relay then reports a restart of that member in ``Fault``
+  (``group_credits``, seed 211).
+
 Functional coverage
 -------------------
 
