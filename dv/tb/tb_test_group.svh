@@ -1,4 +1,4 @@
-// Tests of a grouped build: the system master's group and one relayed group
+// Tests of a grouped build, with the system master's group and one relayed group
 class tb_test_group;
   tb_env  env;
   tb_cfg  cfg;
