@@ -1177,8 +1177,9 @@ on the second fault below and the other ten on the unit checkers of that RTL.
 The recovery unit's checker still holds the local
 limit of ``StopReq`` to four link timeouts, and the arbiter's checker still
 expects a ``LockReq`` to name a requester of the socket whose link brought it.
-With those two assertions left out of the build, ``group_stuck`` passed and the
-other ten failed on two faults of the RTL:
+The two lines of ``group_long.list`` failed on the same two checkers at eight
+sockets. With those two assertions left out of the four-socket build,
+``group_stuck`` passed and the other ten failed on two faults of the RTL:
 
 * The system master names a relayed member's request by the relay's socket.
   Socket 3's ``LockReq`` for requester 50 leaves the relay unchanged, and the
