@@ -1174,9 +1174,9 @@ No line passes yet. On main every line fails at the build, since ``pls_top``
 has no group straps. We also ran ``group.list`` on a merge with the first RTL
 that joins the relay to the copy. There every line failed, ``group_credits``
 on the second fault below and the other ten on the unit checkers of that RTL.
-The recovery unit's checker still holds the local
-limit of ``StopReq`` to four link timeouts, and the arbiter's checker still
-expects a ``LockReq`` to name a requester of the socket whose link brought it.
+The recovery unit's checker still holds the local limit of ``StopReq`` to four
+link timeouts, and the arbiter's checker still expects a ``LockReq`` to name a
+requester of the socket whose link brought it.
 The two lines of ``group_long.list`` failed on the same two checkers at eight
 sockets. With those two assertions left out of the four-socket build,
 ``group_stuck`` passed and the other ten failed on two faults of the RTL:
