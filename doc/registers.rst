@@ -140,7 +140,7 @@ offset         register            access reset      fields                     
 0x044          IRQ_ENABLE          RW     0x00000000 ERROR [0], LINK_DOWN [1]                                                                    Interrupt enables, one per source.
 0x048          IRQ_PENDING         RO     0x00000000 ERROR [0], LINK_DOWN [1]                                                                    Status and enable. irq_o is high while any bit is set.
 0x050          ERR_STATUS          W1C    0x00000000 VALID [0]                                                                                   The log holds an error. Writing one clears the entry and the count.
-0x054          ERR_INFO            RO     0x00000000 CAUSE [2:0], SOCKET [5:4], REQUESTER [13:8], EPOCH [23:16], AGENT [28:24], AGENT_VALID [31] First error: cause, socket, requester, epoch and agent.
+0x054          ERR_INFO            RO     0x00000000 CAUSE [2:0], SOCKET [6:4], REQUESTER [14:8], EPOCH [23:16], AGENT [28:24], AGENT_VALID [31] First error: cause, socket, requester, epoch and agent.
 0x058          ERR_ADDR_LO         RO     0x00000000 ADDR [31:0]                                                                                 First error: address bits 31 to 0.
 0x05C          ERR_ADDR_HI         RO     0x00000000 ADDR [19:0]                                                                                 First error: address bits 51 to 32.
 0x060          ERR_COUNT           RO     0x00000000 COUNT [31:0]                                                                                Errors after the first, saturating at all ones.

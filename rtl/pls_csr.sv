@@ -276,8 +276,10 @@ module pls_csr
         ErrInfoOffset: begin
           read_only = 1'b1;
           read_value[ErrInfoCauseLsb+:ErrInfoCauseW] = err_entry_q.cause;
-          read_value[ErrInfoSocketLsb+:ErrInfoSocketW] = err_entry_q.socket;
-          read_value[ErrInfoRequesterLsb+:ErrInfoRequesterW] = err_entry_q.requester;
+          // The fields are sized for eight sockets
+          read_value[ErrInfoSocketLsb+:ErrInfoSocketW] = ErrInfoSocketW'(err_entry_q.socket);
+          read_value[ErrInfoRequesterLsb+:ErrInfoRequesterW] =
+              ErrInfoRequesterW'(err_entry_q.requester);
           read_value[ErrInfoEpochLsb+:ErrInfoEpochW] = err_entry_q.epoch;
           read_value[ErrInfoAgentLsb+:ErrInfoAgentW] = err_entry_q.agent;
           read_value[ErrInfoAgentValidLsb+:ErrInfoAgentValidW] = err_entry_q.agent_valid;
