@@ -1,11 +1,17 @@
 // Local stop controller that holds this socket's agents for the master.
 module pls_quiesce_local
   import pls_pkg::*;
-(
+#(
+    parameter bit GROUP_ENABLE = 1'b0
+) (
     input logic    clk,
     input logic    rst_n,
     input socket_t socket_id,
     input socket_t master_socket,
+    // Read only with GROUP_ENABLE
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic    relay_active,   // this copy is a relay and its own socket the master
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // MESSAGES
     input  logic      [MaxSockets-1:0] rx_valid,
@@ -87,7 +93,10 @@ module pls_quiesce_local
   assign flush_in = valid && msg.mtype == MsgFlush;
   assign abort_in = valid && msg.mtype == MsgAbort;
   assign resume_in = valid && msg.mtype == MsgResume;
-  assign init_in = valid && msg.mtype == MsgInit && socket_id != master_socket;
+  // On an active relay's copy the relay restarts its own socket with an Init
+  // on the loopback.
+  assign init_in = valid && msg.mtype == MsgInit &&
+      (socket_id != master_socket || (GROUP_ENABLE && relay_active));
 
   // A StopReq that meets the local watchdog's release is taken as the next stop
   assign stop_take = stop_in && (!stop_q || since_reset_q || release_agents);
@@ -312,6 +321,9 @@ module pls_quiesce_local
       send_flit.msg.debt = debt_q;
       send_flit.msg.stuck_valid = stuck_valid_q;
       send_flit.msg.stuck_agent = stuck_agent_q;
+      if (GROUP_ENABLE) begin
+        send_flit.msg = msg_set_stuck_socket(send_flit.msg, socket_id);
+      end
     end
   end
 
