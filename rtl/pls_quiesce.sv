@@ -2,13 +2,23 @@
 module pls_quiesce
   import pls_pkg::*;
 #(
-    parameter int unsigned NUM_SOCKETS = 4
+    parameter int unsigned NUM_SOCKETS  = 4,
+    parameter bit          GROUP_ENABLE = 1'b0
 ) (
-    input logic       clk,
-    input logic       rst_n,
-    input socket_t    socket_id,
-    input socket_t    master_socket,
-    input timer_cfg_t timers,
+    input logic           clk,
+    input logic           rst_n,
+    input socket_t        socket_id,
+    input socket_t        master_socket,  // the system master
+    // Read only with GROUP_ENABLE
+    /* verilator lint_off UNUSEDSIGNAL */
+    input socket_t        local_master,   // this copy's master
+    input logic           relay_active,
+    input socket_mask_t   children,
+    input socket_mask_t   relays,
+    input group_map_t     socket_group,
+    input group_masters_t group_masters,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input timer_cfg_t     timers,
 
     pls_msg_rx_if.consumer msg_rx,
     pls_chan_if.tx seq_msg_tx,  // msg_tx_t, StopReq, Grant, Flush, Abort, Resume
@@ -32,12 +42,17 @@ module pls_quiesce
   msg_tx_t local_tx_flit;
 
   pls_quiesce_seq #(
-      .NUM_SOCKETS(NUM_SOCKETS)
+      .NUM_SOCKETS (NUM_SOCKETS),
+      .GROUP_ENABLE(GROUP_ENABLE)
   ) u_seq (
       .clk             (clk),
       .rst_n           (rst_n),
       .socket_id       (socket_id),
       .master_socket   (master_socket),
+      .children        (children),
+      .relays          (relays),
+      .socket_group    (socket_group),
+      .group_masters   (group_masters),
       .init_limit      (watch.init_limit),
       .rx_valid        (msg_rx.valid),
       .rx_msg          (msg_rx.msg),
@@ -89,11 +104,14 @@ module pls_quiesce
     assign agent_debt[a] = agent_stop[a].debt;
   end
 
-  pls_quiesce_local u_local (
+  pls_quiesce_local #(
+      .GROUP_ENABLE(GROUP_ENABLE)
+  ) u_local (
       .clk             (clk),
       .rst_n           (rst_n),
       .socket_id       (socket_id),
-      .master_socket   (master_socket),
+      .master_socket   (GROUP_ENABLE ? local_master : master_socket),
+      .relay_active    (relay_active),
       .rx_valid        (msg_rx.valid),
       .rx_msg          (msg_rx.msg),
       .tx_valid        (local_msg_tx.valid),

@@ -2,13 +2,21 @@
 module pls_quiesce_seq
   import pls_pkg::*;
 #(
-    parameter int unsigned NUM_SOCKETS = 4
+    parameter int unsigned NUM_SOCKETS  = 4,
+    parameter bit          GROUP_ENABLE = 1'b0
 ) (
-    input logic    clk,
-    input logic    rst_n,
-    input socket_t socket_id,
-    input socket_t master_socket,
-    input timer_t  init_limit,  // init timeout in use
+    input logic           clk,
+    input logic           rst_n,
+    input socket_t        socket_id,
+    input socket_t        master_socket,
+    // Read only with GROUP_ENABLE
+    /* verilator lint_off UNUSEDSIGNAL */
+    input socket_mask_t   children,       // sockets on a link of the master, its own included
+    input socket_mask_t   relays,         // group masters other than the master
+    input group_map_t     socket_group,
+    input group_masters_t group_masters,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input timer_t         init_limit,     // init timeout in use
 
     // MESSAGES
     input  logic      [MaxSockets-1:0] rx_valid,
@@ -66,10 +74,14 @@ module pls_quiesce_seq
   } action_e;
 
   logic         is_master;
+  socket_mask_t answering;  // sockets whose acknowledgements are counted
   socket_mask_t peers;
 
+  // With groups the master hears from its children only, and a relay answers
+  // for its whole group.
   assign is_master = socket_id == master_socket;
-  assign peers = AllSockets & ~(socket_mask_t'(1) << master_socket);
+  assign answering = GROUP_ENABLE ? children & AllSockets : AllSockets;
+  assign peers = answering & ~(socket_mask_t'(1) << master_socket);
 
   // STATE
   seq_phase_e   phase_q;
@@ -91,9 +103,12 @@ module pls_quiesce_seq
 
   logic         epoch_open;
   socket_t      holder_socket;
+  socket_t      holder_link;  // the child that forwards the holder's Unlock
 
   assign epoch_open = phase_q inside {PhaseStop, PhaseHold, PhaseFlush, PhaseAbort};
   assign holder_socket = holder_q[RequesterW-1-:SocketW];
+  assign holder_link = GROUP_ENABLE && !children[holder_socket] ?
+      group_masters[socket_group[holder_socket]] : holder_socket;
 
   // RECEIVE
   // Every message is taken in the cycle it arrives. Its effect is recorded
@@ -107,8 +122,14 @@ module pls_quiesce_seq
   socket_mask_t rx_stale;
   socket_mask_t rx_unexpected;
   socket_mask_t rx_bad;
+  socket_mask_t rx_fault_init;  // a relay reports the restart of a member
 
   socket_mask_t rx_debt;
+
+  // Read only with GROUP_ENABLE
+  /* verilator lint_off UNUSEDSIGNAL */
+  socket_t [MaxSockets-1:0] rx_fault_socket;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   for (genvar s = 0; s < MaxSockets; s++) begin : g_rx
     // Only the type, epoch and debt of a message matter here
@@ -120,6 +141,7 @@ module pls_quiesce_seq
     logic      current;
     logic      taken;
     logic      legal;
+    logic      lost_init;
 
     assign msg = rx_msg[s];
     assign valid = rx_valid[s] && is_master && AllSockets[s];
@@ -134,10 +156,14 @@ module pls_quiesce_seq
     assign rx_abort_ack[s] = valid && msg.mtype == MsgAbortAck && current &&
         phase_q == PhaseAbort && !got_q[s];
     assign rx_unlock[s] = valid && msg.mtype == MsgUnlock && current &&
-        phase_q inside {PhaseHold, PhaseAbort} && !unlock_q && socket_t'(s) == holder_socket;
+        phase_q inside {PhaseHold, PhaseAbort} && !unlock_q && socket_t'(s) == holder_link;
     assign rx_init_ack[s] = valid && msg.mtype == MsgInitAck && phase_q == PhaseInit &&
         peers[s] && !got_q[s];
     assign rx_init[s] = valid && msg.mtype == MsgInit && peers[s];
+    assign lost_init = msg_lost_type(msg) == MsgInit;
+    assign rx_fault_init[s] = GROUP_ENABLE && valid && relays[s] && msg.mtype == MsgFault &&
+        lost_init;
+    assign rx_fault_socket[s] = msg_fault_socket(msg);
 
     assign taken = rx_stop_ack[s] || rx_flush_ack[s] || rx_abort_ack[s] || rx_unlock[s] ||
         rx_init_ack[s] || rx_init[s];
@@ -160,14 +186,20 @@ module pls_quiesce_seq
   assign rx_illegal = |rx_bad;
 
   // RESTARTS
-  // A falling link is handled like an Init from that peer.
+  // A falling link is handled like an Init from that peer. A member behind a
+  // relay restarts through the relay's Fault, which aborts or resumes like a
+  // restart, while the relay itself asks the member again during an abort.
   socket_mask_t link_fell;
   socket_mask_t restart_in;
+  socket_mask_t fault_restart;
+  logic         restart_now;
   abort_cause_e restart_cause;
 
   assign link_fell = link_up_q & ~link_up & peers;
   assign restart_in = (rx_init | link_fell) & {MaxSockets{is_master}};
-  assign restart_cause = |rx_init ? CausePeerRestart : CauseLinkLoss;
+  assign fault_restart = rx_fault_init;
+  assign restart_now = restart_in != '0 || fault_restart != '0;
+  assign restart_cause = |{rx_init, fault_restart} ? CausePeerRestart : CauseLinkLoss;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -186,7 +218,7 @@ module pls_quiesce_seq
   logic    flush_owed;
   action_e action;
 
-  assign all_got = (got_q & AllSockets) == AllSockets;
+  assign all_got = (got_q & answering) == answering;
   assign peers_got = (got_q & peers) == peers;
   assign init_done = peers_got || init_count_q >= init_limit;
   assign flush_owed = ((unlock_q && debt_q) || abort_debt_q) && !again_q;
@@ -381,9 +413,8 @@ module pls_quiesce_seq
   logic in_open;
   logic abort_in;
 
-  assign in_open = phase_q inside {PhaseStop, PhaseHold} || (phase_q == PhaseFlush && !again_q);
-  assign abort_in = in_open && (abort_req || restart_in != '0) ||
-      (action == ActStopReq && restart_in != '0);
+  assign in_open  = phase_q inside {PhaseStop, PhaseHold} || (phase_q == PhaseFlush && !again_q);
+  assign abort_in = in_open && (abort_req || restart_now) || (action == ActStopReq && restart_now);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -420,17 +451,20 @@ module pls_quiesce_seq
   // that the restarted copy has lost.
   logic restart_sent;
   logic restart_kept;
+  logic fault_kept;
 
   assign restart_sent = action inside {ActResumeRestart, ActAbortRestart} || leave_abort;
   assign restart_kept = (phase_q == PhaseIdle && action != ActStopReq) ||
       (phase_q == PhaseAbort && !leave_abort);
+  assign fault_kept = phase_q == PhaseIdle && action != ActStopReq;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       restart_q     <= '0;
       asked_again_q <= '0;
     end else begin
-      restart_q <= (restart_sent ? '0 : restart_q) | (restart_kept ? restart_in : '0);
+      restart_q <= (restart_sent ? '0 : restart_q) | (restart_kept ? restart_in : '0) |
+          (fault_kept ? fault_restart : '0);
       if (action == ActResumeAll) begin
         asked_again_q <= '0;
       end else if (phase_q == PhaseAbort && !leave_abort) begin
@@ -439,8 +473,26 @@ module pls_quiesce_seq
     end
   end
 
-  // Dropped requests reach the arbiter one socket per cycle
-  socket_t drop_next;
+  // Dropped requests reach the arbiter one socket per cycle. A relay's
+  // restart drops its whole group, and a Fault the restarted member.
+  socket_mask_t drop_in;
+  socket_t      drop_next;
+
+  if (GROUP_ENABLE) begin : g_group_drop
+    always_comb begin
+      drop_in = restart_in;
+      for (int unsigned s = 0; s < MaxSockets; s++) begin
+        if (rx_fault_init[s]) drop_in[rx_fault_socket[s]] = 1'b1;
+        if (restart_in[s] && relays[s]) begin
+          for (int unsigned m = 0; m < NUM_SOCKETS; m++) begin
+            if (socket_group[m] == socket_group[s]) drop_in[m] = 1'b1;
+          end
+        end
+      end
+    end
+  end else begin : g_drop
+    assign drop_in = restart_in;
+  end
 
   always_comb begin
     drop_next = '0;
@@ -453,7 +505,7 @@ module pls_quiesce_seq
     if (!rst_n) begin
       drop_q <= '0;
     end else begin
-      drop_q <= (drop_q & ~(socket_mask_t'(1) << drop_next)) | restart_in;
+      drop_q <= (drop_q & ~(socket_mask_t'(1) << drop_next)) | drop_in;
     end
   end
 
