@@ -1,12 +1,19 @@
 // Recovery unit with the sequencer watchdogs, the local watchdog and error detection.
 module pls_ras
   import pls_pkg::*;
-(
-    input logic       clk,
-    input logic       rst_n,
-    input socket_t    socket_id,
-    input socket_t    master_socket,
-    input timer_cfg_t timers,
+#(
+    parameter bit GROUP_ENABLE = 1'b0
+) (
+    input logic         clk,
+    input logic         rst_n,
+    input socket_t      socket_id,
+    input socket_t      master_socket,  // the system master
+    // Read only with GROUP_ENABLE
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic         multi_group,    // the system has more than one group
+    input socket_mask_t relays,         // group masters other than the system master
+    /* verilator lint_on UNUSEDSIGNAL */
+    input timer_cfg_t   timers,
 
     pls_watch_if.ras       watch,
     pls_localwd_if.ras     localwd,
@@ -23,7 +30,8 @@ module pls_ras
   localparam int unsigned EvTorn = EvAbort + MaxSockets;
   localparam int unsigned EvLocal = EvTorn + 1;
   localparam int unsigned EvReplay = EvLocal + 1;
-  localparam int unsigned EvAccess = EvReplay + 1;
+  localparam int unsigned EvFault = EvReplay + 1;  // with GROUP_ENABLE only
+  localparam int unsigned EvAccess = EvFault + int'(GROUP_ENABLE);
   localparam int unsigned EvStuck = EvAccess + 1;  // one per source socket
   localparam int unsigned NumEvents = EvStuck + MaxSockets;
   localparam int unsigned EventCountW = $clog2(NumEvents + 1);
@@ -31,8 +39,11 @@ module pls_ras
 
   typedef logic [EventCountW-1:0] event_count_t;
 
+  // The content of a Fault is acted on when it is delivered, so a replay of
+  // the Fault itself is only logged.
   function automatic logic aborts_epoch(msg_type_e mtype);
-    return !(mtype inside {MsgLockReq, MsgDeny, MsgUnlock, MsgInit, MsgInitAck});
+    return !(mtype inside {MsgLockReq, MsgDeny, MsgUnlock, MsgInit, MsgInitAck}) &&
+        !(GROUP_ENABLE && mtype == MsgFault);
   endfunction
 
   // The settle timer belongs to the stop controller and the access timer to
@@ -66,6 +77,17 @@ module pls_ras
   localparam timer_t InitDefault = FloorDefault > TimerCfgDefault.init_timeout ?
       FloorDefault : TimerCfgDefault.init_timeout;
 
+  // Every path from a relayed member to the system master crosses two links
+  localparam timer_t FloorGroups = timer_t'(TailBase + 3 * int'(TimerCfgDefault.link_timeout));
+  localparam timer_t AbortGroups = FloorGroups > TimerCfgDefault.abort_ack_timeout ?
+      FloorGroups : TimerCfgDefault.abort_ack_timeout;
+  localparam timer_t InitGroups = FloorGroups > TimerCfgDefault.init_timeout ?
+      FloorGroups : TimerCfgDefault.init_timeout;
+
+  logic groups;
+
+  assign groups = GROUP_ENABLE && multi_group;
+
   timer_t copy_stop_q;
   timer_t copy_hold_q;
   timer_t copy_flush_q;
@@ -80,6 +102,7 @@ module pls_ras
   timer_t init_limit_q;
   sum_t   floor_sum;
   sum_t   derived_sum;
+  sum_t   link_terms;  // four link timeouts, or nine with groups
 
   // A committed pair of MMIO lines has six timed accesses after its commit
   // point, each bounded by the hardware maximum, so the floor needs no
@@ -87,11 +110,15 @@ module pls_ras
   // programmed abort-ack limit instead of taking the larger of the two, to
   // keep the sum in one cycle, and counts the flush twice for a flush run
   // again after an abort.
-  assign floor_sum = sum_t'(TailBase) + sum_t'(timers.link_timeout);
+  assign floor_sum = sum_t'(TailBase) + sum_t'(timers.link_timeout) +
+      (groups ? sum_t'({timers.link_timeout, 1'b0}) : '0);
+
+  assign link_terms = groups ? sum_t'({timers.link_timeout, 3'b000}) + sum_t'(timers.link_timeout) :
+      sum_t'({timers.link_timeout, 2'b00});
 
   assign derived_sum = sum_t'(timers.stop_timeout) + sum_t'(timers.hold_timeout) +
       sum_t'({timers.flush_timeout, 1'b0}) + sum_t'(timers.abort_ack_timeout) +
-      sum_t'(TailBase) + sum_t'({timers.link_timeout, 2'b00});
+      sum_t'(TailBase) + link_terms;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -100,12 +127,12 @@ module pls_ras
       copy_flush_q  <= TimerCfgDefault.flush_timeout;
       copy_abort_q  <= TimerCfgDefault.abort_ack_timeout;
       copy_init_q   <= TimerCfgDefault.init_timeout;
-      copy_floor_q  <= FloorDefault;
+      copy_floor_q  <= groups ? FloorGroups : FloorDefault;
       copy_local_q  <= TimerCfgDefault.local_timeout;
       epoch_stop_q  <= TimerCfgDefault.stop_timeout;
       epoch_hold_q  <= TimerCfgDefault.hold_timeout;
       epoch_flush_q <= TimerCfgDefault.flush_timeout;
-      epoch_abort_q <= AbortDefault;
+      epoch_abort_q <= groups ? AbortGroups : AbortDefault;
     end else begin
       copy_stop_q  <= timers.stop_timeout;
       copy_hold_q  <= timers.hold_timeout;
@@ -127,7 +154,7 @@ module pls_ras
   // resets to the one of the default registers.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      init_limit_q <= InitDefault;
+      init_limit_q <= groups ? InitGroups : InitDefault;
     end else begin
       init_limit_q <= copy_floor_q > copy_init_q ? copy_floor_q : copy_init_q;
     end
@@ -135,6 +162,35 @@ module pls_ras
 
   assign watch.init_limit  = init_limit_q;
   assign watch.local_limit = copy_local_q;
+
+  // RELAYED REPLAY REPORTS
+  // A relay's Fault reports a replay on one of its member links. A Fault for
+  // a member's restart is the sequencer's.
+  logic      fault_valid;
+  msg_type_e fault_type;
+  epoch_t    fault_epoch;
+  socket_t   fault_socket;
+  logic      fault_open;
+
+  always_comb begin
+    fault_valid  = 1'b0;
+    fault_type   = MsgLockReq;
+    fault_epoch  = '0;
+    fault_socket = '0;
+    for (int s = MaxSockets - 1; s >= 0; s--) begin
+      if (GROUP_ENABLE && msg_rx.valid[s] && relays[s] && msg_rx.msg[s].mtype == MsgFault &&
+          msg_lost_type(
+              msg_rx.msg[s]
+          ) != MsgInit) begin
+        fault_valid  = 1'b1;
+        fault_type   = msg_lost_type(msg_rx.msg[s]);
+        fault_epoch  = msg_rx.msg[s].epoch;
+        fault_socket = msg_fault_socket(msg_rx.msg[s]);
+      end
+    end
+  end
+
+  assign fault_open = aborts_epoch(fault_type) && fault_epoch == watch.epoch;
 
   // SEQUENCER WATCHDOGS
   seq_phase_e   phase_q;
@@ -184,7 +240,7 @@ module pls_ras
   // epoch, is only logged, and so is a replay during the flush run again
   // after an abort.
   assign replay_open = aborts_epoch(linkstat.replay_type) && linkstat.replay_epoch == watch.epoch;
-  assign link_loss = master && linkstat.replay_valid && replay_open &&
+  assign link_loss = master && (linkstat.replay_valid && replay_open || fault_valid && fault_open) &&
       (watch.phase inside {PhaseStop, PhaseHold} ||
        (watch.phase == PhaseFlush && !watch.flush_again));
 
@@ -325,7 +381,8 @@ module pls_ras
           msg_rx.msg[s].stuck_valid;
       event_entry[EvStuck+s].cause = msg_rx.msg[s].cause;
       event_entry[EvStuck+s].epoch = msg_rx.msg[s].epoch;
-      event_entry[EvStuck+s].socket = msg_rx.msg[s].src;
+      event_entry[EvStuck+s].socket = GROUP_ENABLE && relays[s] ? msg_stuck_socket(msg_rx.msg[s]) :
+          msg_rx.msg[s].src;
       event_entry[EvStuck+s].agent_valid = 1'b1;
       event_entry[EvStuck+s].agent = msg_rx.msg[s].stuck_agent;
     end
@@ -349,6 +406,13 @@ module pls_ras
     event_entry[EvReplay].cause = CauseLinkLoss;
     event_entry[EvReplay].epoch = linkstat.replay_epoch;
     event_entry[EvReplay].socket = linkstat.replay_socket;
+
+    if (GROUP_ENABLE) begin
+      event_valid[EvFault] = fault_valid;
+      event_entry[EvFault].cause = CauseLinkLoss;
+      event_entry[EvFault].epoch = fault_epoch;
+      event_entry[EvFault].socket = fault_socket;
+    end
 
     event_valid[EvAccess] = holder.expired_valid;
     event_entry[EvAccess].cause = CauseAccessTimeout;
@@ -416,12 +480,21 @@ module pls_ras
     end
   end
 
+  // The count of further errors saturates where eight sockets need a wider one
+  logic [3:0] error_more;
+
+  if (EventCountW > 4) begin : g_more_wide
+    assign error_more = report_more_q > event_count_t'(15) ? 4'd15 : 4'(report_more_q);
+  end else begin : g_more
+    assign error_more = 4'(report_more_q);
+  end
+
   // OUTPUTS
   assign events.error_valid = report_valid_q;
   assign events.error_entry = report_entry_q;
   assign events.error_fill  = report_fill_q;
   assign events.error_abort = report_abort_q;
-  assign events.error_more  = 4'(report_more_q);
+  assign events.error_more  = error_more;
   assign err_valid          = err_valid_q;
 
 endmodule
