@@ -22,6 +22,8 @@ lint:
 	@bash scripts/lint.sh default
 	@bash scripts/lint.sh far_off FAR_ENABLE=0
 	@bash scripts/lint.sh reg_off REG_ENABLE=0
+	@bash scripts/lint.sh group_on GROUP_ENABLE=1
+	@bash scripts/lint.sh group_on_8 --define PLS_MAX_SOCKETS=8 NUM_SOCKETS=8 GROUP_ENABLE=1
 	@bash scripts/lint.sh group_8 --top pls_group --define PLS_MAX_SOCKETS=8 NUM_SOCKETS=8
 	@bash scripts/lint.sh group_4 --top pls_group NUM_SOCKETS=4
 	@command -v verible-verilog-format > /dev/null || { echo "lint: verible-verilog-format is not on PATH"; exit 1; }
@@ -38,6 +40,8 @@ elab:
 	@bash scripts/elab.sh default $(BUILD)/elab
 	@bash scripts/elab.sh far_off $(BUILD)/elab -G FAR_ENABLE=0
 	@bash scripts/elab.sh reg_off $(BUILD)/elab -G REG_ENABLE=0
+	@bash scripts/elab.sh group_on $(BUILD)/elab -G GROUP_ENABLE=1
+	@bash scripts/elab.sh group_on_8 $(BUILD)/elab -D PLS_MAX_SOCKETS=8 -G NUM_SOCKETS=8 -G GROUP_ENABLE=1
 
 test:
 	@bash scripts/test.sh $(BUILD)

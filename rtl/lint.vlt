@@ -24,6 +24,12 @@ lint_off -rule UNUSEDSIGNAL -file "*/pls_top.sv" -match "*hs_line_wanted*"
 // file keeps the log that software sees and raises the interrupt.
 lint_off -rule UNUSEDSIGNAL -file "*/pls_top.sv" -match "*'err_valid'*"
 
+// The group straps are read only with GROUP_ENABLE, and the link peers only
+// above four sockets.
+lint_off -rule UNUSEDSIGNAL -file "*/pls_top.sv" -match "*'socket_group_i'*"
+lint_off -rule UNUSEDSIGNAL -file "*/pls_top.sv" -match "*'group_master_i'*"
+lint_off -rule UNUSEDSIGNAL -file "*/pls_top.sv" -match "*'link_peer_i'*"
+
 // PPROT is ignored by the register file.
 lint_off -rule UNUSEDSIGNAL -file "*/pls_top.sv" -match "*'pprot_i'*"
 

@@ -4,7 +4,9 @@ module pls_top
 #(
     parameter int unsigned NUM_SOCKETS = 4,
     parameter bit FAR_ENABLE = 1'b1,
-    parameter bit REG_ENABLE = 1'b1
+    parameter bit REG_ENABLE = 1'b1,
+    parameter bit GROUP_ENABLE = 1'b0,
+    localparam int unsigned NumLinks = (NUM_SOCKETS > 4) ? MaxLinks : NUM_SOCKETS
 ) (
     input logic clk,
     input logic rst_n,
@@ -12,6 +14,9 @@ module pls_top
     // STRAPS
     input socket_t socket_id_i,
     input socket_t master_socket_i,
+    input group_map_t socket_group_i,
+    input group_masters_t group_master_i,
+    input link_peers_t link_peer_i,
 
     // CLUSTER SIDE OF THE CLUSTER PORTS
     input  logic      [NumClusters-1:0] cl_req_valid_i,
@@ -131,11 +136,11 @@ module pls_top
     output logic      rmw_din_ready_o,
     input  fab_data_t rmw_din_i,
 
-    // INTER-SOCKET LINKS, INDEXED BY PEER SOCKET
-    output logic       [NUM_SOCKETS-1:0] link_tx_valid_o,
-    output link_flit_t [NUM_SOCKETS-1:0] link_tx_flit_o,
-    input  logic       [NUM_SOCKETS-1:0] link_rx_valid_i,
-    input  link_flit_t [NUM_SOCKETS-1:0] link_rx_flit_i,
+    // INTER-SOCKET LINKS, BY PEER SOCKET UP TO FOUR SOCKETS, BY STRAP ABOVE
+    output logic       [NumLinks-1:0] link_tx_valid_o,
+    output link_flit_t [NumLinks-1:0] link_tx_flit_o,
+    input  logic       [NumLinks-1:0] link_rx_valid_i,
+    input  link_flit_t [NumLinks-1:0] link_rx_flit_i,
 
     // APB4
     input  logic                psel_i,
@@ -152,9 +157,13 @@ module pls_top
     output logic irq_o
 );
 
+  localparam int unsigned NumProducers = NumMsgProducers + int'(GROUP_ENABLE);
+
   // SHARED CONNECTIONS
-  pls_chan_if #(.T(msg_tx_t)) msg_tx[NumMsgProducers] ();
+  pls_chan_if #(.T(msg_tx_t)) msg_tx[NumProducers] ();  // into the messenger
+  pls_chan_if #(.T(msg_tx_t)) unit_tx[NumMsgProducers] ();  // from the units
   pls_msg_rx_if msg_rx ();
+  pls_msg_rx_if unit_rx ();  // every unit but the relay
   pls_linkstat_if linkstat ();
   pls_grant_if grant ();
   pls_budget_if budget ();
@@ -167,9 +176,150 @@ module pls_top
   pls_chan_if #(.T(fab_req_t)) lock_req[NumClusters] ();
   pls_chan_if #(.T(fab_rsp_t)) lock_rsp[NumClusters] ();
 
-  timer_cfg_t timers;
-  logic err_valid;
+  timer_cfg_t                      timers;
+  logic                            err_valid;
   tenant_policy_t [NumTenants-1:0] policy;
+
+  // MASTERS
+  // The intake, the stop controller and the executor follow this copy's
+  // master, and the arbiter, the sequencer, the regulator and the recovery
+  // unit's watchdogs follow the system master on master_socket_i.
+  socket_t                         local_master;
+  socket_t                         link_master;  // the master whose Init the messenger answers
+  logic                            relay_active;
+  logic                            multi_group;
+  socket_mask_t                    children;  // system master's children, own socket included
+  socket_mask_t                    relays;  // group masters other than the system master
+  group_map_t                      socket_group;
+  group_masters_t                  group_masters;
+  link_peers_t                     link_peers;
+  socket_mask_t                    restart_links;
+  logic                            hold_init_ack;
+
+  if (GROUP_ENABLE) begin : g_groups
+    localparam socket_mask_t AllSockets = socket_mask_t'((1 << NUM_SOCKETS) - 1);
+
+    group_map_t     socket_group_q;
+    group_masters_t group_masters_q;
+    link_peers_t    link_peers_q;
+    logic           own_group;
+    socket_t        group_master;
+    logic           group_master_here;
+    socket_mask_t   members;
+    socket_mask_t   master_sockets;  // the group master of every group in use
+    socket_mask_t   neighbours;  // sockets on a link of this copy, own included
+    group_event_t   group_events;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        socket_group_q  <= socket_group_i;
+        group_masters_q <= group_master_i;
+        link_peers_q    <= link_peer_i;
+      end
+    end
+
+    // Reset values that depend on the straps see them live
+    assign socket_group = rst_n ? socket_group_q : socket_group_i;
+    assign group_masters = rst_n ? group_masters_q : group_master_i;
+    assign link_peers = rst_n ? link_peers_q : link_peer_i;
+
+    assign own_group = socket_group[socket_id_i];
+    assign group_master = group_masters[own_group];
+    assign group_master_here = group_master == socket_id_i;
+    assign multi_group = (socket_group & AllSockets) != '0 &&
+        (socket_group & AllSockets) != AllSockets;
+
+    always_comb begin
+      members = '0;
+      children = '0;
+      master_sockets = '0;
+      for (int unsigned s = 0; s < NUM_SOCKETS; s++) begin
+        members[s] = socket_group[s] == own_group;
+        children[s] = socket_group[s] == socket_group[master_socket_i];
+        master_sockets[group_masters[socket_group[s]]] = 1'b1;
+      end
+      children = children | master_sockets;
+    end
+
+    assign relays = multi_group ? master_sockets & ~(socket_mask_t'(1) << master_socket_i) : '0;
+    assign neighbours = group_master_here ? members | master_sockets : members;
+
+    assign local_master = group_master;
+    assign link_master = group_master_here ? master_socket_i : group_master;
+    assign relay_active = group_master_here && socket_id_i != master_socket_i;
+
+    // An active relay's own units see the system master's messages only as
+    // the relay's copies on the loopback.
+    assign unit_rx.valid = relay_active ? msg_rx.valid & ~(socket_mask_t'(1) << master_socket_i) :
+        msg_rx.valid;
+    assign unit_rx.msg = msg_rx.msg;
+
+    // A message for a socket without a link of its own goes to that socket's
+    // group master, so the system master reaches a relayed member through its
+    // relay.
+    for (genvar p = 0; p < NumMsgProducers; p++) begin : g_route
+      msg_tx_t flit;
+
+      always_comb begin
+        flit = unit_tx[p].flit;
+        flit.dst = unit_tx[p].flit.dst & neighbours;
+        for (int unsigned s = 0; s < NUM_SOCKETS; s++) begin
+          if (unit_tx[p].flit.dst[s] && !neighbours[s]) begin
+            flit.dst[group_masters[socket_group[s]]] = 1'b1;
+          end
+        end
+      end
+
+      assign msg_tx[p].valid  = unit_tx[p].valid;
+      assign msg_tx[p].flit   = flit;
+      assign unit_tx[p].ready = msg_tx[p].ready;
+    end
+
+    // RELAY
+    pls_group #(
+        .NUM_SOCKETS(NUM_SOCKETS)
+    ) u_group (
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .socket_id    (socket_id_i),
+        .system_master(master_socket_i),
+        .members      (members),
+        .active       (relay_active),
+        .timers       (timers),
+        .msg_rx       (msg_rx),
+        .linkstat     (linkstat),
+        .msg_tx       (msg_tx[NumMsgProducers]),
+        .exec_idle    (holder.access_idle),
+        .restart_links(restart_links),
+        .hold_init_ack(hold_init_ack),
+        .events       (group_events)
+    );
+
+    // The relay's counters have no register yet
+    logic unused_group;
+    assign unused_group = ^group_events;
+  end else begin : g_single
+    assign local_master = master_socket_i;
+    assign link_master = master_socket_i;
+    assign relay_active = 1'b0;
+    assign multi_group = 1'b0;
+    assign children = '0;
+    assign relays = '0;
+    assign socket_group = '0;
+    assign group_masters = '0;
+    assign link_peers = '0;
+    assign restart_links = '0;
+    assign hold_init_ack = 1'b0;
+
+    assign unit_rx.valid = msg_rx.valid;
+    assign unit_rx.msg = msg_rx.msg;
+
+    for (genvar p = 0; p < NumMsgProducers; p++) begin : g_pass
+      assign msg_tx[p].valid  = unit_tx[p].valid;
+      assign msg_tx[p].flit   = unit_tx[p].flit;
+      assign unit_tx[p].ready = msg_tx[p].ready;
+    end
+  end
 
   // CLUSTER SHIMS
   for (genvar c = 0; c < NumClusters; c++) begin : g_cluster
@@ -399,12 +549,12 @@ module pls_top
       .clk          (clk),
       .rst_n        (rst_n),
       .socket_id    (socket_id_i),
-      .master_socket(master_socket_i),
+      .master_socket(local_master),
       .policy       (policy),
       .lock_req     (lock_req),
       .lock_rsp     (lock_rsp),
-      .msg_tx       (msg_tx[ProducerIntake]),
-      .msg_rx       (msg_rx),
+      .msg_tx       (unit_tx[ProducerIntake]),
+      .msg_rx       (unit_rx),
       .linkstat     (linkstat),
       .exec         (exec),
       .events       (events)
@@ -412,17 +562,19 @@ module pls_top
 
   // MESSENGER
   pls_xmsg #(
-      .NUM_SOCKETS(NUM_SOCKETS)
+      .NUM_SOCKETS  (NUM_SOCKETS),
+      .NUM_LINKS    (NumLinks),
+      .NUM_PRODUCERS(NumProducers)
   ) u_xmsg (
       .clk          (clk),
       .rst_n        (rst_n),
       .socket_id    (socket_id_i),
-      .master_socket(master_socket_i),
+      .master_socket(link_master),
       .exec_idle    (holder.access_idle),
       .timers       (timers),
-      .link_peers   ('0),
-      .restart_links('0),
-      .hold_init_ack(1'b0),
+      .link_peers   (link_peers),
+      .restart_links(restart_links),
+      .hold_init_ack(hold_init_ack),
       .msg_tx       (msg_tx),
       .msg_rx       (msg_rx),
       .linkstat     (linkstat),
@@ -440,24 +592,31 @@ module pls_top
       .rst_n        (rst_n),
       .socket_id    (socket_id_i),
       .master_socket(master_socket_i),
-      .msg_rx       (msg_rx),
-      .msg_tx       (msg_tx[ProducerArb]),
+      .msg_rx       (unit_rx),
+      .msg_tx       (unit_tx[ProducerArb]),
       .grant        (grant),
       .budget       (budget)
   );
 
   // SEQUENCER AND LOCAL STOP CONTROLLER
   pls_quiesce #(
-      .NUM_SOCKETS(NUM_SOCKETS)
+      .NUM_SOCKETS (NUM_SOCKETS),
+      .GROUP_ENABLE(GROUP_ENABLE)
   ) u_quiesce (
       .clk          (clk),
       .rst_n        (rst_n),
       .socket_id    (socket_id_i),
       .master_socket(master_socket_i),
+      .local_master (local_master),
+      .relay_active (relay_active),
+      .children     (children),
+      .relays       (relays),
+      .socket_group (socket_group),
+      .group_masters(group_masters),
       .timers       (timers),
-      .msg_rx       (msg_rx),
-      .seq_msg_tx   (msg_tx[ProducerSeq]),
-      .local_msg_tx (msg_tx[ProducerLocal]),
+      .msg_rx       (unit_rx),
+      .seq_msg_tx   (unit_tx[ProducerSeq]),
+      .local_msg_tx (unit_tx[ProducerLocal]),
       .grant        (grant),
       .budget       (budget),
       .watch        (watch),
@@ -488,11 +647,11 @@ module pls_top
       .clk           (clk),
       .rst_n         (rst_n),
       .socket_id     (socket_id_i),
-      .master_socket (master_socket_i),
+      .master_socket (local_master),
       .access_timeout(timers.access_timeout),
       .exec          (exec),
-      .msg_rx        (msg_rx),
-      .msg_tx        (msg_tx[ProducerRmw]),
+      .msg_rx        (unit_rx),
+      .msg_tx        (unit_tx[ProducerRmw]),
       .holder        (holder),
       .events        (events),
       .fb_req        (rmw_req),
@@ -546,17 +705,21 @@ module pls_top
   );
 
   // RECOVERY
-  pls_ras u_ras (
+  pls_ras #(
+      .GROUP_ENABLE(GROUP_ENABLE)
+  ) u_ras (
       .clk          (clk),
       .rst_n        (rst_n),
       .socket_id    (socket_id_i),
       .master_socket(master_socket_i),
+      .multi_group  (multi_group),
+      .relays       (relays),
       .timers       (timers),
       .watch        (watch),
       .localwd      (localwd),
       .linkstat     (linkstat),
       .holder       (holder),
-      .msg_rx       (msg_rx),
+      .msg_rx       (unit_rx),
       .events       (events),
       .err_valid    (err_valid)
   );
