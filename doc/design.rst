@@ -451,6 +451,16 @@ sees. While it is set the sequencer takes no abort request, so an epoch never
 cycles between aborts and flushes, and the flush watchdog's request ends the
 phase with ``Resume``.
 
+With ``GROUP_ENABLE`` the sequencer of the system master waits for its
+children only, and takes an ``Unlock`` of a relayed holder from the relay. A
+relay's ``Fault`` for a member's restart is handled like a peer's restart,
+except that the relay, not the sequencer, asks the member again during an
+abort. A restart of a relay's copy drops its whole group. The sockets to drop
+are collected in a mask and handed to the arbiter one per cycle, as before.
+The stop controller of an active relay's copy takes the relay's ``Init`` on
+the loopback as its master's restart, and with groups every ``AbortAck``
+carries its sender in ``stuck_socket``.
+
 Recovery
 --------
 
@@ -481,6 +491,14 @@ file keeps that mark beside the logged entry, because cause and socket do not
 tell an abort from a replay or a torn write of the same epoch. A stuck agent
 fills in only a marked entry of its epoch that has no agent yet, and otherwise
 counts as a later error.
+
+With ``GROUP_ENABLE`` and sockets in both groups, the floor is six times
+``AccessLimitMax`` plus three link timeouts, and the local limit counts nine
+link timeouts instead of four. A relay's ``Fault`` that reports a lost message
+goes through the same path as the messenger's replay reports, with
+``fault_socket`` as the logged socket, and it has its own place in the log
+order right after the replay. The socket of a stuck agent in an ``AbortAck``
+from a relay is taken from ``stuck_socket``.
 
 The init timeout in use, the larger of ``init_timeout`` and the same floor, is
 built in ``pls_ras`` as well and reaches the sequencer as ``init_limit`` on
@@ -878,6 +896,53 @@ that leaves the stage in the same cycle, because the messenger's send queues
 show it only in the next cycle. A broadcast that skips the queues is on
 ``msg_tx`` in the cycle after it is delivered, and a queued message two cycles
 after it is delivered at the earliest.
+
+In the copy
+~~~~~~~~~~~
+
+``pls_top`` builds the relay when ``GROUP_ENABLE`` is 1 and leaves it out
+otherwise. The group straps are registered in every cycle of reset and read
+live during reset, so the reset values that depend on them see the straps of
+that reset. From them the top derives these values:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - value
+     - content
+   * - this copy's master
+     - The group master of its own group, which on a relay's copy is the copy
+       itself. The intake, the stop controller and the executor follow it.
+   * - system master
+     - ``master_socket_i``. The arbiter, the sequencer, the regulator and the
+       watchdogs of the recovery unit follow it.
+   * - messenger's master
+     - The system master on a group master, the group master elsewhere. The
+       messenger answers this master's ``Init`` only once the executor is
+       idle.
+   * - ``relay_active``
+     - This copy is a group master other than the system master.
+   * - ``children``
+     - The members of the system master's group and every group master.
+   * - ``relays``
+     - Every group master other than the system master, with sockets of both
+       groups strapped.
+
+The relay is the messenger's sixth producer port (``NUM_PRODUCERS`` is
+``NumMsgProducers`` plus one) and sees every delivered message. The other units
+share a copy of ``msg_rx`` from which an active relay's copy removes the
+system master's entry, so they see only the relay's copies on the loopback. The
+relay drives ``restart_links`` and ``hold_init_ack`` of the messenger and
+reads the executor's ``access_idle``.
+
+The units' message ports reach the messenger through a routing stage. A
+destination bit of a socket that has no link of its own to this copy is moved
+to that socket's group master, so the sequencer and the arbiter address a
+relayed member as before and its message goes to the relay. The stage is plain
+wiring with ``GROUP_ENABLE`` at 0. The relay's own port bypasses it.
+
+The relay's event pulses have no counters in the register file yet.
 
 Engineering notes
 ~~~~~~~~~~~~~~~~~

@@ -45,6 +45,9 @@ FAR_ENABLE     1       Far-atomics engine present. With 0 every far atomic is
                        answered ``RspUnsupported`` and memory is not touched.
 REG_ENABLE     1       Tenant regulator present. With 0 every tenant is always
                        eligible and no request is denied.
+GROUP_ENABLE   0       Two-level lock master (see Eight sockets). With 0 the
+                       group straps are ignored and the copy is the one-level
+                       design.
 ============== ======= ===========================================================
 
 Ports
@@ -78,6 +81,12 @@ of entries given in the count column.
      - 1
      - ``socket_t``
      - Straps with the socket number of this copy and of the lock master.
+   * - ``socket_group_i``, ``group_master_i``, ``link_peer_i``
+     - in
+     - 1
+     - ``group_map_t``, ``group_masters_t``, ``link_peers_t``
+     - Group straps (see Eight sockets), read only with ``GROUP_ENABLE``.
+       ``link_peer_i`` is read only above four sockets.
    * - ``cl_req``
      - in
      - 16
@@ -185,7 +194,7 @@ of entries given in the count column.
      - Fabric requester port of the locked-operation executor.
    * - ``link_tx``, ``link_rx``
      - out, in
-     - ``NUM_SOCKETS``
+     - ``NUM_SOCKETS``, 4 above four sockets
      - ``link_flit_t``
      - One link per peer socket, valid only (no ready), indexed by the peer's
        socket number. The ports are ``link_tx_valid_o``, ``link_tx_flit_o``,
@@ -1133,11 +1142,12 @@ field                 type              codes
 Eight sockets
 -------------
 
-This section specifies a later feature, which is not built. Of it the RTL has
-only the arbiter's second bank (``+define+PLS_MAX_SOCKETS=8``) and, in
-``pls_pkg``, the ``Fault`` code, the field accessors of the two-level master and
-the group types, which no unit of the default build uses. ``pls_top`` has no
-group straps and no relay.
+A copy built with ``GROUP_ENABLE`` at 1 carries the relay and the rules of
+this section. With the default of 0 the group straps are ignored and nothing
+below applies. An eight-socket build also needs ``+define+PLS_MAX_SOCKETS=8``,
+which widens the socket number and gives the arbiter its second bank. Above
+four sockets the link ports follow ``link_peer_i``, and up to four they stay
+indexed by socket.
 
 A system of more than four sockets is built from groups of at most four. The
 copies of one group are joined one link per pair, as in a four-socket system.
@@ -1365,3 +1375,50 @@ of the two-level protocol model.
     upward acknowledgement queue is logged and not sent as ``Fault``. The
     upward link is then slow, and the system master learns of the loss from
     the ``Fault`` messages ahead of it or from its own watchdogs.
+
+The following rules were settled when the relay was joined to the other units
+of a copy.
+
+12. The system master counts every answer (``StopAck``, ``FlushAck``,
+    ``AbortAck`` and ``InitAck``) per child. A relay answers for its whole
+    group, and a socket that is neither a child nor the master itself is never
+    waited for.
+13. A copy sends a message for a socket that has no link of its own to that
+    socket's group master. The system master's ``Grant`` and ``Deny`` for a
+    relayed member, and ``Resume`` or ``Abort`` sent to restarted sockets,
+    therefore go to the relay, which passes them on. A broadcast reaches the
+    children only.
+14. The system master takes a relay's ``Unlock`` as the holder's when the
+    holder's socket is in the relay's group.
+15. A ``Fault`` with ``lost_type`` ``Init`` is handled by the sequencer alone.
+    It drops the queued requests of ``fault_socket``, aborts an open stop, hold
+    or first flush with ``CausePeerRestart`` and sends ``Resume`` to the relay
+    when no epoch is open. During an abort or the flush after it the system
+    master does nothing more, because the relay asks the member again itself.
+    Such a ``Fault`` is not written to the error log, as a peer's ``Init`` is
+    not either.
+16. Every other ``Fault`` is handled by the recovery unit as a replay report of
+    ``lost_type`` in ``epoch``. It is logged with cause ``CauseLinkLoss`` and
+    ``fault_socket`` as the socket. A replay of the ``Fault`` message itself on
+    the link from the relay is logged and never aborts, because its content is
+    acted on when it is delivered.
+17. A restart of a relay's copy, by its ``Init`` or by its link going down,
+    drops the queued requests of every socket of its group. The sockets are
+    collected in a mask and reach the arbiter one per cycle, lowest first.
+18. With ``GROUP_ENABLE`` every copy puts its own number in ``stuck_socket``
+    of its ``AbortAck``. The system master takes the socket of a stuck agent
+    from ``stuck_socket`` only for an ``AbortAck`` that arrives from a relay.
+19. The timer rules of Restarts and link loss in the hierarchy apply to a copy
+    whose straps name sockets of both groups. The floor of the abort-ack limit
+    and the init timeout is then 6 x 2,048 + 3 x ``link_timeout`` (13,824
+    cycles with the default ``link_timeout``), also as their reset value, and
+    ``local_limit`` counts nine link timeouts.
+20. The group straps are sampled in every cycle of reset. Reset values that
+    depend on them, such as the sequencer's init phase and the floors above,
+    take the straps directly during reset.
+21. A four-socket build with groups keeps one link port per socket, and every
+    pair of copies must be joined as in a four-socket system, because each
+    messenger starts every link after reset. A link between two sockets that
+    are not neighbours in the groups carries only ``Init``, ``InitAck`` and
+    acknowledgements. Such a link left unjoined replays its ``Init`` and goes
+    down over and over, and each replay is logged.

@@ -95,7 +95,10 @@ first entry. The cause codes are those of ``abort_cause_e`` (Pereira-SLU
 port-level specification, Flit layouts and codes) and the agent is a local agent
 number of the socket in ``ERR_INFO.SOCKET``. That socket is the sender for a
 received ``Abort`` or ``AbortAck``, the far end of the link for a replay, and
-the logging copy for every other error.
+the logging copy for every other error. In a copy built with groups it is the
+``stuck_socket`` of an ``AbortAck`` from a relay and the ``fault_socket`` of a
+relay's ``Fault``. ``SOCKET`` and ``REQUESTER`` are sized for eight sockets,
+and their top bits read as 0 in a build of four.
 
 ``IRQ_STATUS`` records each interrupt source: ``ERROR`` on every error reported
 to the log, first, later or filled in, and ``LINK_DOWN`` when a link goes down.

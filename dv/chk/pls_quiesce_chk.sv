@@ -2,12 +2,15 @@
 module pls_quiesce_chk
   import pls_pkg::*;
 #(
-    parameter int unsigned NUM_SOCKETS = 4
+    parameter int unsigned NUM_SOCKETS  = 4,
+    parameter bit          GROUP_ENABLE = 1'b0
 ) (
     input logic    clk,
     input logic    rst_n,
     input socket_t socket_id,
     input socket_t    master_socket,
+    input socket_t    local_master,   // the stop controller's master
+    input socket_mask_t children,     // the system master's children, with groups
     input timer_cfg_t timers,
 
     input logic      [MaxSockets-1:0] rx_valid,
@@ -55,7 +58,7 @@ module pls_quiesce_chk
   assign seq_fire = seq_tx_valid && seq_tx_ready;
   assign resume_all = seq_fire && seq_tx_flit.msg.mtype == MsgResume &&
       seq_tx_flit.dst == AllSockets;
-  assign resume_in = rx_valid[master_socket] && rx_msg[master_socket].mtype == MsgResume;
+  assign resume_in = rx_valid[local_master] && rx_msg[local_master].mtype == MsgResume;
 
   // TENURES
   // An independent record of the epochs opened and closed on the messenger side
@@ -95,7 +98,8 @@ module pls_quiesce_chk
   int unsigned  wait_low;
   int unsigned  wait_high;
 
-  assign peers = AllSockets & ~(socket_mask_t'(1) << master_socket);
+  assign peers = (GROUP_ENABLE ? children & AllSockets : AllSockets) &
+      ~(socket_mask_t'(1) << master_socket);
   assign peers_acked = (init_acked_q & peers) == peers;
 
   always_ff @(posedge clk) begin
@@ -183,7 +187,7 @@ module pls_quiesce_chk
   assert property (local_tx_valid |->
                    local_tx_flit.msg.mtype inside {MsgStopAck, MsgFlushAck, MsgAbortAck} &&
                    local_tx_flit.msg.src == socket_id &&
-                   local_tx_flit.dst == socket_mask_t'(1) << master_socket)
+                   local_tx_flit.dst == socket_mask_t'(1) << local_master)
   else $error("malformed local acknowledgement");
 
   a_grant_to_holder :
@@ -300,12 +304,15 @@ module pls_quiesce_chk
 endmodule
 
 bind pls_quiesce pls_quiesce_chk #(
-    .NUM_SOCKETS(NUM_SOCKETS)
+    .NUM_SOCKETS (NUM_SOCKETS),
+    .GROUP_ENABLE(GROUP_ENABLE)
 ) u_chk (
     .clk           (clk),
     .rst_n         (rst_n),
     .socket_id     (socket_id),
     .master_socket (master_socket),
+    .local_master  (GROUP_ENABLE ? local_master : master_socket),
+    .children      (children),
     .timers        (timers),
     .rx_valid      (msg_rx.valid),
     .rx_msg        (msg_rx.msg),
