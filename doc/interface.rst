@@ -1422,3 +1422,6 @@ of a copy.
     are not neighbours in the groups carries only ``Init``, ``InitAck`` and
     acknowledgements. Such a link left unjoined replays its ``Init`` and goes
     down over and over, and each replay is logged.
+22. A copy built with groups whose straps put every socket in one group runs
+    as a copy without groups. It takes ``master_socket_i`` as its master,
+    whatever ``group_master_i`` says, and its relay stays idle.

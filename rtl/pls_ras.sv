@@ -110,11 +110,16 @@ module pls_ras
   // programmed abort-ack limit instead of taking the larger of the two, to
   // keep the sum in one cycle, and counts the flush twice for a flush run
   // again after an abort.
-  assign floor_sum = sum_t'(TailBase) + sum_t'(timers.link_timeout) +
-      (groups ? sum_t'({timers.link_timeout, 1'b0}) : '0);
-
-  assign link_terms = groups ? sum_t'({timers.link_timeout, 3'b000}) + sum_t'(timers.link_timeout) :
-      sum_t'({timers.link_timeout, 2'b00});
+  if (GROUP_ENABLE) begin : g_floor_groups
+    assign floor_sum = sum_t'(TailBase) + sum_t'(timers.link_timeout) +
+        (groups ? sum_t'({timers.link_timeout, 1'b0}) : '0);
+    assign link_terms = groups ?
+        sum_t'({timers.link_timeout, 3'b000}) + sum_t'(timers.link_timeout) :
+        sum_t'({timers.link_timeout, 2'b00});
+  end else begin : g_floor
+    assign floor_sum  = sum_t'(TailBase) + sum_t'(timers.link_timeout);
+    assign link_terms = sum_t'({timers.link_timeout, 2'b00});
+  end
 
   assign derived_sum = sum_t'(timers.stop_timeout) + sum_t'(timers.hold_timeout) +
       sum_t'({timers.flush_timeout, 1'b0}) + sum_t'(timers.abort_ack_timeout) +

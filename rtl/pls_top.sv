@@ -223,20 +223,22 @@ module pls_top
     assign group_masters = rst_n ? group_masters_q : group_master_i;
     assign link_peers = rst_n ? link_peers_q : link_peer_i;
 
-    assign own_group = socket_group[socket_id_i];
-    assign group_master = group_masters[own_group];
-    assign group_master_here = group_master == socket_id_i;
+    // Straps that name a single group leave the copy as without groups,
+    // whatever group_master_i says.
     assign multi_group = (socket_group & AllSockets) != '0 &&
         (socket_group & AllSockets) != AllSockets;
+    assign own_group = socket_group[socket_id_i];
+    assign group_master = multi_group ? group_masters[own_group] : master_socket_i;
+    assign group_master_here = group_master == socket_id_i;
 
     always_comb begin
       members = '0;
       children = '0;
       master_sockets = '0;
       for (int unsigned s = 0; s < NUM_SOCKETS; s++) begin
-        members[s] = socket_group[s] == own_group;
-        children[s] = socket_group[s] == socket_group[master_socket_i];
-        master_sockets[group_masters[socket_group[s]]] = 1'b1;
+        members[s]  = !multi_group || socket_group[s] == own_group;
+        children[s] = !multi_group || socket_group[s] == socket_group[master_socket_i];
+        if (multi_group) master_sockets[group_masters[socket_group[s]]] = 1'b1;
       end
       children = children | master_sockets;
     end
