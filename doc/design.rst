@@ -882,7 +882,9 @@ replay report on a member link of a message that carries an epoch becomes a
 ``Fault`` of that type and epoch. Both are counted as logged instead while
 ``InitAck`` is owed, the cycle of the master's ``Init`` included, and a replay
 report of ``LockReq``, ``Deny``, ``Init`` or ``InitAck`` is always only
-counted.
+counted. The send stage loads nothing in the cycle of the master's ``Init``,
+but a ``Fault`` that it already offers then is still handed over, because an
+offer on ``msg_tx`` is held until it is taken.
 
 Send stage
 ~~~~~~~~~~
@@ -965,9 +967,16 @@ Synthesis
 
 ``make synth DESIGN=pls_group`` synthesizes the relay alone at eight sockets
 through ``pls_group_syn``, which flattens ``msg_tx``, with
-``+define+PLS_MAX_SOCKETS=8`` passed to the flow. ABC's speed script aborts on
-an internal assertion (``Aig_ManDupDfs``) with this netlist, so the relay is
-mapped with the flow's area script. Yosys took 1 min 31 s.
+``+define+PLS_MAX_SOCKETS=8`` passed to the flow. Yosys took 4 min 55 s of
+wall time and 196 s of processor time on the shared machine.
+
+ABC in the flow's Yosys build aborted on an internal assertion
+(``Aig_ManDupDfs`` in its choice computation) with two earlier netlists of
+the relay, once with the speed script and once with the area script. Each of
+those netlists mapped with the other script, and the current one maps with the
+speed script as every other unit does. A change of the relay's logic can
+bring the abort back, and the area script (``ABC_AREA=1``) is then the first
+thing to try.
 
 .. list-table::
    :header-rows: 1
@@ -976,16 +985,16 @@ mapped with the flow's area script. Yosys took 1 min 31 s.
    * - figure
      - value
    * - cells, flops, area
-     - 76,165, 8,335, 9,266 um²
+     - 69,982, 8,373, 8,674 um²
    * - worst slack at 3,000 ps, slow corner
-     - +808 ps, TNS 0
+     - +1,156 ps, TNS 0
    * - worst slack by class
-     - input to register +808 ps, register to register +1,338 ps, input to
-       output +1,397 ps, register to output +2,245 ps
+     - input to register +1,156 ps, input to output +1,379 ps, register to
+       register +1,677 ps, register to output +2,220 ps
 
-The worst paths run from the ``system_master`` strap through the message
-decode and the placement of the acknowledgement queue's six pushes into its
-entries.
+The worst paths start at the ``system_master`` strap, which selects the
+master's entry of ``msg_rx``, and end at the entries of the acknowledgement
+queue.
 
 Bound checker
 ~~~~~~~~~~~~~
@@ -998,7 +1007,8 @@ Bound checker
 * no member queue, the ``LockReq`` queue or the acknowledgement queue
   overflows;
 * a ``LockReq`` is handed over only while ``send_room`` toward the system
-  master is at least 3, and no ``Fault`` leaves while ``hold_init_ack`` is high;
+  master is at least 3, and no ``Fault`` first offered after the master's
+  ``Init`` leaves while ``hold_init_ack`` is high;
 * an answer leaves only as often as the checker's own count of the members'
   answers completed a collection of its type, and with the epoch the master
   opened last for that type;
