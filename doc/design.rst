@@ -902,10 +902,11 @@ after it is delivered at the earliest.
 In the copy
 ~~~~~~~~~~~
 
-``pls_top`` builds the relay when ``GROUP_ENABLE`` is 1 and leaves it out
-otherwise. The group straps are registered in every cycle of reset and read
-live during reset, so the reset values that depend on them see the straps of
-that reset. From them the top derives these values:
+``pls_top`` builds ``pls_topology`` when ``GROUP_ENABLE`` is 1 and plain
+wiring in its place otherwise. ``pls_topology`` holds the relay, the group
+straps and the routing stage below. The straps are registered in every cycle
+of reset and read live during reset, so the reset values that depend on them
+see the straps of that reset. From them it derives these values:
 
 .. list-table::
    :header-rows: 1
@@ -943,6 +944,8 @@ destination bit of a socket that has no link of its own to this copy is moved
 to that socket's group master, so the sequencer and the arbiter address a
 relayed member as before and its message goes to the relay. The stage is plain
 wiring with ``GROUP_ENABLE`` at 0. The relay's own port bypasses it.
+Straps that put every socket in one group give the values of a copy without
+groups, and the relay then stays idle.
 
 The relay's event pulses have no counters in the register file yet.
 

@@ -51,4 +51,5 @@ pls_group_collect.sv
 pls_group_down.sv
 pls_group_up.sv
 pls_group.sv
+pls_topology.sv
 pls_top.sv

@@ -197,109 +197,35 @@ module pls_top
   logic                            hold_init_ack;
 
   if (GROUP_ENABLE) begin : g_groups
-    localparam socket_mask_t AllSockets = socket_mask_t'((1 << NUM_SOCKETS) - 1);
-
-    group_map_t     socket_group_q;
-    group_masters_t group_masters_q;
-    link_peers_t    link_peers_q;
-    logic           own_group;
-    socket_t        group_master;
-    logic           group_master_here;
-    socket_mask_t   members;
-    socket_mask_t   master_sockets;  // the group master of every group in use
-    socket_mask_t   neighbours;  // sockets on a link of this copy, own included
-    group_event_t   group_events;
-
-    always_ff @(posedge clk) begin
-      if (!rst_n) begin
-        socket_group_q  <= socket_group_i;
-        group_masters_q <= group_master_i;
-        link_peers_q    <= link_peer_i;
-      end
-    end
-
-    // Reset values that depend on the straps see them live
-    assign socket_group = rst_n ? socket_group_q : socket_group_i;
-    assign group_masters = rst_n ? group_masters_q : group_master_i;
-    assign link_peers = rst_n ? link_peers_q : link_peer_i;
-
-    // Straps that name a single group leave the copy as without groups,
-    // whatever group_master_i says.
-    assign multi_group = (socket_group & AllSockets) != '0 &&
-        (socket_group & AllSockets) != AllSockets;
-    assign own_group = socket_group[socket_id_i];
-    assign group_master = multi_group ? group_masters[own_group] : master_socket_i;
-    assign group_master_here = group_master == socket_id_i;
-
-    always_comb begin
-      members = '0;
-      children = '0;
-      master_sockets = '0;
-      for (int unsigned s = 0; s < NUM_SOCKETS; s++) begin
-        members[s]  = !multi_group || socket_group[s] == own_group;
-        children[s] = !multi_group || socket_group[s] == socket_group[master_socket_i];
-        if (multi_group) master_sockets[group_masters[socket_group[s]]] = 1'b1;
-      end
-      children = children | master_sockets;
-    end
-
-    assign relays = multi_group ? master_sockets & ~(socket_mask_t'(1) << master_socket_i) : '0;
-    assign neighbours = group_master_here ? members | master_sockets : members;
-
-    assign local_master = group_master;
-    assign link_master = group_master_here ? master_socket_i : group_master;
-    assign relay_active = group_master_here && socket_id_i != master_socket_i;
-
-    // An active relay's own units see the system master's messages only as
-    // the relay's copies on the loopback.
-    assign unit_rx.valid = relay_active ? msg_rx.valid & ~(socket_mask_t'(1) << master_socket_i) :
-        msg_rx.valid;
-    assign unit_rx.msg = msg_rx.msg;
-
-    // A message for a socket without a link of its own goes to that socket's
-    // group master, so the system master reaches a relayed member through its
-    // relay.
-    for (genvar p = 0; p < NumMsgProducers; p++) begin : g_route
-      msg_tx_t flit;
-
-      always_comb begin
-        flit = unit_tx[p].flit;
-        flit.dst = unit_tx[p].flit.dst & neighbours;
-        for (int unsigned s = 0; s < NUM_SOCKETS; s++) begin
-          if (unit_tx[p].flit.dst[s] && !neighbours[s]) begin
-            flit.dst[group_masters[socket_group[s]]] = 1'b1;
-          end
-        end
-      end
-
-      assign msg_tx[p].valid  = unit_tx[p].valid;
-      assign msg_tx[p].flit   = flit;
-      assign unit_tx[p].ready = msg_tx[p].ready;
-    end
-
-    // RELAY
-    pls_group #(
+    pls_topology #(
         .NUM_SOCKETS(NUM_SOCKETS)
-    ) u_group (
-        .clk          (clk),
-        .rst_n        (rst_n),
-        .socket_id    (socket_id_i),
-        .system_master(master_socket_i),
-        .members      (members),
-        .active       (relay_active),
-        .timers       (timers),
-        .msg_rx       (msg_rx),
-        .linkstat     (linkstat),
-        .msg_tx       (msg_tx[NumMsgProducers]),
-        .exec_idle    (holder.access_idle),
-        .restart_links(restart_links),
-        .hold_init_ack(hold_init_ack),
-        .events       (group_events)
+    ) u_topology (
+        .clk               (clk),
+        .rst_n             (rst_n),
+        .socket_id         (socket_id_i),
+        .system_master     (master_socket_i),
+        .socket_group_strap(socket_group_i),
+        .group_master_strap(group_master_i),
+        .link_peer_strap   (link_peer_i),
+        .timers            (timers),
+        .exec_idle         (holder.access_idle),
+        .msg_rx            (msg_rx),
+        .linkstat          (linkstat),
+        .unit_rx           (unit_rx),
+        .unit_tx           (unit_tx),
+        .msg_tx            (msg_tx),
+        .local_master      (local_master),
+        .link_master       (link_master),
+        .relay_active      (relay_active),
+        .multi_group       (multi_group),
+        .children          (children),
+        .relays            (relays),
+        .socket_group      (socket_group),
+        .group_masters     (group_masters),
+        .link_peers        (link_peers),
+        .restart_links     (restart_links),
+        .hold_init_ack     (hold_init_ack)
     );
-
-    // The relay's counters have no register yet
-    logic unused_group;
-    assign unused_group = ^group_events;
   end else begin : g_single
     assign local_master = master_socket_i;
     assign link_master = master_socket_i;
