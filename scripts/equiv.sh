@@ -9,10 +9,15 @@ export TMPDIR=/tmp
 limit=${EQUIV_TIMEOUT:-1800}
 
 # PROOFS
-# name, wrapper module, NUM_SOCKETS, reference commit, define for the reference
+# name, wrapper module, NUM_SOCKETS (- for a unit without it), reference
+# commit, define for the reference
 proofs=(
   "xmsg_s4 pls_xmsg_eqy 4 3f10338 PLS_XMSG_BEFORE_STRAPS"
   "xmsg_s2 pls_xmsg_eqy 2 3f10338 PLS_XMSG_BEFORE_STRAPS"
+  "quiesce_s4 pls_quiesce_eqy 4 962c391 PLS_BEFORE_GROUPS"
+  "quiesce_s2 pls_quiesce_eqy 2 962c391 PLS_BEFORE_GROUPS"
+  "ras pls_ras_eqy - 962c391 PLS_BEFORE_GROUPS"
+  "csr pls_csr_eqy - 962c391 PLS_BEFORE_GROUPS"
 )
 
 passed=0
@@ -20,6 +25,8 @@ failed=0
 for entry in "${proofs[@]}"; do
   read -r name top sockets commit define <<< "$entry"
   out=$build/$name
+  param=
+  [ "$sockets" != - ] && param="-G NUM_SOCKETS=$sockets"
   rm -rf "$out"
   mkdir -p "$out/gold" "$out/gate"
 
@@ -37,13 +44,13 @@ for entry in "${proofs[@]}"; do
 
   cat > "$out/$name.eqy" << EOT
 [gold]
-read_slang -D $define -F $out/gold/pls.f --top $top -G NUM_SOCKETS=$sockets
+read_slang -D $define -F $out/gold/pls.f --top $top $param
 prep -flatten -top $top
 memory_map
 opt_clean
 
 [gate]
-read_slang -F $out/gate/pls.f --top $top -G NUM_SOCKETS=$sockets
+read_slang -F $out/gate/pls.f --top $top $param
 prep -flatten -top $top
 memory_map
 opt_clean
@@ -74,7 +81,7 @@ EOT
   (cd "$out" && timeout "$limit" eqy -j "${EQUIV_JOBS:-2}" -f "$name.eqy" > eqy.log 2>&1)
   rc=$?
   if [ $rc -eq 0 ] && grep -q "Successfully proved designs equivalent" "$out/eqy.log"; then
-    echo "PASS $name ($top at $sockets sockets equivalent to $commit)"
+    echo "PASS $name ($top${param:+ at $sockets sockets} equivalent to $commit)"
     passed=$((passed + 1))
   elif [ $rc -eq 124 ]; then
     echo "FAIL $name: timed out after $limit s, see $out/eqy.log"
