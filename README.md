@@ -56,8 +56,8 @@ under known issues.
 - Age-ordered arbitration of 64 requesters with a rotating socket priority for
   ties, and at most one holder. Built alone with `PLS_MAX_SOCKETS=8`, the
   arbiter holds 128 requesters in two banks and grants the bank head that has
-  waited more tenures (the first part of the eight-socket feature; the rest of
-  `pls_top` is not built at eight sockets yet).
+  waited more tenures (the first part of the eight-socket feature, which
+  `pls_top` builds with `GROUP_ENABLE`).
 - Two token buckets per tenant (locks and quiesced cycles) with throttle and deny
   modes, refilled by a sweep of one tenant per cycle.
 - Stop and drain of 16 clusters, 4 root ports and 4 home slices per socket, with
@@ -108,8 +108,11 @@ Outside CI:
 - `make model` runs the rumur models (Debian package `rumur`).
 - `make equiv` proves with eqy (`scripts/equiv.sh`) that the messenger at two
   and four sockets, with the link straps and the relay's inputs at 0, is
-  equivalent to its RTL of commit `3f10338`, which it reads from git. It needs
-  the repository's history, so it is not part of `make ci`.
+  equivalent to its RTL of commit `3f10338`, and that the quiesce unit at two
+  and four sockets, the recovery unit and the register file, with their group
+  inputs free, are equivalent to their RTL of commit `962c391`. It reads the
+  references from git, so it needs the repository's history and is not part
+  of `make ci`.
 - `make synth` synthesizes the default build of `pls_top` at four sockets in the
   OpenROAD flow's ASAP7 platform, and `make sta` times the netlist in OpenSTA
   with every data input launched from a flop (`syn/sta_ring.py`), because
@@ -433,19 +436,24 @@ Weaknesses found by probes and reasoning:
   before the `Init` has arrived. It also does not run a cut flush again, which
   the interface specification's Abort section requires.
 
-Eight sockets, not yet built:
+Eight sockets, built but not yet tested as a system:
 
-- Of the eight-socket feature only the two-level protocol model
-  (`model/pls_group.m`, `make model`), its specification (the Eight sockets
-  section of `doc/interface.rst`), the two-bank arbiter (`pls_arb` with
-  `PLS_MAX_SOCKETS=8`, its unit test and proofs) and the relay as a unit
-  (`pls_group`, linted alone at eight and four sockets, with its bound
-  checker and a synthesis shell) exist. `pls_top` does not instantiate the
-  relay. The strapped topology, the messenger's link mapping, the two-level
-  sequencer rules with the system master's handling of `Fault`, the topology
-  register and every system test of the two-groups-of-two and eight-socket
-  builds are not built, so the covering tests of the design review's H2 to H5
-  are planned and have not run.
+- `pls_top` with `GROUP_ENABLE` at 1 carries the group straps, the relay
+  (`pls_topology`, `pls_group`), the messenger's strapped link ports above
+  four sockets, the two-level sequencer rules with the system master's
+  handling of `Fault`, and the two-level timer floors. It passes lint and
+  Yosys elaboration at four sockets and with `PLS_MAX_SOCKETS=8` at eight.
+  Its only system run so far is the default test list on a build with
+  `GROUP_ENABLE` at 1 and the straps naming one group, which runs the
+  one-level rules. No test of two groups has run, so the covering tests of
+  the design review's H2 to H5 are still planned.
+- The topology register is not built. A new register would answer at an
+  address that the default build refuses with `PSLVERR`, so the default
+  build would change.
+- The relay's event pulses have no counters in the register file.
+- `pls_top` itself was not proved equivalent to its earlier RTL. Its units
+  were (`make equiv`), and the default build's flattened netlist has the same
+  cells, by type and count, as that of commit `962c391`.
 - The two-level model leaves out two events in one run, link down, the member
   queue's size and the stuck agent's number, and its abort runs have fewer than
   three requesters. Its timer figures for two levels are derived, not checked.
