@@ -33,6 +33,8 @@ pls_xmsg       deliver, loss, dup, replay, credits, broadcast, idle_ack,
 pls_xmsg at    deliver, replay, loss, broadcast, credits, link_down,
 8 sockets      unused_port, restart_links, hold_init_ack (unit ``xmsg8``,
                built with ``+define+PLS_MAX_SOCKETS=8``)
+pls_topology   masters, single, route, held (unit ``topology``, built with
+               ``+define+PLS_MAX_SOCKETS=8``)
 pls_reg        refill, debit, charge, eligibility, collide, reprogram, share,
                once on the behavioural array and once on the macro models
 pls_far        ops, errors, random, backpressure, rate, chain, close,
@@ -168,6 +170,51 @@ ignored, a restart delivered as the peer's restart, ``hold_init_ack`` ignored,
 unused ports left out of reset, and the straps read one port off. The bound
 checker's assertion that no message names a socket without a port fired when
 the testbench was changed to address every socket.
+
+The group topology testbench drives ``pls_topology`` at eight sockets with
+40 strap sets per seed and every socket number of each set, with a reset
+before each. Its model says that two sockets are joined when they share a
+group or both lead their groups, and derives every expected value from that
+rule rather than from the unit's mask arithmetic. The tests are as follows.
+
+* masters: two groups of random membership, each led by one of its members,
+  and the system master one of the two leaders. The unit's master for the
+  local units and for the messenger, ``relay_active``, ``children``,
+  ``relays`` and the link peers must match the model, and on an active
+  relay's copy the units' copy of ``msg_rx`` must lose the system master's
+  entry and no other.
+* single: every socket in one group with a random system master. The copy
+  must look like one without groups.
+* route: 200 messages per copy with random destinations on random producer
+  ports. Each destination without a link of its own must move to its group
+  master, the message itself must pass unchanged, and valid and ready must
+  pass through on every port.
+* held: straps changed after reset must not move any derived value.
+
+.. list-table:: Results of ``dv/unit/run_unit.sh topology`` (seeds 1 and 2)
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - test
+     - seed 1
+     - seed 2
+   * - masters
+     - 2,560 checks
+     - 2,560 checks
+   * - single
+     - 2,560 checks
+     - 2,560 checks
+   * - route
+     - 256,000 checks
+     - 256,000 checks
+   * - held
+     - 960 checks
+     - 960 checks
+
+Two faults put into a copy of the RTL by hand were caught: a relayed
+destination left in place (route) and a system master taken as an active relay
+(masters). A third, a group master that treats the other group master as not
+joined, routes every message the same way and was not caught, as expected.
 
 The regulator testbench keeps its own model of both buckets of every tenant: the
 refill of one tenant per cycle by its rate up to 64 times its depth, the lock

@@ -39,6 +39,10 @@ case $unit in
     bench=xmsg
     defines=(+define+PLS_MAX_SOCKETS=8)
     ;;
+  topology)
+    tests="masters single route held"
+    defines=(+define+PLS_MAX_SOCKETS=8)
+    ;;
   reg) tests="refill debit charge eligibility collide reprogram share" ;;
   far_reject) tests="reject reset" ;;
   *) echo "FAIL $unit: unknown unit"; echo "0 passed, 1 failed"; exit 1 ;;
