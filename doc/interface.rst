@@ -1399,6 +1399,8 @@ of a copy.
     or first flush with ``CausePeerRestart`` and sends ``Resume`` to the relay
     when no epoch is open. During an abort or the flush after it the system
     master does nothing more, because the relay asks the member again itself.
+    During its own init phase it only drops the requests, since the
+    ``Resume`` that ends the phase reaches the member through the relay.
     Such a ``Fault`` is not written to the error log, as a peer's ``Init`` is
     not either.
 16. Every other ``Fault`` is handled by the recovery unit as a replay report of
