@@ -95,7 +95,10 @@ first entry. The cause codes are those of ``abort_cause_e`` (Pereira-SLU
 port-level specification, Flit layouts and codes) and the agent is a local agent
 number of the socket in ``ERR_INFO.SOCKET``. That socket is the sender for a
 received ``Abort`` or ``AbortAck``, the far end of the link for a replay, and
-the logging copy for every other error.
+the logging copy for every other error. In a copy built with groups it is the
+``stuck_socket`` of an ``AbortAck`` from a relay and the ``fault_socket`` of a
+relay's ``Fault``. ``SOCKET`` and ``REQUESTER`` are sized for eight sockets,
+and their top bits read as 0 in a build of four.
 
 ``IRQ_STATUS`` records each interrupt source: ``ERROR`` on every error reported
 to the log, first, later or filled in, and ``LINK_DOWN`` when a link goes down.
@@ -140,7 +143,7 @@ offset         register            access reset      fields                     
 0x044          IRQ_ENABLE          RW     0x00000000 ERROR [0], LINK_DOWN [1]                                                                    Interrupt enables, one per source.
 0x048          IRQ_PENDING         RO     0x00000000 ERROR [0], LINK_DOWN [1]                                                                    Status and enable. irq_o is high while any bit is set.
 0x050          ERR_STATUS          W1C    0x00000000 VALID [0]                                                                                   The log holds an error. Writing one clears the entry and the count.
-0x054          ERR_INFO            RO     0x00000000 CAUSE [2:0], SOCKET [5:4], REQUESTER [13:8], EPOCH [23:16], AGENT [28:24], AGENT_VALID [31] First error: cause, socket, requester, epoch and agent.
+0x054          ERR_INFO            RO     0x00000000 CAUSE [2:0], SOCKET [6:4], REQUESTER [14:8], EPOCH [23:16], AGENT [28:24], AGENT_VALID [31] First error: cause, socket, requester, epoch and agent.
 0x058          ERR_ADDR_LO         RO     0x00000000 ADDR [31:0]                                                                                 First error: address bits 31 to 0.
 0x05C          ERR_ADDR_HI         RO     0x00000000 ADDR [19:0]                                                                                 First error: address bits 51 to 32.
 0x060          ERR_COUNT           RO     0x00000000 COUNT [31:0]                                                                                Errors after the first, saturating at all ones.
