@@ -183,17 +183,19 @@ Debian, which compiles the system testbench (`TB_CXX` names another compiler).
 | messenger at two and four sockets, link straps and relay inputs at 0, against its RTL of commit `3f10338` | equivalent: 4,884 and 2,689 partitions, each closed by SAT induction, 12 minutes 46 s for both on two jobs of a shared machine | equivalent | `make equiv` |
 | flat lock model and messenger models | 4 lock configurations (64,422 to 2,490,424 states, 2 to 143 s) and 3 link configurations (9,014, 480,583 and 100,616 states, 0 to 8 s), on two threads of a shared machine | pass, each under 5 minutes | `make model` |
 | two-level lock protocol model (eight sockets) | 14 configurations, 72,756 to 1,538,024 states and 4 to 105 s each on one thread of a shared machine. It found five counterexamples, G1 to G5 of the model notes, whose fixes are in the specification's Eight sockets section | pass, each under 5 minutes | `make model` |
-| whole `pls_top` synthesized in ASAP7, 4 sockets, commit `4200e8c` | 575,683 cells, 79,710 flops, 91,650 um2, 65 fakeregfile_32x46 and 50 fakeregfile_64x64 macros from the RAM wrapper; 35 minutes of Yosys | none | `make synth` |
-| whole `pls_top` at 3.0 ns, slow corner, commit `4200e8c` | +331 ps worst slack, TNS 0 (input to output +331 ps, input to register +389 ps, register to output +951 ps, register to register +905 ps). The worst paths run from a root port's completion input to its ready output, then from the `socket_id_i` strap into the messenger's replay buffers. The regulator's charge read keeps +968 ps | positive slack | `make synth`, then `make sta` |
+| whole `pls_top` synthesized in ASAP7, 4 sockets, commit `3f10338` | 576,225 cells, 79,711 flops, 91,668 um2, 65 fakeregfile_32x46 and 50 fakeregfile_64x64 macros from the RAM wrapper; 37 minutes of Yosys and OpenSTA | none | `make synth` |
+| whole `pls_top` at 3.0 ns, slow corner, commit `3f10338` | +205 ps worst slack, TNS 0 (input to register +205 ps, input to output +275 ps, register to output +900 ps, register to register +774 ps). The worst paths run from a root port's non-posted input into its hold buffer's stored flags and read pointer, and from a completion input to its ready output | positive slack | `make synth`, then `make sta` |
 
-The whole-block netlist is of commit `4200e8c`, which has the access limit's
-maximum and the tail floor. Two later RTL changes are not in it: the
-executor's `access_idle` now comes from a flop (one flop and its next-state
-logic in `pls_rmw`), and `pls_arb` gained a two-bank path that is not built at
-four sockets, whose one-bank path Yosys proved equivalent to that of
-`4200e8c` at two and four sockets. The messenger's link straps and the relay's
-inputs came later still, and eqy proves the messenger with those inputs at 0
-equivalent at two and four sockets to its RTL of `3f10338` (`make equiv`).
+The whole-block netlist is of commit `3f10338`, which has the tail floor, the
+executor's registered `access_idle` and the arbiter's two-bank path (not built
+at four sockets). Main's default build differs from it by the group wiring of
+`pls_top`, which is not built with `GROUP_ENABLE` at 0. eqy proves the
+messenger, the quiesce unit, the recovery unit and the register file at their
+defaults equivalent to their RTL before the groups (`make equiv`), and the
+flattened default netlist has the same cells by type and count. The
+regulator's charge read (+968 ps in the netlist of commit `4200e8c`) was not
+timed apart in this one. Its paths run from register to register, whose worst
+slack here is +774 ps.
 
 Units laid out alone at 3.0 ns (`make pnr DESIGN=pls_<unit>`): setup at the
 slow corner and hold at the fast corner after routing, power at the slow
