@@ -1120,14 +1120,12 @@ the three shapes are in ``syn/models``. They share one parameterised body
 Results
 ~~~~~~~
 
-The ``pls_top`` netlist is of commit ``4200e8c``, the RTL with the access
-limit's maximum and the tail floor, and with the regulator's and the register
-file's tables in ``fakeregfile_64x64`` macros. It predates two later changes
-of the executor and the arbiter: ``access_idle`` from a flop in ``pls_rmw`` (one
-flop and its next-state logic), and the arbiter's two-bank path, which is not
-built at four sockets and whose one-bank path Yosys proved equivalent to the
-arbiter of that commit. Synthesis of the whole block took 35 minutes of Yosys
-and the timing 3 minutes.
+The ``pls_top`` netlist is of commit ``3f10338``, the RTL with the tail floor,
+the executor's registered ``access_idle``, the arbiter's two-bank path (not
+built at four sockets) and the regulator's and the register file's tables in
+``fakeregfile_64x64`` macros. The group wiring that came later is not built
+with ``GROUP_ENABLE`` at 0 (section Equivalence of the formal notes).
+Synthesis and timing of the whole block took 37 minutes.
 
 .. list-table::
    :header-rows: 1
@@ -1137,22 +1135,22 @@ and the timing 3 minutes.
      - value
      - measured by
    * - ``pls_top``: cells, flops, area incl. macros
-     - 575,683, 79,710, 91,650 um²
+     - 576,225, 79,711, 91,668 um²
      - ``make synth``
    * - ``pls_top``: macros
      - 65 ``fakeregfile_32x46``, 50 ``fakeregfile_64x64``
      - ``make synth``
    * - ``pls_top``: worst and total negative slack
-     - +331 ps, 0 ps
+     - +205 ps, 0 ps
      - ``make sta``
 
-The worst paths start at input ports. The worst runs from a root-port
-completion flit (``rp_in_cpl_i``) to its ready (``rp_in_cpl_ready_o``). The
-shim extends the completion's stamp against ``mark_q`` and compares it with the
-held and in-flight posted writes before it raises ready, so this path spends
-both port budgets in one cycle. Next come the straps (``socket_id_i``) into the
-messenger's replay entries, which are static, so those paths are not critical
-in use. The worst slack of each class of path, as ``make sta`` prints it:
+The worst paths start at the root ports' input flits. The worst runs from a
+non-posted flit (``rp_in_np_i``) into the hold buffer's stored flags and read
+pointer of the root-port shim, then from a completion flit (``rp_in_cpl_i``)
+to its ready (``rp_in_cpl_ready_o``). The shim extends the completion's stamp
+against ``mark_q`` and compares it with the held and in-flight posted writes
+before it raises ready, so that path spends both port budgets in one cycle.
+The worst slack of each class of path, as ``make sta`` prints it:
 
 .. list-table::
    :header-rows: 1
@@ -1160,19 +1158,21 @@ in use. The worst slack of each class of path, as ``make sta`` prints it:
 
    * - paths
      - worst slack
+   * - input port to register (``rp_in_np_i`` to the hold buffer's
+       ``stored_q``)
+     - +205 ps
    * - input port to output port (``rp_in_cpl_i`` to ``rp_in_cpl_ready_o``)
-     - +331 ps
-   * - input port to register (``socket_id_i`` to the messenger's replay entries)
-     - +389 ps
+     - +275 ps
    * - register to output port (the root-port shim's ``posted_order_q`` to
        ``rp_in_cpl_ready_o``)
-     - +951 ps
+     - +900 ps
    * - register to register (the root-port shim's ``mark_q`` to its hold
        buffer's ``stored_q``)
-     - +905 ps
+     - +774 ps
 
 The regulator's charge read addresses its level and flag tables straight from
-the sequencer's tenure tenant flops. We timed its paths in the same netlist
+the sequencer's tenure tenant flops. We timed its paths in the netlist of
+commit ``4200e8c``
 with OpenSTA (the ring of ``make sta``, with ``report_checks -to`` and
 ``-from`` the regulator's 1,352 flops and 20 macros). The worst path into a
 regulator flop runs from ``tenure_tenant_q`` to ``level_positive_q`` with
@@ -1711,6 +1711,6 @@ under Regulator, and the register file places its tally copies in
 they synthesize to 12,638 and 15,793 cells (the unit table above), so both fit
 the machine.
 
-The whole ``pls_top`` is synthesized and timed but not laid out. At 575,683
+The whole ``pls_top`` is synthesized and timed but not laid out. At 576,225
 cells it is about ten times the largest unit that fits the machine, and its
 77,848 input ports kept the flow's timing step running for hours.

@@ -129,7 +129,7 @@ Outside CI:
   known after reset. An output left unknown there must be proved in Yosys and
   ABC to be the same from any initial state, in reset and for 8 cycles after
   it. The whole `pls_top` is synthesized and timed but not laid
-  out: at 575,683 cells it is about ten times the largest unit that fits the
+  out: at 576,225 cells it is about ten times the largest unit that fits the
   machine (60,000 cells take 18 GB of its 24 GB), and on a chip its units sit
   beside the agents they serve. Pins go on every M4 and M5 track only where the
   ports set the die (the cluster shim, the root-port shim and the intake), and
@@ -447,7 +447,7 @@ Weaknesses found by probes and reasoning:
   model-checked.
 - The regulator's charge read addresses its level and flag tables straight
   from the grant and tenure tenants of the sequencer, without a register of its
-  own. In the whole-block netlist its worst path keeps +968 ps (design notes,
+  own. In the whole-block netlist of commit `4200e8c` its worst path kept +968 ps (design notes,
   Synthesis).
 - A socket released by a `Resume` taken while it accepts any epoch (after a
   reset or the master's `Init`) keeps the epoch of its last `StopReq`, so a
