@@ -472,6 +472,22 @@ Eight sockets, built but not yet tested as a system:
   `GROUP_ENABLE` at 1 and the straps naming one group, which runs the
   one-level rules. No test of two groups has run, so the covering tests of
   the design review's H2 to H5 are still planned.
+- `make group` runs 11 lines at four sockets strapped as two groups of two,
+  and `make long` two lines at eight sockets, with a two-level reference model
+  written from the specification. They run outside CI, and on commit
+  `c5eb031` all 11 group lines failed. The system master took a relayed
+  member's `LockReq` as a request of the relay's socket (requester 50 granted
+  as 34 in `group_lock`), and the arbiter checker's `a_own_socket` fired. The
+  recovery checker's `a_local_limit_carried` still expects four link timeouts
+  in `local_limit`, where the specification gives nine with groups, and fired
+  in nine lines. The relay sent its own `Init` to a member whose power-up
+  `Init` it had taken instead of answering it (`group_credits`). The first and
+  third are design faults, the second and the arbiter assertion are checkers
+  not yet brought to the two-level rules. None is fixed yet.
+- The relay alone synthesizes to 69,982 cells at eight sockets, more than the
+  far-atomics engine, because its 4 member queues of 24, its 64-entry
+  `LockReq` queue and its 16-entry answer queue are flops. RAM macros for the
+  member queues were not tried.
 - The topology register is not built. A new register would answer at an
   address that the default build refuses with `PSLVERR`, so the default
   build would change.
