@@ -254,8 +254,10 @@ and the plan. It recomputed the eight-socket latency target (12 x 100 + 6 x 8 +
 120 = 1,368 of 1,400 cycles) and the 128-tenure bound and found both sound. It
 found five faults. H1 applies to the four-socket build and is fixed in it. H4
 concerns the two-bank arbiter, which is built and tested at eight sockets. H2,
-H3 and H5 concern the relay, whose RTL follows the model check of the two-level
-protocol, so their covering tests are planned and have not run.
+H3 and H5 concern the relay. The relay is built and passes its unit tests, and
+the two-groups-of-two system lines are written but do not pass yet, so H2 and
+H3 are covered at the unit and their system tests have not passed. H5's fix is
+not built.
 
 .. list-table::
    :header-rows: 1
@@ -298,8 +300,11 @@ protocol, so their covering tests are planned and have not run.
        requesters' ``Grant`` and ``Deny`` messages plus the broadcasts that
        arrive while its link is being declared down, with an overflow
        assertion, and the queue is emptied when the link goes down.
-     - Planned: a dropped message on a relayed member's link during a burst of
-       ``Deny`` messages, then a ``StopReq``, on the two-groups-of-two build.
+     - Relay unit tests ``depth`` (a stalled member gets 16 ``Deny`` and 12
+       broadcasts, all delivered in order) and ``member_down``, which pass at
+       four and eight sockets. The system line ``group_loss_member`` is
+       written and does not pass yet. A dropped message during a burst of
+       ``Deny`` messages on the two-groups-of-two build is still planned.
    * - H3
      - About 64 ``LockReq`` messages wait in the relay's upward queue when the
        system master resets. The members fault those requests on the relay's
@@ -311,8 +316,10 @@ protocol, so their covering tests are planned and have not run.
        when its upward link goes down, drops a member's ``LockReq`` messages
        sent before that member's ``InitAck``, and keeps two upward credits for
        acknowledgements, ``Unlock`` and ``Fault``.
-     - Planned: a burst of ``LockReq`` messages from the relayed group, then a
-       reset of the system master, on the two-groups-of-two build.
+     - Relay unit tests ``master_init``, ``upward_down`` and ``room``, which
+       pass at four and eight sockets. The system line ``group_reset_master``
+       is written and does not pass yet. A burst of ``LockReq`` messages
+       before the system master's reset is still planned.
    * - H4
      - A throttled tenant's request in bank 0 waits past the range of the
        arrival stamp. When the tenant becomes eligible, the modular compare
