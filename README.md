@@ -488,8 +488,8 @@ Eight sockets, built but not yet tested as a system:
 - The flat-port wrappers of the equivalence proofs (`dv/mutants/eqy/`) repeat
   the port flattening of the synthesis shells in `syn/` for the register file,
   the quiesce unit and the messenger (`duplicates` lists them), and the
-  topology unit testbench repeats the strap decode of `pls_top`'s group
-  wiring as its own model. They were left as they are.
+  topology unit testbench connects `pls_topology` with the same port list as
+  `pls_top` does. They were left as they are.
 - The relay alone synthesizes to 69,982 cells at eight sockets, more than the
   far-atomics engine, because its 4 member queues of 24, its 64-entry
   `LockReq` queue and its 16-entry answer queue are flops. RAM macros for the
