@@ -4,7 +4,8 @@ import math
 import re
 import sys
 
-PIN_PITCH = 0.048  # M4 and M5 track pitch in um, one pin per track
+PIN_PITCH = 0.048  # M4 and M5 track pitch in um
+PIN_TRACKS = 2  # tracks per pin
 PIN_SLACK = 1.15  # pin positions lost at the corners and to rounding
 CORE_MARGIN = 2.16  # eight rows between the die edge and the core
 GRID = 0.27  # row height, both boxes snap to it
@@ -36,14 +37,14 @@ def main():
 
     # Square die, large enough for both the cells and the pins
     cell_side = math.sqrt(area / (args.utilization / 100.0)) + 2 * CORE_MARGIN
-    pin_side = port_bits * PIN_PITCH * PIN_SLACK / 4.0
+    # Every pin has a free track beside it, also where the pins set the die.
+    # Pins on every track left the router no room to jog at the regulator's
+    # clk pin, and overflowed the die's edges of the root-port shim in global
+    # routing and of the intake in global placement.
+    pin_tracks = PIN_TRACKS
+    pin_side = port_bits * PIN_PITCH * pin_tracks * PIN_SLACK / 4.0
     side = snap(max(cell_side, pin_side))
     core_high = side - CORE_MARGIN
-
-    # Pins go on every track only where they set the die. Elsewhere a free
-    # track beside each pin leaves the router room to jog, which the
-    # regulator's clk pin needed.
-    pin_tracks = 1 if pin_side * 2 > side else 2
 
     print(f"0 0 {side:.2f} {side:.2f}")
     print(f"{CORE_MARGIN:.2f} {CORE_MARGIN:.2f} {core_high:.2f} {core_high:.2f}")
