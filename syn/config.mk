@@ -45,10 +45,9 @@ export CORE_UTILIZATION = 40
 endif
 export PLACE_DENSITY = 0.55
 
-# Where the ports set the die, pins go on every M4 and M5 track instead of
-# every second one, which halves the perimeter they need. make pnr passes the
-# spacing that syn/pnr_die.py picks.
-PLS_PIN_TRACKS ?= 1
+# Pins go on every second M4 and M5 track, so the router can jog beside each
+# one. make pnr passes the spacing that syn/pnr_die.py picks.
+PLS_PIN_TRACKS ?= 2
 export PLACE_PINS_ARGS = -min_distance $(PLS_PIN_TRACKS) -min_distance_in_tracks
 
 # ROUTING

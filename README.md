@@ -131,9 +131,10 @@ Outside CI:
   it. The whole `pls_top` is synthesized and timed but not laid
   out: at 576,225 cells it is about ten times the largest unit that fits the
   machine (60,000 cells take 18 GB of its 24 GB), and on a chip its units sit
-  beside the agents they serve. Pins go on every M4 and M5 track only where the
-  ports set the die (the cluster shim, the root-port shim and the intake), and
-  on every second track elsewhere. Once the clock is propagated, the port
+  beside the agents they serve. Pins go on every second M4 and M5 track, also
+  where the ports set the die. The layouts before commit `40e2994` put them on
+  every track where the ports set the die, among them the cluster shim and the
+  messenger. Once the clock is propagated, the port
   delays of `syn/constraint.sdc` are taken from the clock's arrival at one of
   the unit's flops, because a port's far flop sits on the same clock tree. The
   layouts before commit `4896679` took them from the ideal clock edge.
