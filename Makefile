@@ -84,10 +84,13 @@ mutants:
 # Synthesis and slow-corner timing in ASAP7, outside CI. The flow runs in
 # SYN_DIR, outside the repository. DESIGN picks a unit to synthesize alone.
 # The relay is built only with eight sockets, so DESIGN=pls_group takes its
-# shell and the define.
+# shell and the define. DESIGN=pls_arb8 and DESIGN=pls_xmsg8 do the same for
+# the arbiter and the messenger at eight sockets.
 SYN_DIR ?= $(abspath $(CURDIR)/../synth_build)
 DESIGN ?= pls_top
 SYN_DEFINES_pls_group = -D PLS_MAX_SOCKETS=8
+SYN_DEFINES_pls_arb8 = -D PLS_MAX_SOCKETS=8
+SYN_DEFINES_pls_xmsg8 = -D PLS_MAX_SOCKETS=8
 SYN_SHELL = $(if $(SYN_DEFINES_$(DESIGN)),$(wildcard syn/$(DESIGN)_syn.f))
 SYN_DESIGN = $(if $(SYN_SHELL),$(DESIGN)_syn,$(DESIGN))
 SYN_WORK = $(SYN_DIR)/$(SYN_DESIGN)

@@ -1,0 +1,67 @@
+// Synthesis shell of the eight-socket messenger with strapped link ports.
+module pls_xmsg8_syn
+  import pls_pkg::*;
+#(
+    parameter int unsigned NUM_SOCKETS   = 8,
+    // The relay is a sixth producer in an eight-socket pls_top
+    parameter int unsigned NUM_PRODUCERS = NumMsgProducers + 1
+) (
+    input logic         clk,
+    input logic         rst_n,
+    input socket_t      socket_id,
+    input socket_t      master_socket,
+    input logic         exec_idle,
+    input timer_cfg_t   timers,
+    input link_peers_t  link_peers,
+    input socket_mask_t restart_links,
+    input logic         hold_init_ack,
+
+    input  logic    [NUM_PRODUCERS-1:0] msg_tx_valid,
+    output logic    [NUM_PRODUCERS-1:0] msg_tx_ready,
+    input  msg_tx_t [NUM_PRODUCERS-1:0] msg_tx_flit,
+
+    pls_msg_rx_if.xmsg   msg_rx,
+    pls_linkstat_if.xmsg linkstat,
+
+    output logic       [MaxLinks-1:0] link_tx_valid,
+    output link_flit_t [MaxLinks-1:0] link_tx_flit,
+    input  logic       [MaxLinks-1:0] link_rx_valid,
+    input  link_flit_t [MaxLinks-1:0] link_rx_flit
+);
+
+  if (MaxSockets != 8) begin : g_bad_size
+    $error("pls_xmsg8_syn: build with PLS_MAX_SOCKETS=8");
+  end
+
+  pls_chan_if #(.T(msg_tx_t)) msg_tx[NUM_PRODUCERS] ();
+
+  for (genvar p = 0; p < NUM_PRODUCERS; p++) begin : g_producer
+    assign msg_tx[p].valid = msg_tx_valid[p];
+    assign msg_tx[p].flit  = msg_tx_flit[p];
+    assign msg_tx_ready[p] = msg_tx[p].ready;
+  end
+
+  pls_xmsg #(
+      .NUM_SOCKETS  (NUM_SOCKETS),
+      .NUM_LINKS    (MaxLinks),
+      .NUM_PRODUCERS(NUM_PRODUCERS)
+  ) u_xmsg (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .socket_id    (socket_id),
+      .master_socket(master_socket),
+      .exec_idle    (exec_idle),
+      .timers       (timers),
+      .link_peers   (link_peers),
+      .restart_links(restart_links),
+      .hold_init_ack(hold_init_ack),
+      .msg_tx       (msg_tx),
+      .msg_rx       (msg_rx),
+      .linkstat     (linkstat),
+      .link_tx_valid(link_tx_valid),
+      .link_tx_flit (link_tx_flit),
+      .link_rx_valid(link_rx_valid),
+      .link_rx_flit (link_rx_flit)
+  );
+
+endmodule
