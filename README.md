@@ -267,12 +267,27 @@ Units synthesized alone at 3.0 ns, slow corner, each with no negative slack
 | register file (`pls_csr`) | +1,479 ps | +1,802 ps | 15,793 | 2,390 | 4,462 with 10 macros |
 | far-atomics engine (`pls_far`) | +1,690 ps | +1,984 ps | 59,265 | 9,146 | 9,328 with 5 macros |
 | relay (`pls_group`, eight sockets) | +1,156 ps | +1,677 ps | 69,982 | 8,373 | 8,674 |
+| arbiter (`pls_arb`, eight sockets) | +1,699 ps | +1,753 ps | 51,028 | 6,498 | 6,700 |
+| messenger (`pls_xmsg`, eight sockets) | +675 ps | +1,255 ps | 36,879 | 5,384 | 4,923 |
 
 The root-port shim, intake, stop controller, recovery, executor and register
 file rows are of commit `4dc0e46` and the regulator's of commit `ca5680e`. The
 cluster shim, messenger, arbiter and far-atomics rows are of earlier commits
 and were not taken again in this release. The relay's row is of commit
 `8eb30b9`, from `make synth DESIGN=pls_group`.
+
+The eight-socket rows of the arbiter and the messenger are of commit
+`21c5286`, from `make synth DESIGN=pls_arb8` and `make synth DESIGN=pls_xmsg8`
+(shells `pls_arb8_syn` and `pls_xmsg8_syn`, built with `PLS_MAX_SOCKETS=8`).
+The messenger is built with its four strapped link ports and six producers,
+the relay being the sixth as in `pls_top` with groups. Its link-port straps,
+`restart_links` and `hold_init_ack` are ports of the shell and carry the port
+budget. The worst paths are these:
+
+| unit | worst path | register to register |
+|---|---|---|
+| arbiter, eight sockets | tenant of a `LockReq` from socket 7 (`msg_rx.msg`) through the deny lookup into the age pairs (`older_q`) of bank 1 | `deny_next_q` through the Deny scan and the tenant mux over 128 slots into the Deny flit |
+| messenger, eight sockets | `socket_id` into the send queue of link port 3 | `queue_count` of link port 1 into the send queue of link port 3 |
 
 ## Known issues
 
@@ -507,8 +522,10 @@ Eight sockets, built but not yet tested as a system:
 - The two-bank arbiter's grant bound is proved with two requesters per bank.
   With four per bank abc pdr had not finished after 400 s. At 128 slots the
   bound rests on the order proof and the unit test (longest wait 128 tenures
-  with all 128 requesters saturating). Its deny scan and tenant mux over 128
-  slots have not been synthesized or timed, and its two-bank branch repeats
+  with all 128 requesters saturating). Its Deny scan and tenant mux over 128
+  slots were synthesized and timed only in the arbiter alone, where the scan
+  is the worst register-to-register path at +1,753 ps. They have not been laid
+  out, nor timed inside an eight-socket `pls_top`. Its two-bank branch repeats
   the one-bank branch's deny and arrival logic, which stays as it is until the
   release is stated. The interface specification's Arbitration section still
   gives the four-socket rules only.
