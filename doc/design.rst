@@ -1260,10 +1260,25 @@ budgets:
      - 9,328 um²
      - +1,690 ps
      - +1,984 ps
+   * - ``pls_arb`` at eight sockets (``pls_arb8_syn``)
+     - 51,028
+     - 6,498
+     - 6,700 um²
+     - +1,699 ps
+     - +1,753 ps
+   * - ``pls_xmsg`` at eight sockets, four links (``pls_xmsg8_syn``)
+     - 36,879
+     - 5,384
+     - 4,923 um²
+     - +675 ps
+     - +1,255 ps
 
 Each unit was synthesized with ``make synth DESIGN=<shell> PLS_FILES=$PWD/syn/<shell>.f``
 (``make synth DESIGN=pls_ras`` for the recovery unit, which needs no shell),
-which also prints the register-to-register figure. Trimming the root-port shim's queues removed no
+which also prints the register-to-register figure. The eight-socket shells are
+built with ``make synth DESIGN=pls_arb8`` and ``DESIGN=pls_xmsg8``, which add
+``PLS_MAX_SOCKETS=8``. The eight-socket arbiter's worst register-to-register
+path is its ``Deny`` scan and tenant mux over 128 slots. Trimming the root-port shim's queues removed no
 synthesized flop (6,135 before and after), because Yosys had already removed
 the flops of the constant fields. The worst port paths of the intake, the
 messenger and the stop controller start at the straps. The register file's
