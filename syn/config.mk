@@ -45,6 +45,14 @@ export CORE_UTILIZATION = 40
 endif
 export PLACE_DENSITY = 0.55
 
+# The intake's die is set by its 19,684 port bits, and its cells fill about
+# 1% of the core. Routability-driven placement inflated them against the
+# congestion of the pin nets at the die's edges, which moving cells does not
+# relieve, and it diverged or stalled there, so the intake places without it.
+ifeq ($(DESIGN_NAME),pls_intake_syn)
+export GPL_ROUTABILITY_DRIVEN = 0
+endif
+
 # Pins go on every second M4 and M5 track, so the router can jog beside each
 # one. make pnr passes the spacing that syn/pnr_die.py picks.
 PLS_PIN_TRACKS ?= 2
