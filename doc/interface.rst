@@ -757,6 +757,10 @@ name such a request as follows:
   and answered at once with ``Unlock(E)`` with ``debt`` clear. Nothing is
   executed and no core gets a response, and the epoch ends in ``Resume`` as
   usual.
+* An ``Abort(E)`` that finds no entry of its requester selected or granted in
+  E, and none executing, is dropped and counted. A restarted copy receives
+  such an ``Abort`` when the master aborts the epoch of a request that the copy
+  lost in its reset.
 
 A reset of a copy drops every transfer that the copy has accepted and not yet
 passed on: posted writes in a hold buffer, and MMIO requests taken on
