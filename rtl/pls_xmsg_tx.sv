@@ -368,11 +368,13 @@ module pls_xmsg_tx
     // A link without progress after its replays, or one the relay restarts,
     // starts over as after a reset. It numbers on from the messages it drops
     // but never uses 0, so its Init cannot be taken for that of a copy leaving
-    // reset.
+    // reset. A restart by the relay still answers the Init that the peer sent
+    // before it, because the peer does not send that Init again until its
+    // replay timer fires.
     if (go_down) begin
       mode_d          = ModeInit;
       init_owed_d     = 1'b1;
-      answer_owed_d   = 1'b0;
+      answer_owed_d   = !link_lost && (answer_owed_d || answer_open_q);
       base_d          = (next_d == '0) ? seq_t'(1) : next_d;
       next_d          = base_d;
       count_d         = '0;

@@ -186,6 +186,16 @@ module tb_pls_xmsg;
   int init_drop_destination = -1;
   int resyncs = 0;
   longint unsigned init_ack_cycle[NumSockets][NumSockets];
+  seq_t init_tx_seq[NumSockets][NumSockets];  // last Init sent from a to b
+  longint unsigned init_named_cycle[NumSockets][NumSockets];  // InitAck from a naming b's last Init
+
+  // A link restart timed from the arrival of the far end's Init
+  bit restart_armed = 1'b0;
+  bit restart_fired = 1'b0;
+  int restart_relay = -1;
+  int restart_peer = -1;
+  int unsigned restart_delay = 0;
+  longint unsigned restart_due = 0;
   bit init_ack_open[NumSockets][NumSockets];  // InitAck from a to b not yet acknowledged
   seq_t init_ack_seq[NumSockets][NumSockets];
   int deliveries = 0;
@@ -605,6 +615,9 @@ module tb_pls_xmsg;
         fail($sformatf("socket %0d answered the master's Init while told to hold it", a));
     end
     if (flit.msg.mtype == MsgInitAck) init_ack_cycle[a][b] = cycle;
+    if (flit.msg.mtype == MsgInit && !flit.replayed) init_tx_seq[a][b] = flit.seq;
+    if (flit.msg.mtype == MsgInitAck && !flit.replayed && flit.ack == init_tx_seq[b][a] + 1'b1)
+      init_named_cycle[a][b] = cycle;
     seq = flit.seq;
     id  = from_messenger(flit.msg) ? -1 : id_of(flit.msg);
     if (id >= 0) begin
@@ -788,10 +801,26 @@ module tb_pls_xmsg;
         lrx_flit[b][a]  <= '0;
         if (a == b || wire_q[a][b].size() == 0) continue;
         if (wire_q[a][b][0].due <= cycle + 1) begin
+          if (restart_armed && a == restart_peer && b == restart_relay &&
+              wire_q[a][b][0].flit.msg_valid && wire_q[a][b][0].flit.msg.mtype == MsgInit) begin
+            restart_armed = 1'b0;
+            restart_due   = cycle + restart_delay;
+          end
           lrx_valid[b][a] <= 1'b1;
           lrx_flit[b][a]  <= wire_q[a][b][0].flit;
           void'(wire_q[a][b].pop_front());
         end
+      end
+    end
+
+    // Set with the flits, a delay of 0 restarts the link in the cycle in which
+    // the Init reaches its port.
+    if (restart_relay >= 0) begin
+      restart_links[restart_relay] <= '0;
+      if (!restart_armed && !restart_fired && cycle == restart_due) begin
+        restart_links[restart_relay][restart_peer] <= 1'b1;
+        restart_model(restart_relay, restart_peer);
+        restart_fired = 1'b1;
       end
     end
   endtask
@@ -1442,6 +1471,88 @@ module tb_pls_xmsg;
     end
   endtask
 
+  // The relay restarts the link to one of its members just after the member's
+  // Init came in. The member does not send that Init again before its link
+  // timeout, so the relay's new end must still answer it, with an InitAck that
+  // names it, right behind its own Init.
+  task automatic scenario_restart_answer();
+    int relay;
+    int peer;
+    int peers[$];
+    int relays[$];
+    int arrived;
+    int unsigned waited;
+    int unsigned bound;
+    longint unsigned restart_cycle;
+    allow_replay = 1'b1;
+    for (int b = 0; b < int'(NumSockets); b++)
+      for (int c = 0; c < int'(NumSockets); c++)
+        if (c != b && linked[b][c] && int'(master_of[c]) == b && !(b inside {relays}))
+          relays.push_back(b);
+    for (int round = 0; round < 8; round++) begin
+      wait_idle();
+      relay = relays[$urandom%relays.size()];
+      peers.delete();
+      for (int c = 0; c < int'(NumSockets); c++)
+      if (c != relay && linked[relay][c] && int'(master_of[c]) == relay) peers.push_back(c);
+      peer = peers[$urandom%peers.size()];
+      arrived = init_delivered[peer][relay];
+      check_link_up = 1'b0;
+      restart_relay = relay;
+      restart_peer = peer;
+      restart_delay = round % 3;
+      restart_fired = 1'b0;
+      restart_armed = 1'b1;
+      reset_copy(peer, urange(2, 5));
+      waited = 0;
+      while (!restart_fired) begin
+        cycles(1);
+        if (++waited > 2 * latency[peer][relay] + 64)
+          fail($sformatf("Init of %0d never reached %0d after its reset", peer, relay));
+      end
+      restart_cycle = cycle;
+      cycles(1);
+      restart_relay = -1;
+
+      // The member's own Init is answered within a round trip, far below the
+      // link timeout after which it would send that Init again.
+      bound = latency[relay][peer] + 24;
+      if (bound >= timers.link_timeout) fail("link timeout too short for the answer bound");
+      waited = 0;
+      while (!ls_link_up[peer][relay]) begin
+        cycles(1);
+        if (++waited > bound) begin
+          fail($sformatf(
+               "socket %0d got no answer to its Init within %0d cycles of the restart by %0d",
+               peer,
+               bound,
+               relay
+               ));
+          break;
+        end
+      end
+      if (init_named_cycle[relay][peer] < reset_cycle[peer])
+        fail($sformatf("no InitAck from %0d named the Init of %0d", relay, peer));
+      if (init_delivered[peer][relay] != arrived + 1)
+        fail($sformatf(
+             "socket %0d took %0d Init from %0d, which restarted once",
+             relay,
+             init_delivered[peer][relay] - arrived,
+             peer
+             ));
+      if (trace_on)
+        $display(
+            "cycle %0d link %0d to %0d up %0d cycles after its restart",
+            cycle,
+            peer,
+            relay,
+            cycle - restart_cycle
+        );
+      check_link_up = 1'b1;
+      check_restarted_link(relay, peer);
+    end
+  endtask
+
   // The model of one link started over by its own end: what either side held
   // may be lost, the far end waits for the Init, and the near end reports nothing
   function automatic void restart_model(int near, int far);
@@ -1572,6 +1683,8 @@ module tb_pls_xmsg;
         init_delivered[a][b] = 0;
         lose_until[a][b] = 0;
         init_ack_cycle[a][b] = 0;
+        init_tx_seq[a][b] = '0;
+        init_named_cycle[a][b] = 0;
         ack_owed[a][b] = 1'b0;
         ack_last_known[a][b] = 1'b0;
         mon_known[a][b] = 1'b0;
@@ -1661,6 +1774,10 @@ module tb_pls_xmsg;
       end
       "both_restart": scenario_both_restart();
       "restart_links": scenario_restart_links();
+      "restart_answer": begin
+        traffic_on = 1'b0;
+        scenario_restart_answer();
+      end
       "hold_init_ack": begin
         traffic_on = 1'b0;
         scenario_hold_init_ack();
