@@ -90,10 +90,35 @@ module pls_topology
 
   // RECEIVE
   // An active relay's own units see the system master's messages only as
-  // the relay's copies on the loopback.
-  assign unit_rx.valid = relay_active ? msg_rx.valid & ~(socket_mask_t'(1) << system_master) :
-      msg_rx.valid;
-  assign unit_rx.msg = msg_rx.msg;
+  // the relay's copies on the loopback. The units hear nothing from a socket
+  // without a link of its own, since such a link carries only Init and
+  // InitAck. On the system master a relayed member's LockReq is moved from its
+  // relay's index to that of its own socket, which the arbiter's slots follow.
+  logic      [MaxSockets-1:0] rx_valid;
+  lock_msg_t [MaxSockets-1:0] rx_msg;
+  logic                       system_master_here;
+
+  assign system_master_here = multi_group && socket_id == system_master;
+
+  always_comb begin
+    rx_valid = msg_rx.valid & neighbours;
+    rx_msg   = msg_rx.msg;
+    if (relay_active) rx_valid[system_master] = 1'b0;
+
+    for (int unsigned s = 0; s < NUM_SOCKETS; s++) begin
+      automatic socket_t requester_socket = msg_rx.msg[s].requester[RequesterW-1-:SocketW];
+      if (system_master_here && relays[s] && msg_rx.valid[s] &&
+          msg_rx.msg[s].mtype == MsgLockReq && !neighbours[requester_socket] &&
+          group_masters[socket_group[requester_socket]] == socket_t'(s)) begin
+        rx_valid[s] = 1'b0;
+        rx_valid[requester_socket] = 1'b1;
+        rx_msg[requester_socket] = msg_rx.msg[s];
+      end
+    end
+  end
+
+  assign unit_rx.valid = rx_valid;
+  assign unit_rx.msg   = rx_msg;
 
   // ROUTING
   // A message for a socket without a link of its own goes to that socket's

@@ -183,13 +183,53 @@ module tb_pls_topology;
     expect_equal("link_peers", link_peers, link_peer_strap);
   endtask
 
+  // A copy's units hear the sockets it reaches directly. The system master
+  // hears a relayed member's LockReq at the member's own index.
   task automatic check_filter();
-    socket_mask_t valid = socket_mask_t'($urandom);
-    socket_mask_t want = valid;
-    if (relay_active) want[system_master] = 1'b0;
-    msg_rx.valid = valid;
-    #0.1;
-    expect_equal("unit_rx.valid", unit_rx.valid, want);
+    group_map_t map = socket_group_strap;
+    group_masters_t masters = group_master_strap;
+    int me = int'(socket_id);
+    bit two = both_groups(map);
+
+    for (int n = 0; n < Routes; n++) begin
+      socket_mask_t valid = socket_mask_t'($urandom);
+      socket_mask_t want = '0;
+      lock_msg_t [MaxSockets-1:0] msgs;
+      lock_msg_t [MaxSockets-1:0] want_msg;
+
+      for (int s = 0; s < NumSockets; s++) begin
+        msgs[s] = lock_msg_t'({$urandom, $urandom, $urandom});
+        if ($urandom_range(0, 1)) msgs[s].mtype = MsgLockReq;
+      end
+      want_msg = msgs;
+      for (int s = 0; s < NumSockets; s++) begin
+        if (valid[s] && direct(me, s, map, masters)) want[s] = 1'b1;
+      end
+      if (relay_active) want[system_master] = 1'b0;
+      for (int s = 0; s < NumSockets; s++) begin
+        int member = int'(msgs[s].requester[RequesterW-1-:SocketW]);
+        if (two && me == int'(system_master) && valid[s] && msgs[s].mtype == MsgLockReq &&
+            socket_t'(s) != system_master && leads(
+                s, map, masters
+            ) && map[member] == map[s] && !direct(
+                me, member, map, masters
+            )) begin
+          want[s] = 1'b0;
+          want[member] = 1'b1;
+          want_msg[member] = msgs[s];
+        end
+      end
+
+      msg_rx.valid = valid;
+      msg_rx.msg   = msgs;
+      #0.1;
+      expect_equal("unit_rx.valid", unit_rx.valid, want);
+      for (int s = 0; s < NumSockets; s++) begin
+        if (want[s])
+          expect_equal($sformatf("unit_rx.msg[%0d] as sent", s), unit_rx.msg[s] == want_msg[s], 1);
+      end
+    end
+    msg_rx.valid = '0;
   endtask
 
   task automatic check_routes();
