@@ -7,6 +7,7 @@ module pls_ras_chk
     input socket_t    socket_id,
     input socket_t    master_socket,
     input timer_cfg_t timers,
+    input logic       groups,         // the straps name sockets of both groups
 
     input seq_phase_e   phase,
     input epoch_t       epoch,
@@ -63,11 +64,17 @@ module pls_ras_chk
   // Six MMIO accesses at their maximum of 2,048 cycles
   localparam int unsigned TailCycles = 6 * 2048;
 
-  // The abort-ack limit in use is the larger of abort_ack_timeout and the tail floor
+  // The abort-ack limit in use is the larger of abort_ack_timeout and the tail
+  // floor, which has two more link timeouts with groups
   int unsigned tail_cycles;
+  int unsigned tail_links;
+  int unsigned local_links;
+
+  assign tail_links  = groups ? 3 : 1;
+  assign local_links = groups ? 9 : 4;
 
   always_comb begin
-    tail_cycles = TailCycles + int'(epoch_timers_q.link_timeout);
+    tail_cycles = TailCycles + tail_links * int'(epoch_timers_q.link_timeout);
     if (tail_cycles > int'(timer_t'('1))) tail_cycles = int'(timer_t'('1));
     abort_limit = epoch_timers_q.abort_ack_timeout;
     if (tail_cycles > int'(abort_limit)) abort_limit = timer_t'(tail_cycles);
@@ -127,13 +134,14 @@ module pls_ras_chk
                    !requested_q |-> abort_req);
 
   // LOCAL WATCHDOG
-  // StopReq carries stop + hold + 2 x flush + abort-ack + 6 x 2,048 + 4 x link, saturated
+  // StopReq carries stop + hold + 2 x flush + abort-ack + 6 x 2,048 + 4 x link,
+  // or 9 x link with groups, saturated
   int unsigned carried_cycles;
 
   always_comb begin
     carried_cycles = int'(timers_q.stop_timeout) + int'(timers_q.hold_timeout) +
         2 * int'(timers_q.flush_timeout) + int'(timers_q.abort_ack_timeout) +
-        TailCycles + 4 * int'(timers_q.link_timeout);
+        TailCycles + local_links * int'(timers_q.link_timeout);
     if (carried_cycles > int'(timer_t'('1))) carried_cycles = int'(timer_t'('1));
   end
 
@@ -204,6 +212,7 @@ bind pls_ras pls_ras_chk u_chk (
     .socket_id     (socket_id),
     .master_socket (master_socket),
     .timers        (timers),
+    .groups        (groups),
     .phase         (watch.phase),
     .epoch         (watch.epoch),
     .flush_again   (watch.flush_again),
