@@ -1431,3 +1431,16 @@ of a copy.
 22. A copy built with groups whose straps put every socket in one group runs
     as a copy without groups. It takes ``master_socket_i`` as its master,
     whatever ``group_master_i`` says, and its relay stays idle.
+23. The units of a copy take messages only from the sockets that the copy
+    reaches over links of their own. A link between two sockets that are not
+    neighbours (rule 21) delivers ``Init`` and ``InitAck`` to the messenger
+    alone, so its going down drops no queued request. A relayed member's restart
+    reaches the system master as its relay's ``Fault``.
+24. The system master takes a ``LockReq`` that a relay forwards for another
+    member of its group as if it had arrived in that cycle on a link from the
+    member's own socket. No link of that socket delivers lock messages to the
+    system master, so the arbiter keeps one slot per requester, ranks the
+    request among the arrivals of its cycle by the member's socket, and drops
+    it with the member's socket. The ``Grant`` or ``Deny`` for it reaches the
+    member through the relay by rule 13, and its ``Unlock`` is taken by rule 14.
+    A relay never forwards a ``LockReq`` of a socket outside its group.

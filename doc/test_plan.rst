@@ -360,9 +360,11 @@ rule rather than from the unit's mask arithmetic. The tests are as follows.
 * masters: two groups of random membership, each led by one of its members,
   and the system master one of the two leaders. The unit's master for the
   local units and for the messenger, ``relay_active``, ``children``,
-  ``relays`` and the link peers must match the model, and on an active
-  relay's copy the units' copy of ``msg_rx`` must lose the system master's
-  entry and no other.
+  ``relays`` and the link peers must match the model. For 200 random sets of
+  deliveries per copy, the units' copy of ``msg_rx`` must keep only the
+  sockets that the copy is joined to, lose the system master's entry on an
+  active relay's copy, and on the system master carry a relay's ``LockReq`` for
+  another member of its group at the member's own index, unchanged.
 * single: every socket in one group with a random system master. The copy
   must look like one without groups.
 * route: 200 messages per copy with random destinations on random producer
@@ -379,11 +381,11 @@ rule rather than from the unit's mask arithmetic. The tests are as follows.
      - seed 1
      - seed 2
    * - masters
-     - 2,560 checks
-     - 2,560 checks
+     - 210,840 checks
+     - 208,341 checks
    * - single
-     - 2,560 checks
-     - 2,560 checks
+     - 322,364 checks
+     - 322,212 checks
    * - route
      - 256,000 checks
      - 256,000 checks
@@ -391,10 +393,12 @@ rule rather than from the unit's mask arithmetic. The tests are as follows.
      - 960 checks
      - 960 checks
 
-Two faults put into a copy of the RTL by hand were caught: a relayed
-destination left in place (route) and a system master taken as an active relay
-(masters). A third, a group master that treats the other group master as not
-joined, routes every message the same way and was not caught, as expected.
+Three faults put into a copy of the RTL by hand were caught: a relayed
+destination left in place (route), a system master taken as an active relay
+(masters) and a relayed ``LockReq`` taken off the relay's index but not put at
+the member's (masters, 857 and 843 failed checks). A fourth, a group master
+that treats the other group master as not joined, routes every message the
+same way and was not caught, as expected.
 
 The regulator testbench keeps its own model of both buckets of every tenant: the
 refill of one tenant per cycle by its rate up to 64 times its depth, the lock
