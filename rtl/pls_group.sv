@@ -399,7 +399,7 @@ module pls_group
       !down_pick_valid && lockreq_head_valid && lockreq_open;
 
   always_ff @(posedge clk) begin
-    if (!live) begin
+    if (!live || master_init) begin
       out_valid_q <= 1'b0;
     end else if (load) begin
       out_valid_q <= own_init_q || (ack_head_valid && up_open) || bypass_open || down_pick_valid ||
@@ -433,7 +433,11 @@ module pls_group
     end
   end
 
-  assign msg_tx.valid = out_valid_q;
+  // The messenger empties its send queue toward the master in the cycle
+  // before it delivers the master's Init. An offer still open in the cycle of
+  // the Init is therefore withdrawn with the queues, or it would reach the
+  // master's new copy after the InitAck.
+  assign msg_tx.valid = out_valid_q && !master_init;
   assign msg_tx.flit  = out_flit_q;
 
   // EVENTS
@@ -443,7 +447,8 @@ module pls_group
     end else begin
       events.stale_ack <= stale_ack;
       events.member_drop <= member_blocked != '0;
-      events.lockreq_drop <= lockreq_dropped;
+      events.lockreq_drop <= lockreq_dropped ||
+          (master_init && out_valid_q && out_flit_q.msg.mtype == MsgLockReq);
       events.replay_logged <= (linkstat.replay_valid && replay_member && !replay_valid) ||
           replay_refused || ((member_init & slot_used_q) != '0 && owe);
       events.init_expired <= init_expire;

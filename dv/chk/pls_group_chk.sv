@@ -61,10 +61,15 @@ module pls_group_chk
   endfunction
 
   // HANDSHAKE AND ACTIVITY
-  assert property (@(posedge clk) disable iff (!rst_n) tx_valid && !tx_ready |=> tx_valid && $stable(
+  // An offer is withdrawn only in the cycle of the master's Init
+  assert property (@(posedge clk) disable iff (!rst_n) tx_valid && !tx_ready |=> master_init ||
+      (tx_valid && $stable(
       tx_flit
-  ))
+  )))
   else $error("relay dropped or changed its message before the messenger took it");
+
+  assert property (@(posedge clk) disable iff (!rst_n) master_init |-> !tx_valid)
+  else $error("relay offered a message in the cycle of the master's Init");
 
   assert property (@(posedge clk) disable iff (!rst_n)
       !active |-> !tx_valid && restart_links == '0 && !hold_init_ack)
@@ -96,23 +101,9 @@ module pls_group_chk
       tx_flit.dst[system_master] && send_room[system_master] >= SendRoomW'(LOCKREQ_ROOM))
   else $error("LockReq handed over with fewer than two entries left free toward the master");
 
-  // A Fault first offered after the master's Init must not leave while
-  // InitAck is owed. One offered up to the cycle of the Init may still be
-  // taken, because an offer is held.
-  logic offer_held_q;
-  logic offer_owed_q;
-  logic offer_owed;
-
-  assign offer_owed = offer_held_q ? offer_owed_q && hold_init_ack : hold_init_ack && !master_init;
-
-  always_ff @(posedge clk) begin
-    offer_held_q <= live && tx_valid && !tx_ready;
-    offer_owed_q <= offer_owed;
-  end
-
   assert property (@(posedge clk) disable iff (!live)
-      sent_up && sent_msg.mtype == MsgFault |-> !offer_owed)
-  else $error("Fault offered while InitAck is owed to the master");
+      sent_up && sent_msg.mtype == MsgFault |-> !hold_init_ack)
+  else $error("Fault handed over while InitAck is owed to the master");
 
   // COLLECTION MODEL
   // An independent count of what each member has answered since the master

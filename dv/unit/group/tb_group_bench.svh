@@ -372,9 +372,9 @@ function automatic void master_init();
   for (int s = 0; s < int'(NumSockets); s++) begin
     if (!member_mask[s]) continue;
     foreach (down_q[s][i]) begin
-      if (!down_q[s][i].optional) begin
+      if (!down_q[s][i].optional || down_q[s][i].last_offer >= cycle) begin
         down_q[s][i].optional   = 1'b1;
-        down_q[s][i].last_offer = cycle + 1;
+        down_q[s][i].last_offer = cycle - 1;
       end
     end
     waiting[s] = 1'b1;
@@ -387,18 +387,19 @@ function automatic void master_init();
 
   lockreq_drop_open = 1'b0;
   foreach (lockreq_q[i]) begin
-    if (!lockreq_q[i].optional) begin
+    if (!lockreq_q[i].optional || lockreq_q[i].last_offer >= cycle) begin
       lockreq_q[i].optional = 1'b1;
-      lockreq_q[i].last_offer = cycle + 1;
+      lockreq_q[i].last_offer = cycle - 1;
       lockreq_drop_open = 1'b1;
     end
   end
   event_cause(EvLockReqDrop, 1'b0);
 
-  // An acknowledgement still waiting for room may go either way
+  // The queues and the offer on msg_tx are dropped, so nothing taken before
+  // the Init leaves after it
   foreach (answer_q[i]) begin
     answer_q[i].optional   = 1'b1;
-    answer_q[i].last_offer = Never;
+    answer_q[i].last_offer = cycle - 1;
   end
 
   restart_open = 1'b1;
@@ -578,6 +579,9 @@ function automatic void purge_optional();
       lockreq_q.delete(i);
       dropped = 1'b1;
     end
+  end
+  for (int i = answer_q.size() - 1; i >= 0; i--) begin
+    if (answer_q[i].optional && answer_q[i].last_offer < cycle) answer_q.delete(i);
   end
   if (dropped && lockreq_drop_open) begin
     ev_required[EvLockReqDrop]++;
@@ -759,13 +763,13 @@ function automatic void take_answer(lock_msg_t msg);
     return;
   end
   item = answer_q[index];
-  if (msg.mtype == MsgFault && owe && offer_start > init_step)
+  if (msg.mtype == MsgFault && owe)
     fail($sformatf(
-         "%s offered %0d cycles after the master's Init, while InitAck is owed",
+         "%s sent %0d cycles after the master's Init, while InitAck is owed",
          describe_up(
              msg
          ),
-         offer_start - init_step
+         cycle - init_step
          ));
   if (msg.mtype inside {MsgStopAck, MsgFlushAck, MsgAbortAck}) begin
     foreach (answer_q[i]) begin
@@ -828,6 +832,7 @@ endfunction
 function automatic void observe_tx();
   msg_tx_t flit;
   bit transfer;
+  bit init_now;
   flit = msg_tx.flit;
   transfer = msg_tx.valid && msg_tx.ready;
   sent_mask = '0;
@@ -836,7 +841,11 @@ function automatic void observe_tx();
     flit.msg.epoch ^= 8'h01;
     planted = 1'b1;
   end
-  if (offer_held && !(msg_tx.valid && flit == held_flit))
+  // An offer is withdrawn in the cycle of the master's Init, and only then
+  init_now = active && msg_rx.valid[master] && msg_rx.msg[master].mtype == MsgInit;
+  if (init_now && msg_tx.valid)
+    fail($sformatf("%s offered in the cycle of the master's Init", describe(flit.msg)));
+  if (offer_held && !init_now && !(msg_tx.valid && flit == held_flit))
     fail($sformatf("msg_tx dropped or changed %s before it was taken", describe(held_flit.msg)));
   if (msg_tx.valid && !offer_held) begin
     offer_start   = cycle;
@@ -1161,7 +1170,7 @@ initial begin
 
   case (test_name)
     "broadcast", "grant", "upward", "collect", "stale", "room", "ack_first", "unlock_order",
-        "depth", "member_init", "replay", "master_init", "upward_down", "init_wait",
+        "depth", "member_init", "replay", "master_init", "upward_down", "init_offer", "init_wait",
         "member_down", "inactive", "random":
     ;
     default: fail({"unknown test ", test_name});
@@ -1190,6 +1199,7 @@ initial begin
     "replay": test_replay();
     "master_init": master_init_common(1'b0);
     "upward_down": master_init_common(1'b1);
+    "init_offer": test_init_offer();
     "init_wait": test_init_wait();
     "member_down": test_member_down();
     "inactive": test_inactive();

@@ -1044,6 +1044,38 @@ task automatic master_init_common(bit by_link_down);
   if (restarts_seen != list.size() - 1) fail("not every member link was restarted");
 endtask
 
+// An upward message still offered on msg_tx when the master's Init arrives is
+// dropped with the queues: a LockReq, then the Fault of a member's Init
+task automatic test_init_offer();
+  int d;
+  int lockreqs_before;
+  int faults_before;
+  d = member_other_than(-1);
+  lockreqs_before = lockreqs_sent;
+  faults_before = faults_sent;
+  for (int round = 0; round < 4; round++) begin
+    ready_pct = 0;
+    if (round % 2 == 0) send(d, lock_req(d, 4 + round));
+    else send(d, lock_message(MsgInit, d, '0));
+    cycles(6 + round);
+    if (!offer_held || !held_flit.dst[master])
+      fail($sformatf("testbench: nothing held for the system master in round %0d", round));
+    send(master, lock_message(MsgInit, master, '0));
+    cycles(3);
+    ready_pct = 100;
+    wait_release();
+    link_up_now[master] = 1'b1;
+    master_says(lock_message(MsgResume, master, test_epoch));
+    settle();
+  end
+  if (lockreqs_sent != lockreqs_before || faults_sent != faults_before)
+    fail($sformatf(
+         "%0d LockReq and %0d Fault held at the master's Init were sent after it",
+         lockreqs_sent - lockreqs_before,
+         faults_sent - faults_before
+         ));
+endtask
+
 task automatic test_init_wait();
   int list[$];
   timer_t limits[2];
