@@ -928,15 +928,15 @@ replay report on a member link of a message that carries an epoch becomes a
 ``Fault`` of that type and epoch. Both are counted as logged instead while
 ``InitAck`` is owed, the cycle of the master's ``Init`` included, and a replay
 report of ``LockReq``, ``Deny``, ``Init`` or ``InitAck`` is always only
-counted. The send stage loads nothing in the cycle of the master's ``Init``,
-but a ``Fault`` that it already offers then is still handed over, because an
-offer on ``msg_tx`` is held until it is taken.
+counted. The send stage loads nothing in the cycle of the master's ``Init``
+and withdraws what it offers then (see Send stage), so a ``Fault`` of a
+member's ``Init`` that has not left by then is dropped with the queues.
 
 Send stage
 ~~~~~~~~~~
 
-``msg_tx`` is driven from a register, so its valid and flit come from flops and
-stay still until the messenger takes them. The stage loads when it is empty or
+``msg_tx`` is driven from a register, so its flit comes from flops and stays
+still until the messenger takes it. The stage loads when it is empty or
 its message is taken, in this order of priority: the own socket's ``Init``, the
 head of the acknowledgement queue, a broadcast straight from ``msg_rx``, the
 chosen member head, the ``LockReq`` head. Room is counted net of the message
@@ -944,6 +944,15 @@ that leaves the stage in the same cycle, because the messenger's send queues
 show it only in the next cycle. A broadcast that skips the queues is on
 ``msg_tx`` in the cycle after it is delivered, and a queued message two cycles
 after it is delivered at the earliest.
+
+The one exception to the held offer is the cycle in which the master's ``Init``
+is on ``msg_rx``. The messenger empties its send queue toward a peer in the
+cycle before it delivers that peer's ``Init``, so a message handed over in the
+``Init``'s cycle or later would wait in that queue and reach the master's new
+copy after the ``InitAck``. The stage therefore drops its message in that cycle,
+with its valid gated by the ``Init`` decode, and a ``LockReq`` dropped there is
+counted as ``lockreq_drop``. A stale ``LockReq`` that got through this way left
+the system master holding two requests for one requester.
 
 In the copy
 ~~~~~~~~~~~

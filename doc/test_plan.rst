@@ -133,13 +133,15 @@ have left by the end of each test. The model also checks that:
   the acknowledgement the answer counts
 * nothing goes to a member that has not answered the relay's ``Init``, except
   the own socket's ``Init``
-* ``msg_tx`` holds its message until it is taken, and nothing is offered while
-  ``active`` is low
+* ``msg_tx`` holds its message until it is taken, except that nothing is
+  offered in the cycle in which the master's ``Init`` is on ``msg_rx``, and
+  nothing is offered while ``active`` is low
+* nothing queued or offered before the master's ``Init`` leaves after it
 * ``restart_links`` names every member other than the own socket once per
   ``Init`` of the system master, and at no other time
 * ``hold_init_ack`` is high while the model owes ``InitAck``, and low otherwise
-* no ``Fault`` is offered after the master's ``Init`` is taken while ``InitAck``
-  is owed (Decision 5)
+* no ``Fault`` leaves while ``InitAck`` is owed, the cycle of the master's
+  ``Init`` included (Decision 5)
 * each event pulses at least once per cycle in which the specification gives it
   a cause, and no more often than its causes
 
@@ -236,6 +238,9 @@ master_init   The master's ``Init`` with ``LockReq`` and member messages queued,
               Members' messages before their ``InitAck`` are dropped, and
               messages for them wait (Decision 6).
 upward_down   As master_init, with the upward link going down first.
+init_offer    A member's ``LockReq`` and a member's ``Fault(Init)``, each held on
+              ``msg_tx`` by ready low when the master's ``Init`` arrives, in two
+              rounds each. Neither is sent after the ``Init``.
 init_wait     The init wait with no member answering, at two ``link_timeout``
               values and an ``init_timeout`` far above and below it. A
               ``StopReq`` after the expiry waits for each member's ``InitAck``.
@@ -275,6 +280,15 @@ the relay's send stage in the cycle in which the master's ``Init`` arrived, was
 held there by ``msg_tx`` ready, and left after the ``Init`` was taken. The
 reference model allows this, because a message already offered cannot be
 withdrawn, so the checker and Decision 5 disagree with the channel rule here.
+
+The system line ``group_reset_master`` later showed that a ``LockReq`` held in
+the same way reached the master's new copy, because the messenger empties its
+send queue toward the master a cycle before it delivers the ``Init``. The send
+stage now withdraws its offer in the cycle of the master's ``Init``. The model
+and the checker were brought to that rule, and init_offer was added. Against the
+relay before the change init_offer failed on both seeds, on the checker's
+assertion that nothing is offered in the cycle of the ``Init``. After it,
+``group`` and ``group4`` passed all 36 runs each.
 
 With two jobs on the shared machine, a unit's build and its 34 runs took 40 to
 45 s, most of it the build.
