@@ -1444,3 +1444,8 @@ of a copy.
     it with the member's socket. The ``Grant`` or ``Deny`` for it reaches the
     member through the relay by rule 13, and its ``Unlock`` is taken by rule 14.
     A relay never forwards a ``LockReq`` of a socket outside its group.
+25. A member's ``Init`` report (``Fault`` with ``lost_type`` ``Init``) that the
+    relay has not yet sent when it takes its master's ``Init`` is dropped with
+    its queues. The relay then sends ``Init`` to every member itself and
+    answers ``InitAck`` for the whole group, and by Decision 5 it sends no
+    ``Fault`` while that ``InitAck`` is owed.
