@@ -316,10 +316,14 @@ not built.
        when its upward link goes down, drops a member's ``LockReq`` messages
        sent before that member's ``InitAck``, and keeps two upward credits for
        acknowledgements, ``Unlock`` and ``Fault``.
-     - Relay unit tests ``master_init``, ``upward_down`` and ``room``, which
-       pass at four and eight sockets. The system line ``group_reset_master``
-       is written and does not pass yet. A burst of ``LockReq`` messages
-       before the system master's reset is still planned.
+     - Relay unit tests ``master_init``, ``upward_down``, ``init_offer`` and
+       ``room``, which pass at four and eight sockets. The system line
+       ``group_reset_master`` showed a ``LockReq`` held on the relay's
+       ``msg_tx`` at the master's ``Init`` reaching the new copy, which the
+       relay's send stage now drops. The line still fails, on the reference
+       model's wait for a member's ``Init`` report that Decision 25 drops. A
+       burst of ``LockReq`` messages before the system master's reset is still
+       planned.
    * - H4
      - A throttled tenant's request in bank 0 waits past the range of the
        arrival stamp. When the tenant becomes eligible, the modular compare
