@@ -1449,3 +1449,12 @@ of a copy.
     its queues. The relay then sends ``Init`` to every member itself and
     answers ``InitAck`` for the whole group, and by Decision 5 it sends no
     ``Fault`` while that ``InitAck`` is owed.
+26. The relay's own socket takes the system master's messages from its member
+    queue through the loopback, as a member takes them over its link. They
+    reach its units after the relay's queue and the messenger's choice among
+    its producers, with no fixed delay from their arrival at the copy. A
+    request that the socket's ports take before its ``StopReq(E)`` has reached
+    its units belongs to the traffic ahead of the stop, as at a member whose
+    ``StopReq`` is still on its link. The socket's ports are closed before the
+    relay's ``StopAck(E)`` leaves for the system master, because that answer
+    waits for the socket's own ``StopAck(E)``.
