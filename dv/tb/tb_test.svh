@@ -7,6 +7,7 @@ class tb_test;
   tb_test_regs regs;
   tb_test_corner corner;
   tb_test_group group;
+  tb_test_group_cex group_cex;
 
   function new(tb_env env);
     this.env = env;
@@ -16,6 +17,7 @@ class tb_test;
     regs = new(this);
     corner = new(this);
     group = new(this);
+    group_cex = new(this);
   endfunction
 
   function int unsigned non_master(int unsigned pick);
@@ -789,6 +791,9 @@ class tb_test;
           "group_reset_member", "group_reset_relay", "group_reset_master", "group_credits",
           "group8_latency", "group8_saturate":
       group.run_test();
+      "group_ack_after_abort", "group_relay_unlock", "group_member_stale", "group_master_grant",
+          "group_master_own", "group_init_floor", "group_deny_burst", "group_lockreq_burst":
+      group_cex.run_test();
       default: env.error($sformatf("unknown test %s", cfg.test_name));
     endcase
     // Home scrubs are background traffic too. One that starts after the quiet
@@ -860,6 +865,7 @@ class tb_test;
     regs.configure();
     corner.configure();
     group.configure();
+    group_cex.configure();
     void'($value$plusargs("max_cycles=%d", cfg.max_cycles));
     void'($value$plusargs("lock_permille=%d", cfg.lock_permille));
     void'($value$plusargs("dma_permille=%d", cfg.dma_permille));
