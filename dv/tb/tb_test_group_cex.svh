@@ -214,10 +214,11 @@ class tb_test_group_cex;
   endfunction
 
   // G1, STOPACK AFTER THE ABORTACK
-  // A read of a cluster of the relay's socket stays at its home, so the stop
-  // times out. The read completes after the relay has answered AbortAck for
-  // the group and before the Resume is back, so that socket's stop controller
-  // can still send its StopAck of the aborted epoch.
+  // A read of a cluster of the relay's socket (of the relayed member with
+  // +stuck_member) stays at its home, so the stop times out. The read
+  // completes after the relay has answered AbortAck for the group and before
+  // the Resume is back, so that socket's stop controller can still send its
+  // StopAck of the aborted epoch.
   task ack_after_abort();
     tb_cluster reader;
     tb_cluster requester;
@@ -234,9 +235,13 @@ class tb_test_group_cex;
     longint answered_at;
     longint completed_at;
     longint resume_at;
+    int unsigned stuck;
+    int member_abort_ack;
+    int member_stop_ack;
     string what;
     what = "StopAck after the AbortAck";
-    reader = env.clusters[cfg.relay][5];
+    stuck = $test$plusargs("stuck_member") ? base.group.relayed_member() : cfg.relay;
+    reader = env.clusters[stuck][5];
     requester = env.clusters[base.group.master_member()][3];
     base.recovery.prepare();
     env.keep_rx[cfg.relay] = 1'b1;
@@ -244,7 +249,7 @@ class tb_test_group_cex;
     req = reader.blank_req();
     req.op = OpReadNoSnoop;
     req.attr = AttrUncached;
-    req.addr = tb_mem_addr(RegionUncached, cfg.relay, 6, 0);
+    req.addr = tb_mem_addr(RegionUncached, stuck, 6, 0);
     req.byte_en = 64'hff;
     line = tb_line_of(req.addr);
     env.line_stalled[line] = 1'b1;
@@ -307,7 +312,7 @@ class tb_test_group_cex;
       env.error($sformatf("%s: the relay sent StopAck(%0d) for the aborted stop", what, epoch));
     if (!answer.stuck_valid || int'(msg_stuck_socket(
             answer
-        )) != cfg.relay || int'(answer.stuck_agent) != reader.index)
+        )) != stuck || int'(answer.stuck_agent) != reader.index)
       env.error($sformatf(
                 "%s: the relay's AbortAck(%0d) names agent %0d of socket %0d (valid %0b), expected agent %0d of socket %0d",
                 what,
@@ -318,17 +323,32 @@ class tb_test_group_cex;
                 ),
                 answer.stuck_valid,
                 reader.index,
-                cfg.relay
+                stuck
                 ));
     base.recovery.expect_logged(cfg.master, CauseStopTimeout, epoch, reader.index, what);
     base.recovery.apb_access(cfg.master, 1'b0, RegErrInfo, '0, info, error);
-    if (!error && int'(info[6:4]) != cfg.relay)
+    if (!error && int'(info[6:4]) != stuck)
       env.error($sformatf(
-                "%s: the system master logged socket %0d, expected %0d", what, info[6:4], cfg.relay
-                ));
+                "%s: the system master logged socket %0d, expected %0d", what, info[6:4], stuck));
     $display(
-        "%s: AbortAck(%0d) left in cycle %0d, read completed in cycle %0d, Resume at the relay in cycle %0d",
-        what, epoch, answered_at, completed_at, resume_at);
+        "%s: socket %0d stuck, AbortAck(%0d) left in cycle %0d, read completed in cycle %0d, Resume at the relay in cycle %0d",
+        what, stuck, epoch, answered_at, completed_at, resume_at);
+
+    // Only a member's link shows that its StopAck followed its AbortAck, so
+    // there the case must be seen to happen.
+    if (stuck != cfg.relay) begin
+      member_abort_ack = find_sent(stuck, cfg.relay, MsgAbortAck, watch_start, epoch);
+      member_stop_ack  = find_sent(stuck, cfg.relay, MsgStopAck, watch_start, epoch);
+      $display("%s: socket %0d sent AbortAck(%0d) in cycle %0d and StopAck(%0d) in cycle %0d",
+               what, stuck, epoch, member_abort_ack >= 0 ? sent[member_abort_ack].cycle : -1,
+               epoch, member_stop_ack >= 0 ? sent[member_stop_ack].cycle : -1);
+      if (member_abort_ack < 0 || member_stop_ack < 0 ||
+          sent[member_stop_ack].cycle <= sent[member_abort_ack].cycle)
+        env.error(
+            $sformatf(
+            "%s: socket %0d sent no StopAck(%0d) after its AbortAck(%0d)", what, stuck, epoch, epoch
+            ));
+    end
 
     env.wait_cycles(500);
     base.recovery.expect_lock_ok(requester, tb_mem_addr(RegionUncached, requester.socket, 3, 0),
@@ -930,9 +950,14 @@ class tb_test_group_cex;
     int epoch;
     longint start;
     string what;
-    what   = "loss on the member link during a burst of Deny";
+    what = "loss on the member link during a burst of Deny";
     member = base.group.relayed_member();
-    other  = env.clusters[base.group.master_member()][4];
+    other = env.clusters[base.group.master_member()][4];
+
+    // The model keeps a denied request waiting until its Deny is delivered,
+    // and here those Deny messages wait for a replay. The system master
+    // answered them on arrival, so they take no part in the age order.
+    env.model.check_age_all_tenants = 1'b0;
     base.recovery.prepare();
     start = env.cycle;
 
@@ -1175,6 +1200,18 @@ class tb_test_group_cex;
                 ));
   endtask
 
+  // Every stop of the test ends in Resume before the final checks. The last
+  // Resume to a relayed member crosses two long links.
+  task settle();
+    int unsigned waited;
+    waited = 0;
+    while (env.model.open_epoch >= 0 && waited < 40000 && !env.finished) begin
+      env.wait_cycles(8);
+      waited += 8;
+    end
+    env.wait_cycles(1000);
+  endtask
+
   task run_test();
     if (!cfg.grouped) begin
       env.error($sformatf("%s needs a grouped build", cfg.test_name));
@@ -1195,6 +1232,7 @@ class tb_test_group_cex;
       "group_lockreq_burst": lockreq_burst();
       default: env.error($sformatf("unknown test %s", cfg.test_name));
     endcase
+    settle();
   endtask
 
   function void configure();
@@ -1226,8 +1264,10 @@ class tb_test_group_cex;
       end
       "group_deny_burst": cfg.max_cycles = 80000;
       "group_lockreq_burst": begin
-        cfg.link_latency_fixed[cfg.master][cfg.relay] = 300;
-        cfg.link_latency_fixed[cfg.relay][cfg.master] = 300;
+        // Two latencies of 200 and the ack interval stay below the default
+        // link timeout of 512, as the timer rules require.
+        cfg.link_latency_fixed[cfg.master][cfg.relay] = 200;
+        cfg.link_latency_fixed[cfg.relay][cfg.master] = 200;
         cfg.max_cycles = 200000;
       end
       default: ;
