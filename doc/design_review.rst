@@ -254,10 +254,11 @@ and the plan. It recomputed the eight-socket latency target (12 x 100 + 6 x 8 +
 120 = 1,368 of 1,400 cycles) and the 128-tenure bound and found both sound. It
 found five faults. H1 applies to the four-socket build and is fixed in it. H4
 concerns the two-bank arbiter, which is built and tested at eight sockets. H2,
-H3 and H5 concern the relay. The relay is built and passes its unit tests, and
-the two-groups-of-two system lines are written but do not pass yet, so H2 and
-H3 are covered at the unit and their system tests have not passed. H5's fix is
-not built.
+H3 and H5 concern the relay. The relay is built and passes its unit tests. On
+the two-groups-of-two build, ``group_init_floor`` covers the relayed form of
+H1, ``group_deny_burst`` covers H2 and ``group_lockreq_burst`` covers H3, and
+all three pass on the relay's RTL as merged at commit 0f4a4c8. H5's fix is not
+built.
 
 .. list-table::
    :header-rows: 1
@@ -287,7 +288,9 @@ not built.
        without the floor. Testing it also showed that a peer answered ``Init``
        between two accesses of its committed tail, so the executor now counts
        as busy from its commit point to its last access. The relayed member's
-       case is planned with the relay.
+       case is ``group_init_floor`` on the two-groups-of-two build, with the
+       lock on socket 3 and its ``TIMER_ACCESS`` above the system master's,
+       which passes.
    * - H2
      - A member link of the relayed group is out of credits after a dropped
        message while 16 ``Deny`` messages queue for it. The relay cannot take
@@ -302,9 +305,12 @@ not built.
        assertion, and the queue is emptied when the link goes down.
      - Relay unit tests ``depth`` (a stalled member gets 16 ``Deny`` and 12
        broadcasts, all delivered in order) and ``member_down``, which pass at
-       four and eight sockets. The system line ``group_loss_member`` is
-       written and does not pass yet. A dropped message during a burst of
-       ``Deny`` messages on the two-groups-of-two build is still planned.
+       four and eight sockets. On the two-groups-of-two build,
+       ``group_deny_burst`` loses the first of 16 ``Deny`` messages to socket
+       3 and brings a ``StopReq`` while that link waits for its replay. It
+       passes, with no replay or ``Init`` between the group masters, no
+       ``Fault`` and no abort. The system line ``group_loss_member`` (seeds
+       204 and 205) passes on the same merge.
    * - H3
      - About 64 ``LockReq`` messages wait in the relay's upward queue when the
        system master resets. The members fault those requests on the relay's
@@ -317,9 +323,13 @@ not built.
        sent before that member's ``InitAck``, and keeps two upward credits for
        acknowledgements, ``Unlock`` and ``Fault``.
      - Relay unit tests ``master_init``, ``upward_down`` and ``room``, which
-       pass at four and eight sockets. The system line ``group_reset_master``
-       is written and does not pass yet. A burst of ``LockReq`` messages
-       before the system master's reset is still planned.
+       pass at four and eight sockets. On the two-groups-of-two build,
+       ``group_lockreq_burst`` has all 32 requesters of the relayed group ask
+       for the lock and resets the system master while 8 of socket 3's
+       ``LockReq`` messages wait in the relay. It passes, with every faulted
+       request served once issued again and every tenure after the reset
+       serving one of them. The system line ``group_reset_master`` (seed 210)
+       passes on the same merge.
    * - H4
      - A throttled tenant's request in bank 0 waits past the range of the
        arrival stamp. When the tenant becomes eligible, the modular compare

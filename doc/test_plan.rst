@@ -1331,8 +1331,10 @@ The two-level model's counterexamples G1 to G5 (lock protocol model notes,
 section Two-level counterexamples) become system tests of the four-socket build
 strapped as two groups of two. Sockets 0 and 1 form the system master's group
 with socket 0 as system master, and sockets 2 and 3 form the relayed group with
-socket 2 as its master. None of these tests has run, because the relay's RTL
-does not exist yet.
+socket 2 as its master. The tests are in ``dv/tb/tb_test_group_cex.svh`` and
+their lines in ``dv/tests/cases/group.list``. Each test records every message
+that leaves on a link and every release of a socket's home slices, and checks
+its outcome against those records and the two-level reference model.
 
 ===================== ==== ================================ ==================================
 test                  from stimulus                         expected outcome
@@ -1373,6 +1375,58 @@ group_master_own      G5   The system master's copy is      Socket 2 answers ``I
                            the device at the access limit.  is counted, and that epoch ends
                                                             without a stop timeout.
 ===================== ==== ================================ ==================================
+
+The relay's own socket reaches it through the loopback, so two outcomes of
+the table cannot be seen at the ports. The relay has no counter for a dropped
+answer, so ``group_ack_after_abort`` checks that no ``StopAck(E)`` leaves the
+relay and that it sends one ``AbortAck(E)`` naming the stuck cluster. A second
+line (``+stuck_member``) stalls a cluster of socket 3
+instead, and there the test also requires that socket 3's ``StopAck(E)``
+follows its ``AbortAck(E)`` on the link, so the case is seen to happen. In
+``group_master_own`` the test checks that the relay answers the system
+master's ``Init`` only after its socket's executor is idle or its init wait
+has run, and that the relay answers ``StopAck`` of the next epoch, which
+succeeds without an abort. ``group_master_grant`` also has a cluster of
+socket 1 write the second device line once its port opens, and that write
+must land after the lock's last write.
+
+The relayed forms of the eight-socket review's rows H1 to H3 (design review,
+section Review of the eight-socket plan) run on the same build.
+
+===================== ==== ================================ ==================================
+test                  from stimulus                         expected outcome
+===================== ==== ================================ ==================================
+group_init_floor      H1   Socket 3's ``TIMER_ACCESS`` is   ``Resume`` reaches socket 3 only
+                           above the system master's and    after its last confirming read.
+                           its lock runs a two-line MMIO    No socket leaves the stop before
+                           tail with every access at 1,900  that, and the write lands after
+                           cycles. The system master is     the lock's last write.
+                           reset after the first MMIO read,
+                           and a cluster of socket 0 writes
+                           the second line.
+group_deny_burst      H2   Every cluster of socket 3 asks   All 16 requests get
+                           for the lock with a tenant in    ``RspFaultDeny`` and the lock of
+                           deny mode and no tokens. The     socket 1 gets ``RspOk``. No
+                           first ``Deny`` to socket 3 is    replay and no ``Init`` between
+                           lost, and a lock of socket 1     the group masters, no ``Fault``,
+                           brings ``StopReq`` while that    no abort and nothing in the
+                           link waits for its replay.       system master's error log.
+group_lockreq_burst   H3   Every requester of the relayed   Every requester is served once
+                           group asks for the lock with the its faulted request is issued
+                           link between the group masters   again, every tenure after the
+                           at 200 cycles. The system master reset serves one of them, and no
+                           is reset once 8 of socket 3's    epoch after the reset aborts.
+                           ``LockReq`` messages wait in the
+                           relay.
+===================== ==== ================================ ==================================
+
+We ran the ten lines on the merge of the relay's RTL at commit 0f4a4c8 with
+``dv/run_tests.sh`` and the build of ``make group``. Eight pass. Both lines of
+``group_member_stale`` fail on one check: ``STALE_INTAKE`` of the new copy of
+socket 3 reads 2 where 1 is expected, because it also counts the ``Abort(E)``
+that names the reset requester. The register description and Decision 3 count
+only ``StopReq``, ``Grant`` and ``Deny``. The other checks of both lines pass.
+No line is listed as a known failure, since ``make group`` is not part of CI.
 
 Group tests
 -----------
@@ -1493,8 +1547,8 @@ single-line and a split-line lock to 12 link latencies plus 200 cycles (1,400
 cycles). ``group8_saturate`` keeps four locks per cluster outstanding on all
 128 requesters.
 
-No line passes yet. On main every line fails at the build, since ``pls_top``
-has no group straps. We also ran ``group.list`` on a merge with the first RTL
+On main every line fails at the build, since ``pls_top`` has no group
+straps. We first ran ``group.list`` on a merge with the first RTL
 that joins the relay to the copy. There every line failed, ``group_credits``
 on the second fault below and the other ten on the unit checkers of that RTL.
 The recovery unit's checker still holds the local limit of ``StopReq`` to four
@@ -1516,6 +1570,18 @@ sockets. With those two assertions left out of the four-socket build,
   ``InitAck``. The member waits a full link timeout, sends ``Init`` again, and
   the relay then reports a restart of that member in ``Fault``
   (``group_credits``, seed 211).
+
+On the merge with the relay's RTL of commit 0f4a4c8 we ran all 21 lines of
+``group.list`` on the build of ``make group``, and 18 passed. Ten of the eleven
+lines above pass, among them ``group_lock`` and ``group_credits``.
+``group_reset_member`` (seed 208) fails because the reference model sees
+socket 2, the relay's own socket, accept a new request in cycle 38,594 after
+``StopReq`` of epoch 65 reached the relay. The model takes the relay's socket
+as stopped 3 cycles after that ``StopReq`` arrives, while the socket takes it
+through the relay and the loopback. We have not yet decided whether the
+model's allowance or the relay's forwarding is at fault. The other two
+failures are the lines of ``group_member_stale`` given with the
+counterexample tests.
 
 Functional coverage
 -------------------
