@@ -322,14 +322,17 @@ built.
        when its upward link goes down, drops a member's ``LockReq`` messages
        sent before that member's ``InitAck``, and keeps two upward credits for
        acknowledgements, ``Unlock`` and ``Fault``.
-     - Relay unit tests ``master_init``, ``upward_down`` and ``room``, which
-       pass at four and eight sockets. On the two-groups-of-two build,
+     - Relay unit tests ``master_init``, ``upward_down``, ``init_offer`` and
+       ``room``, which pass at four and eight sockets. The system line
+       ``group_reset_master`` showed a ``LockReq`` held on the relay's
+       ``msg_tx`` at the master's ``Init`` reaching the new copy, which the
+       relay's send stage now drops. With the reference model brought to
+       Decision 25 it passes (seed 210). On the two-groups-of-two build,
        ``group_lockreq_burst`` has all 32 requesters of the relayed group ask
        for the lock and resets the system master while 8 of socket 3's
        ``LockReq`` messages wait in the relay. It passes, with every faulted
        request served once issued again and every tenure after the reset
-       serving one of them. The system line ``group_reset_master`` (seed 210)
-       passes on the same merge.
+       serving one of them.
    * - H4
      - A throttled tenant's request in bank 0 waits past the range of the
        arrival stamp. When the tenant becomes eligible, the modular compare
