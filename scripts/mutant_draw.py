@@ -71,7 +71,7 @@ def main():
     parser.add_argument("unit")
     parser.add_argument("count", type=int)
     parser.add_argument("test")
-    parser.add_argument("files", nargs="+")
+    parser.add_argument("files", nargs="+", help="RTL files, each optionally PATH:FIRST-LAST")
     parser.add_argument("--seed", default="pls-mutants")
     parser.add_argument("--changed-since", metavar="COMMIT", help="draw only from lines added or changed since COMMIT")
     parser.add_argument("--control", type=int, help="control rows, by default half the count rounded up")
@@ -79,8 +79,14 @@ def main():
     args = parser.parse_args()
 
     candidates = []
-    for path in args.files:
+    for name in args.files:
+        # A file given as PATH:FIRST-LAST is drawn only between those lines
+        span = re.fullmatch(r"(.+):(\d+)-(\d+)", name)
+        path = span.group(1) if span else name
         allowed = changed_lines(path, args.changed_since) if args.changed_since else None
+        if span:
+            lines = set(range(int(span.group(2)), int(span.group(3)) + 1))
+            allowed = lines if allowed is None else allowed & lines
         candidates += [(path,) + c for c in candidate_lines(path, allowed)]
     control = [c for c in candidates if c[2] == "control"]
     data = [c for c in candidates if c[2] == "data"]
