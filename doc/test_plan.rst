@@ -1865,6 +1865,11 @@ ram        ``pls_ram_1r1w``                                 e161129
 far_reject ``pls_far_reject``                               e161129
 top        ``pls_top``                                      e161129
 pkg        every package and interface                      e161129
+group      ``pls_group``, ``pls_group_collect``,            3b2b111
+           ``pls_group_down``, ``pls_group_queue``,
+           ``pls_group_up``
+topology   ``pls_topology``                                 3b2b111
+arb        ``pls_arb_bank``                                 3b2b111
 ========== ================================================ ==========
 
 Lines added or changed after a draw get rows at the same density of 30 per
@@ -2109,6 +2114,72 @@ line numbers, and a run of those four rows in the same way killed each again
 with the test named above. It also rewrote the line of M44 (the flush term of
 the local-limit sum), which now fails as line gone. M44 was neither dropped nor
 replaced.
+
+The draw on the eight-socket logic was made on commit ``b63e295`` with
+``--seed pls-group``. The relay, ``pls_topology`` and ``pls_arb_bank`` are new
+files and were drawn on their whole text. The two-bank branch of ``pls_arb``
+(``g_two_banks``, lines 294 to 500 at the draw) was added whole by the two-bank
+change, and ``git diff`` also shows the one-bank branch as changed because it
+moved into a generate branch, so the branch was drawn by its line range
+(``rtl/pls_arb.sv:294-500``, a form ``scripts/mutant_draw.py`` takes for any
+file). The messenger was drawn on the lines changed since ``55ec954~1``, the
+commit before its send room, strapped link ports, relay producer port, link
+restart and ``InitAck`` hold.
+
+=========== ========== ========= =====
+unit        candidates control   rows
+=========== ========== ========= =====
+group       202        64        3
+topology    41         9         1
+xmsg        26         6         1
+arb         91         20        1
+=========== ========== ========= =====
+
+At the table's density the relay gets three rows and each other unit one. The
+relay draws two control rows and one data row. Of the three single-row units,
+the messenger's changed lines hold the largest share of control candidates
+(23%, against 22% for the arbiter and the topology), so it draws the control
+row, and three of the six rows are on control lines. Each row names the unit
+testbench that runs its unit at eight sockets. No row needs a grouped system
+build. Every row was switched. The draw commands were::
+
+   python3 scripts/mutant_draw.py --seed pls-group group 3 unit:group rtl/pls_group.sv rtl/pls_group_collect.sv rtl/pls_group_down.sv rtl/pls_group_queue.sv rtl/pls_group_up.sv
+   python3 scripts/mutant_draw.py --seed pls-group --control 0 topology 1 unit:topology rtl/pls_topology.sv
+   python3 scripts/mutant_draw.py --seed pls-group --changed-since 55ec954~1 --control 1 xmsg 1 unit:xmsg8 rtl/pls_xmsg.sv rtl/pls_xmsg_tx.sv rtl/pls_xmsg_rx.sv
+   python3 scripts/mutant_draw.py --seed pls-group --control 0 arb 1 unit:arb_banks rtl/pls_arb_bank.sv rtl/pls_arb.sv:294-500
+
+=== ======== =========================================================== ===========================
+id  unit     fault                                                       caught by
+=== ======== =========================================================== ===========================
+M70 group    the send stage carries another message's body in the cycle  group broadcast
+             it takes the upward answer head, and that head in the
+             cycles it takes another message
+M71 group    a counted answer keeps the slot's earlier fields, and the   group collect
+             fields are overwritten in the cycles without one
+M72 group    no member's ``LockReq`` enters the upward queue             group upward
+M73 topology every routed message keeps its destinations and loses its   topology route
+             body
+M74 xmsg     a receiver clears its link-up flag in every cycle without   xmsg8 deliver (messenger
+             a start-over                                                checker)
+M75 arb      the two-bank arbiter keeps no ``Deny`` pending, so none is   arb_banks mixed
+             sent
+=== ======== =========================================================== ===========================
+
+The rows were run with the script of ``make mutants`` on a copy of the table
+that holds only M70 to M75::
+
+   MUTANT_TABLE=build/mutgroup/group.tsv MUTANT_JOBS=3 bash scripts/mutants.sh build/mutgroup/run
+
+Every switched build passed its unit tests with no plusarg first (``group`` 34,
+``topology`` 8, ``xmsg8`` 20 and ``arb_banks`` 8 runs), and all six rows were
+killed. M71 passed broadcast, grant and upward before collect, where the
+merged ``AbortAck`` lost a member's debt. M73 passed masters and single, which
+route no message. M75 is caught only by ``mixed``, the one two-bank test
+that denies tenants. The run took 2 minutes 26 seconds of wall time and about
+5 minutes of processor time, the four switched unit builds included. None of
+the six rows was run with ``group4``. Neither ``pls_group_down`` nor
+``pls_group_queue`` drew a row, and the group lines of ``pls_top``, the
+sequencer, the stop controller and the recovery unit are not drawn yet.
 
 ``dv/mutants/planted.tsv`` has the same format and holds faults placed by hand to
 show that a named unit test catches them. It is run with ``MUTANT_TABLE`` set to
