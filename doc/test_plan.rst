@@ -2176,8 +2176,9 @@ killed. M71 passed broadcast, grant and upward before collect, where the
 merged ``AbortAck`` lost a member's debt. M73 passed masters and single, which
 route no message. M75 is caught only by ``mixed``, the one two-bank test
 that denies tenants. The run took 2 minutes 26 seconds of wall time and about
-5 minutes of processor time, the four switched unit builds included. None of
-the six rows was run with ``group4``. Neither ``pls_group_down`` nor
+5 minutes of processor time, the four switched unit builds included. A copy of
+the relay's three rows naming ``unit:group4`` was run the same way, and the
+four-socket build killed each of them in the same test. Neither ``pls_group_down`` nor
 ``pls_group_queue`` drew a row, and the group lines of ``pls_top``, the
 sequencer, the stop controller and the recovery unit are not drawn yet.
 
