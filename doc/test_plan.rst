@@ -2180,21 +2180,23 @@ M75 arb      the two-bank arbiter keeps no ``Deny`` pending, so none is   arb_ba
 === ======== =========================================================== ===========================
 
 The rows were run with the script of ``make mutants`` on a copy of the table
-that holds only M70 to M75::
+that holds only M70 to M75, last on commit ``4d18a3d``, which has the relay's
+withdrawn offer at the master's ``Init``::
 
    MUTANT_TABLE=build/mutgroup/group.tsv MUTANT_JOBS=3 bash scripts/mutants.sh build/mutgroup/run
 
-Every switched build passed its unit tests with no plusarg first (``group`` 34,
+Every switched build passed its unit tests with no plusarg first (``group`` 36,
 ``topology`` 8, ``xmsg8`` 20 and ``arb_banks`` 8 runs), and all six rows were
 killed. M71 passed broadcast, grant and upward before collect, where the
 merged ``AbortAck`` lost a member's debt. M73 passed masters and single, which
 route no message. M75 is caught only by ``mixed``, the one two-bank test
-that denies tenants. The run took 2 minutes 26 seconds of wall time and about
-5 minutes of processor time, the four switched unit builds included. A copy of
-the relay's three rows naming ``unit:group4`` was run the same way, and the
-four-socket build killed each of them in the same test. Neither ``pls_group_down`` nor
-``pls_group_queue`` drew a row, and the group lines of ``pls_top``, the
-sequencer, the stop controller and the recovery unit are not drawn yet.
+that denies tenants. The run took 4 minutes 22 seconds of wall time and about
+6 minutes of processor time on a loaded machine, the four switched unit builds
+included. A copy of the relay's three rows naming ``unit:group4`` was run the
+same way, and the four-socket build killed each of them in the same test.
+Neither ``pls_group_down`` nor ``pls_group_queue`` drew a row, and the group
+lines of ``pls_top``, the sequencer, the stop controller and the recovery unit
+are not drawn yet.
 
 ``dv/mutants/planted.tsv`` has the same format and holds faults placed by hand to
 show that a named unit test catches them. It is run with ``MUTANT_TABLE`` set to

@@ -174,7 +174,7 @@ Debian, which compiles the system testbench (`TB_CXX` names another compiler).
 | master restart in a peer's committed tail across two MMIO lines, peer `TIMER_ACCESS` 2,000 above the master's 1,024 | `Resume` follows the executor's last confirming read and no other write reaches the lines between the lock's read and write (`init_floor` at 2 sockets in CI, at 4 in `make long`). With no peer answering, the init phase ends 12,803 cycles after the master's reset against the floor of 12,800 (`init_timeout`) | no intervening write, floor of 6 x 2,048 + link timeout | `make test`, `make long` |
 | RTL line and branch coverage | 99.1% of lines (2,495 of 2,518) and 97.1% of branches (946 of 974) of the two-socket build. `pls_far_reject` (used only without far atomics), `pls_arb_bank` (built only at eight sockets) and the files that hold only packages or wiring (`pls_far`, `pls_quiesce`, four packages) have no coverage points | 90% | `make coverage` |
 | functional coverage | 106 of 106 bins hit over the 116 system test logs of the final CI run (corner cases, traffic open at `StopReq`, class by policy, bucket modes, abort causes, stuck-agent kinds, lost and duplicated link messages, restarts, far operations by size, compare-and-swap hit and miss, poison and chain lengths) | every bin hit | `make coverage` |
-| mutants | 68 drawn rows (M00 to M75, less six whose lines are gone, M44, whose line the tail-floor change rewrote, and M55, which did not build): 65 killed, M13 and M51 waived, and M56 recorded as equivalent. eqy proved M56 with the macros off. With them on, SymbiYosys proved the RAM wrapper's two bodies equal on every row written since reset, and that the tally reads no other row is argued from its code. The far, ALU, package, FIFO, far-responder, root-port shim, messenger, arbiter, relay, group topology and regulator rows are killed by unit tests, the RAM wrapper's row by the tally unit test on the macro models, and the others by short two-socket test lists. M67 and M68, on the tail floor's lines, and M69, drawn in place of M44, are killed. Fourteen rows (M11, M13, M19, M27, M38, M40, M43, M51, M58, M64, M65, M67, M68, M69) were moved with their lines when the group wiring shifted them, and M03 to M06, M35 and P04 with the messenger's link mapping. M70 to M75, drawn on the relay, the group topology, the strapped link ports and the two-bank arbiter, are killed by the unit tests `group`, `topology`, `xmsg8` and `arb_banks`. No row is drawn yet on the group lines of `pls_top`, the sequencer, the stop controller and the recovery unit. The table of commit `3e36735` ran whole in the final CI run on that commit, and M70 to M75 ran alone with `scripts/mutants.sh` on commit `3b2b111` | every one killed or proved equivalent, at most two waived | `make mutants` |
+| mutants | 68 drawn rows (M00 to M75, less six whose lines are gone, M44, whose line the tail-floor change rewrote, and M55, which did not build): 65 killed, M13 and M51 waived, and M56 recorded as equivalent. eqy proved M56 with the macros off. With them on, SymbiYosys proved the RAM wrapper's two bodies equal on every row written since reset, and that the tally reads no other row is argued from its code. The far, ALU, package, FIFO, far-responder, root-port shim, messenger, arbiter, relay, group topology and regulator rows are killed by unit tests, the RAM wrapper's row by the tally unit test on the macro models, and the others by short two-socket test lists. M67 and M68, on the tail floor's lines, and M69, drawn in place of M44, are killed. Fourteen rows (M11, M13, M19, M27, M38, M40, M43, M51, M58, M64, M65, M67, M68, M69) were moved with their lines when the group wiring shifted them, and M03 to M06, M35 and P04 with the messenger's link mapping. M70 to M75, drawn on the relay, the group topology, the strapped link ports and the two-bank arbiter, are killed by the unit tests `group`, `topology`, `xmsg8` and `arb_banks`. No row is drawn yet on the group lines of `pls_top`, the sequencer, the stop controller and the recovery unit. The table of commit `3e36735` ran whole in the final CI run on that commit, and M70 to M75 ran alone with `scripts/mutants.sh` on commit `4d18a3d` | every one killed or proved equivalent, at most two waived | `make mutants` |
 | planted faults (root-port shim order, messenger acknowledgement) | 4 of 4 killed (P01 to P03 by the root-port shim unit tests, P04 by the messenger unit test) | every one killed | `make mutants` |
 | whole CI run, all 8 cores | 16.9 minutes (1,014 s) and 5,370 s of processor time on commit `3e36735` from a clean clone with an empty HOME: lint 68 s (51 s of processor time), elaboration 87 s (72 s) and the proofs 146 s (114 s) beside the test stage, test 671 s (3,719 s), mutants 499 s (1,411 s). It printed 399 passed, 0 failed | 30 minutes | `.ci/run` |
 | whole CI run pinned to 2 cores | 41.8 minutes (2,510 s) and 4,973 s of processor time on commit `a304bb3`, under `taskset -c 0,1`. Not measured again since: the relay's, the eight-socket messenger's and the topology's unit tests and the group lint and elaboration lines have since added about 400 s of processor time on 8 cores | 60 minutes and 6,000 s of processor time | `taskset -c 0,1 .ci/run` |
