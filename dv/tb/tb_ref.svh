@@ -191,6 +191,7 @@ class tb_ref;
   int unsigned abort_ack_limit[int];  // by epoch, latched at StopReq
   int unsigned local_limit_sent[int];  // by epoch, as the first StopReq carried it
   int unsigned abort_link_timeout[MaxSockets];  // largest link timeout since the open abort began
+  int unsigned stop_link_timeout[int];  // by epoch, the system master's as StopReq carries it
 
   // INIT PHASE OF THE MASTER
   longint master_reset = -1;
@@ -405,6 +406,18 @@ class tb_ref;
     abort_ack_limit[epoch] = abort_ack_limit_of_master();
     if (limit_recent() && limit_before < abort_ack_limit[epoch])
       abort_ack_limit[epoch] = limit_before;
+  endfunction
+
+  // LINK TIMEOUT IN USE
+  // In a grouped build StopReq carries the system master's link timeout, and a
+  // copy that took it replays on its links after the smaller of that and its
+  // own register. A larger register on a relay would otherwise delay the
+  // replay of a lost message past the system master's stop watchdog.
+  function int unsigned link_timeout_in_use(int unsigned socket, int epoch);
+    int unsigned own;
+    own = timer[socket]["TIMER_LINK"];
+    if (!cfg.grouped || !stop_link_timeout.exists(epoch)) return own;
+    return stop_link_timeout[epoch] < own ? stop_link_timeout[epoch] : own;
   endfunction
 
   // Every copy of one StopReq carries the same local limit.
@@ -1163,6 +1176,7 @@ class tb_ref;
             epoch_holder[epoch] = msg.requester;
             epoch_tenant[epoch] = int'(msg.tenant);
             latch_abort_ack_limit(epoch);
+            if (cfg.grouped) stop_link_timeout[epoch] = timer[master()]["TIMER_LINK"];
             stop_time[epoch] = env.cycle;
             grant_event(epoch, msg.requester);
             grants_since_reset++;
@@ -1305,6 +1319,7 @@ class tb_ref;
     abort_ack_last.delete(epoch);
     abort_ack_limit.delete(epoch);
     local_limit_sent.delete(epoch);
+    stop_link_timeout.delete(epoch);
     debt_seq.delete(epoch);
     abort_acked.delete(epoch);
     abort_time.delete(epoch);
@@ -1955,6 +1970,7 @@ class tb_ref;
       abort_ack_last.delete();
       abort_ack_limit.delete();
       local_limit_sent.delete();
+      stop_link_timeout.delete();
       debt_seq.delete();
       abort_acked.delete();
       abort_time.delete();
