@@ -12,6 +12,13 @@ class tb_test_regs;
   logic [31:0] shadow[MaxSockets][TbNumRegs];
   logic [31:0] window_shadow[MaxSockets][NumTenants][TbNumRegs];
 
+  // FIGURES OF THE LAST USE CASE RUN
+  real share_error_worst = 0.0;  // largest relative share error, percent
+  real isolation_budgeted = 0.0;  // victim throughput, percent of alone
+  real isolation_unbudgeted = 0.0;
+  real isolation_trapped = 0.0;
+  int unsigned isolation_trapped_tenures = 0;
+
   function new(tb_test base);
     this.base = base;
     this.env = base.env;
@@ -840,6 +847,10 @@ class tb_test_regs;
       $display(
           "FIGURE use case 2 share of tenant %0d over %0d cycles: %0.2f%% programmed %0.2f%%, error %0.2f%% (limit 5%%)",
           i, window, 100.0 * measured, 100.0 * expected, 100.0 * (measured - expected) / expected);
+      if (100.0 * (measured - expected) / expected > share_error_worst)
+        share_error_worst = 100.0 * (measured - expected) / expected;
+      if (100.0 * (expected - measured) / expected > share_error_worst)
+        share_error_worst = 100.0 * (expected - measured) / expected;
       if (measured < 0.95 * expected || measured > 1.05 * expected)
         env.error($sformatf(
                   "tenant %0d took %0.2f%% of the quiesced cycles, programmed %0.2f%%",
@@ -893,8 +904,9 @@ class tb_test_regs;
   // Victim throughput alone, beside an aggressor on a 1% quiesce budget, beside the
   // same aggressor without a budget, and with its split locks trapped. Every
   // window starts with both clusters idle and the victim's generator restarted,
-  // so the victim offers the same requests in the same order in each.
-  task isolation();
+  // so the victim offers the same requests in the same order in each. The
+  // sockets default to the first two that are not the master.
+  task isolation(int aggressor_socket = -1, int victim_socket = -1);
     const int unsigned aggressor_tenant = 30;
     const int unsigned victim_tenant = 31;
     tb_cluster aggressor;
@@ -908,8 +920,10 @@ class tb_test_regs;
     int unsigned tenures;
     window = 40000;
     void'($value$plusargs("window=%d", window));
-    aggressor = env.clusters[base.non_master(0)][1];
-    victim = env.clusters[base.non_master(1)][4];
+    if (aggressor_socket < 0) aggressor_socket = base.non_master(0);
+    if (victim_socket < 0) victim_socket = base.non_master(1);
+    aggressor = env.clusters[aggressor_socket][1];
+    victim = env.clusters[victim_socket][4];
     env.wait_cycles(1200);
     set_buckets(aggressor_tenant, 0, 0, 41, 256, 0, 1);
     set_buckets(victim_tenant, 0, 0, 0, 0, 0, 0);
@@ -928,6 +942,10 @@ class tb_test_regs;
           "%0d tenures ran while every lock was a trapped split lock", env.model.tenures - tenures
           ));
 
+    isolation_budgeted = 100.0 * budgeted / alone;
+    isolation_unbudgeted = 100.0 * unbudgeted / alone;
+    isolation_trapped = 100.0 * trapped / alone_short;
+    isolation_trapped_tenures = env.model.tenures - tenures;
     $display("isolation: victim %0.4f requests per cycle alone over %0d cycles, %0.4f over %0d",
              alone, window, alone_short, window / 4);
     $display(
