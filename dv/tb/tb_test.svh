@@ -787,7 +787,8 @@ class tb_test;
       "offer_link_back": corner.offer_link_back();
       "group_lock", "group_contention", "group_stuck", "group_loss_member", "group_loss_masters",
           "group_reset_member", "group_reset_relay", "group_reset_master", "group_credits",
-          "group8_latency", "group8_saturate":
+          "group_link_timeout", "group8_latency", "group8_saturate", "group8_share",
+          "group8_isolation":
       group.run_test();
       default: env.error($sformatf("unknown test %s", cfg.test_name));
     endcase

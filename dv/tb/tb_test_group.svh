@@ -1,5 +1,7 @@
 // Tests of a grouped build, with the system master's group and one relayed group
 class tb_test_group;
+  localparam int unsigned ReplaySlack = 64;  // link timer expiry to the replay on the wire
+
   tb_env  env;
   tb_cfg  cfg;
   tb_test base;
@@ -33,6 +35,15 @@ class tb_test_group;
     if (epoch_count(g) == 0) env.error($sformatf("%s: no lock of group %0d was granted", what, g));
     $display("%s: %0d grants in the system master's group, %0d in the relayed group", what,
              epoch_count(0), epoch_count(1));
+  endfunction
+
+  function string verdict(bit passed);
+    return passed ? "pass" : "fail";
+  endfunction
+
+  function string cause_of(int epoch);
+    if (epoch < 0 || !env.model.aborted.exists(epoch)) return "no abort";
+    return env.model.abort_cause_of[epoch].name();
   endfunction
 
   function void expect_relay_faults(int unsigned at_least, string what);
@@ -98,6 +109,9 @@ class tb_test_group;
     lock_msg_t answer;
     logic [31:0] info;
     bit error;
+    int unsigned errors_before;
+    errors_before = env.errors;
+    info = '0;
     victim = relayed_member();
     expected = AgentHomeBase + 1;
     requester = env.clusters[master_member()][3];
@@ -145,14 +159,18 @@ class tb_test_group;
     end
     base.recovery.expect_logged(cfg.master, CauseStopTimeout, epoch, expected, what);
     base.recovery.apb_access(cfg.master, 1'b0, RegErrInfo, '0, info, error);
-    if (!error && int'(info[5:4]) != victim)
+    if (!error && int'(info[6:4]) != victim)
       env.error($sformatf(
-                "%s: the system master logged socket %0d, expected %0d", what, info[5:4], victim));
+                "%s: the system master logged socket %0d, expected %0d", what, info[6:4], victim));
 
     for (int h = 0; h < NumHomeSlices; h++) env.homes[victim][h].refuse_stop = 1'b0;
     env.wait_cycles(500);
     base.recovery.expect_lock_ok(requester, tb_mem_addr(RegionUncached, requester.socket, 3, 0),
                                  what);
+    $display(
+        "FIGURE use case 6 stuck home slices of socket %0d at %0d sockets: %s, logged socket %0d agent %0d (expected CauseStopTimeout, socket %0d agent %0d, then a lock RspOk): %s",
+        victim, cfg.num_sockets, cause_of(epoch), info[6:4], info[28:24], victim, expected,
+        verdict(env.errors == errors_before));
   endtask
 
   // LOST MESSAGE
@@ -162,6 +180,9 @@ class tb_test_group;
     int unsigned type_code;
     int unsigned lower;
     int unsigned upper;
+    int unsigned errors_before;
+    tb_link link;
+    errors_before = env.errors;
     if (!$value$plusargs("fault_type=%d", type_code)) type_code = MsgStopReq;
     lower = member_link ? relayed_member() : cfg.relay;
     upper = member_link ? cfg.relay : cfg.master;
@@ -180,13 +201,24 @@ class tb_test_group;
     if (member_link && !cfg.fault_duplicate && cfg.fault_type != MsgLockReq)
       expect_relay_faults(1, "loss on the member's link");
     expect_both_groups("loss");
+    link = env.links[cfg.fault_source][cfg.fault_destination];
+    $display(
+        "FIGURE use case 6 %s %s from socket %0d to %0d at %0d sockets: epoch %0d %s, %0d Faults from the relay (expected the replay's abort rule, then a lock RspOk): %s",
+        cfg.fault_duplicate ? "repeated" : "lost", cfg.fault_type.name(), cfg.fault_source,
+        cfg.fault_destination, cfg.num_sockets, link.fault_epoch,
+        link.dropped + link.duplicated == 0 ? "not faulted" : cause_of(int'(link.fault_epoch)),
+        env.model.relay.faults, verdict(env.errors == errors_before));
   endtask
 
   // RESTART
   // One copy is reset in mid-traffic while a lock of the relayed member is
   // held or waiting.
   task group_reset(int unsigned target);
-    tb_cluster requester;
+    tb_cluster   requester;
+    int unsigned errors_before;
+    int unsigned aborts_before;
+    errors_before = env.errors;
+    aborts_before = env.model.aborted.num();
     env.wait_cycles(1200);
     cfg.active_clusters = 6;
     base.random_traffic(80, 4);
@@ -211,6 +243,10 @@ class tb_test_group;
                                  RegionUncached, relayed_member(), 7, 0), "after the restart");
     base.recovery.expect_lock_ok(env.clusters[master_member()][13], tb_mem_addr(
                                  RegionUncached, master_member(), 7, 0), "after the restart");
+    $display(
+        "FIGURE use case 6 restart of socket %0d at %0d sockets: %0d aborts, %0d Faults from the relay, %0d locks ok (expected every stop ended in Resume, then a lock RspOk in each group): %s",
+        target, cfg.num_sockets, env.model.aborted.num() - aborts_before, env.model.relay.faults,
+        env.model.locks_ok, verdict(env.errors == errors_before));
   endtask
 
   // CREDITS BETWEEN THE GROUP MASTERS
@@ -290,6 +326,102 @@ class tb_test_group;
                                  "after the starved Resume");
   endtask
 
+  // LINK TIMEOUT OF A RELAY
+  // The relay's link timeout register is set above the system master's stop
+  // watchdog, and the relay's StopReq to its member is lost. The relay must
+  // replay it after the system master's link timeout, which StopReq carries,
+  // so the epoch aborts on the relay's Fault and not on the stop watchdog.
+  task group_link_timeout();
+    int unsigned member;
+    int unsigned relay_timeout;
+    int unsigned in_use;
+    int unsigned errors_before;
+    tb_cluster requester;
+    tb_link lost_link;
+    rsp_status_e status;
+    int epoch;
+    longint lost_at;
+    longint replayed_at;
+    int unsigned replays_before;
+    int unsigned waited;
+    logic [31:0] info;
+    bit error;
+    string what;
+    errors_before = env.errors;
+    member = relayed_member();
+    requester = env.clusters[master_member()][6];
+    lost_link = env.links[cfg.relay][member];
+    what = "StopReq lost behind the relay's longer link timeout";
+    base.recovery.prepare();
+    relay_timeout = 2 * cfg.stop_timeout;
+    base.regs.write_reg(cfg.relay, "TIMER_LINK", relay_timeout);
+    cfg.fault_enable = 1'b1;
+    cfg.fault_type = MsgStopReq;
+    cfg.fault_source = cfg.relay;
+    cfg.fault_destination = member;
+    cfg.fault_occurrence = 1;
+    env.wait_cycles(200);
+
+    requester.push_locked(base.locked(
+                          tb_mem_addr(
+                              RegionUncached, requester.socket, 2, 0
+                          ),
+                          AttrUncached,
+                          AmoAdd,
+                          Size8,
+                          128'h21,
+                          '0
+                          ));
+    lost_at = -1;
+    replayed_at = -1;
+    replays_before = env.model.replays_on_link[cfg.relay][member];
+    waited = 0;
+    while (replayed_at < 0 && waited < 3 * relay_timeout && !env.finished) begin
+      env.wait_cycles(1);
+      waited++;
+      if (lost_at < 0 && lost_link.dropped != 0) lost_at = env.cycle;
+      if (lost_at >= 0 && env.model.replays_on_link[cfg.relay][member] != replays_before)
+        replayed_at = env.cycle;
+    end
+    base.wait_locks(requester, 1, 40000);
+    status = requester.last_lock_rsp.status;
+    epoch  = int'(lost_link.fault_epoch);
+    if (lost_at < 0) begin
+      env.error($sformatf("%s: no StopReq left the relay for socket %0d", what, member));
+      return;
+    end
+
+    in_use = env.model.link_timeout_in_use(cfg.relay, epoch);
+    if (replayed_at < 0) env.error($sformatf("%s: the relay never replayed it", what));
+    else if (replayed_at > lost_at + in_use + ReplaySlack)
+      env.error($sformatf(
+                "%s: replayed %0d cycles after it was lost, above the link timeout in use of %0d",
+                what,
+                replayed_at - lost_at,
+                in_use
+                ));
+    if (status != RspFaultAbort)
+      env.error($sformatf(
+                "%s: the lock was answered %s, expected RspFaultAbort", what, status.name()));
+    base.recovery.expect_abort(epoch, CauseLinkLoss, what);
+    expect_relay_faults(1, what);
+    base.recovery.expect_resumed(epoch, what);
+    base.recovery.expect_logged(cfg.master, CauseLinkLoss, epoch, -1, what);
+    base.recovery.apb_access(cfg.master, 1'b0, RegErrInfo, '0, info, error);
+    if (!error && int'(info[6:4]) != member)
+      env.error($sformatf(
+                "%s: the system master logged socket %0d, expected %0d", what, info[6:4], member));
+    $display(
+        "FIGURE link timeout of a relay at %0d against %0d: StopReq to socket %0d replayed after %0d cycles, epoch %0d %s (expected within %0d + %0d cycles, CauseLinkLoss): %s",
+        relay_timeout, env.model.timer[cfg.master]["TIMER_LINK"], member,
+        replayed_at < 0 ? -1 : replayed_at - lost_at, epoch, cause_of(epoch), in_use, ReplaySlack,
+        verdict(env.errors == errors_before));
+
+    cfg.fault_enable = 1'b0;
+    base.recovery.expect_lock_ok(env.clusters[member][6], tb_mem_addr(RegionUncached, member, 3, 0),
+                                 "after the replayed StopReq");
+  endtask
+
   // EIGHT SOCKETS
   // Use case 1 from a member of the relayed group, every link at 100 cycles.
   // Its path crosses two links each way, hence 12 link latencies plus 200.
@@ -299,11 +431,13 @@ class tb_test_group;
     longint latency;
     int unsigned done;
     int unsigned limit;
+    string kind;
     requester = env.clusters[relayed_member()][5];
     limit = 12 * 100 + 200;
     env.wait_cycles(2000);
     for (int i = 0; i < 2; i++) begin
       done = requester.locks_done;
+      kind = i == 0 ? "single-line" : "split-line";
       requester.push_locked(base.locked(
                             tb_mem_addr(
                                 RegionUncached, requester.socket, 3 + i, i == 0 ? 16 : 60
@@ -320,8 +454,10 @@ class tb_test_group;
       base.wait_locks(requester, done + 1, 12000);
       env.wait_cycles(2000);
       latency = base.release_latency(accepted);
-      $display("latency %s from socket %0d: %0d cycles (limit 12 x 100 + 200 = %0d)",
-               i == 0 ? "single-line" : "split-line", requester.socket, latency, limit);
+      $display(
+          "FIGURE use case 1 %s lock from socket %0d at %0d sockets, links 100 cycles: %0d cycles (limit 12 x 100 + 200 = %0d): %s",
+          kind, requester.socket, cfg.num_sockets, latency, limit, verdict(
+          latency >= 0 && latency <= limit));
       if (latency < 0 || latency > limit)
         env.error(
             $sformatf(
@@ -329,15 +465,79 @@ class tb_test_group;
     end
   endtask
 
-  // Every requester of both groups keeps locks outstanding.
+  // Use case 2 with every requester of both groups asking again as soon as it
+  // is answered and every tenant eligible, measured as the four-socket
+  // fairness test measures it
   task group8_saturate();
+    int unsigned locks_per_cluster;
+    int unsigned requesters;
+    int unsigned bound;
+    longint started;
+    longint quiesced;
+    real mean_waiting;
+    bit saturated;
+    locks_per_cluster = 4;
+    void'($value$plusargs("locks=%d", locks_per_cluster));
+    requesters = cfg.num_sockets * NumClusters;
+    bound = env.model.grant_bound;
     env.wait_cycles(1200);
-    base.random_traffic(0, 4);
+    started = env.cycle;
+    base.random_traffic(0, locks_per_cluster);
     env.set_traffic(1'b1);
     base.wait_lock_budgets(cfg.max_cycles);
     env.set_traffic(1'b0);
     expect_both_groups("saturation");
-    $display("saturation: longest wait %0d tenures", env.model.worst_wait_tenures);
+
+    quiesced = 0;
+    foreach (env.model.quiesced[t]) quiesced += env.model.quiesced[t];
+    mean_waiting = env.model.grants_measured == 0 ? 0.0 :
+        real'(env.model.waiting_at_grant_sum) / real'(env.model.grants_measured);
+    saturated = mean_waiting >= 0.75 * real'(requesters);
+    $display(
+        "saturation: requesters %0d, grants %0d, worst wait %0d tenures, bound %0d, mean waiting at grant %0.1f, quiesced %0.1f%% of %0d cycles",
+        requesters, env.model.grants_measured, env.model.worst_wait_tenures, bound, mean_waiting,
+        100.0 * real'(quiesced) / real'(env.cycle - started), env.cycle - started);
+    $display(
+        "FIGURE use case 2 worst wait at %0d sockets: %0d tenures (limit %0d), %0d grants to %0d requesters, %0.1f waiting at a grant on average (at least %0.1f): %s",
+        cfg.num_sockets, env.model.worst_wait_tenures, bound, env.model.grants_measured,
+        requesters, mean_waiting, 0.75 * real'(requesters), verdict(
+        env.model.worst_wait_tenures <= bound && saturated));
+    if (env.model.grants_measured < requesters * locks_per_cluster)
+      env.error($sformatf(
+                "only %0d of %0d locks were granted",
+                env.model.grants_measured,
+                requesters * locks_per_cluster
+                ));
+    if (env.model.worst_wait_tenures > bound)
+      env.error($sformatf(
+                "worst wait of %0d tenures is above %0d", env.model.worst_wait_tenures, bound));
+    if (!saturated)
+      env.error($sformatf(
+                "only %0.1f requests waited at a grant on average, not saturated", mean_waiting));
+  endtask
+
+  // Use case 2 weighted shares, run by the four-socket test on all 128
+  // requesters
+  task group8_share();
+    base.regs.weighted_share();
+    $display(
+        "FIGURE use case 2 weighted shares at %0d sockets: worst error %0.2f%% of the programmed share (limit 5%%): %s",
+        cfg.num_sockets, base.regs.share_error_worst, verdict(base.regs.share_error_worst <= 5.0));
+  endtask
+
+  // Use case 3 with the aggressor in the relayed group and the victim in the
+  // system master's
+  task group8_isolation();
+    base.regs.isolation(relayed_member(), master_member());
+    $display(
+        "FIGURE use case 3 victim of socket %0d beside an aggressor of socket %0d at %0d sockets: %0.2f%% of alone on a 1%% budget (limit 97%%), %0.2f%% with no budget (below 97%%): %s",
+        master_member(), relayed_member(), cfg.num_sockets, base.regs.isolation_budgeted,
+        base.regs.isolation_unbudgeted, verdict(
+        base.regs.isolation_budgeted >= 97.0 && base.regs.isolation_unbudgeted < 97.0));
+    $display(
+        "FIGURE use case 3 trapped split locks at %0d sockets: %0.2f%% of alone, %0d tenures (limit 97%%, 0 tenures): %s",
+        cfg.num_sockets, base.regs.isolation_trapped, base.regs.isolation_trapped_tenures, verdict(
+        base.regs.isolation_trapped >= 97.0 && base.regs.isolation_trapped_tenures == 0));
   endtask
 
   task run_test();
@@ -356,20 +556,36 @@ class tb_test_group;
       "group_reset_relay": group_reset(cfg.relay);
       "group_reset_master": group_reset(cfg.master);
       "group_credits": group_credits();
+      "group_link_timeout": group_link_timeout();
       "group8_latency": group8_latency();
       "group8_saturate": group8_saturate();
+      "group8_share": group8_share();
+      "group8_isolation": group8_isolation();
       default: env.error($sformatf("unknown test %s", cfg.test_name));
     endcase
   endtask
 
   function void configure();
     case (cfg.test_name)
-      "group_contention", "group8_saturate": begin
+      "group_contention": begin
         cfg.link_latency_min = 8;
         cfg.link_latency_max = 24;
         cfg.lock_permille = 500;
         cfg.lock_mmio = 1'b0;
         cfg.max_cycles = 200000;
+      end
+      "group8_saturate", "group8_share": begin
+        cfg.link_latency_min = 8;
+        cfg.link_latency_max = 24;
+        cfg.lock_permille = 1000;
+        cfg.lock_mmio = 1'b0;
+        cfg.lock_tenants = cfg.test_name == "group8_share" ? 4 : NumTenants;
+        cfg.max_cycles = 400000;
+      end
+      "group8_isolation": begin
+        cfg.link_latency_min = 8;
+        cfg.link_latency_max = 24;
+        cfg.max_cycles = 400000;
       end
       "group_loss_member", "group_loss_masters", "group_reset_member", "group_reset_relay",
           "group_reset_master": begin
@@ -377,7 +593,7 @@ class tb_test_group;
         cfg.dma_permille = 10;
         cfg.max_cycles = 200000;
       end
-      "group_stuck", "group_lock", "group_credits": cfg.max_cycles = 80000;
+      "group_stuck", "group_lock", "group_credits", "group_link_timeout": cfg.max_cycles = 80000;
       "group8_latency": begin
         foreach (cfg.link_latency_fixed[i, j]) cfg.link_latency_fixed[i][j] = 100;
         cfg.fabric_latency_min = 1;
