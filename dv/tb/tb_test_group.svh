@@ -182,6 +182,7 @@ class tb_test_group;
     int unsigned upper;
     int unsigned errors_before;
     tb_link link;
+    string fault;
     errors_before = env.errors;
     if (!$value$plusargs("fault_type=%d", type_code)) type_code = MsgStopReq;
     lower = member_link ? relayed_member() : cfg.relay;
@@ -201,13 +202,14 @@ class tb_test_group;
     if (member_link && !cfg.fault_duplicate && cfg.fault_type != MsgLockReq)
       expect_relay_faults(1, "loss on the member's link");
     expect_both_groups("loss");
-    link = env.links[cfg.fault_source][cfg.fault_destination];
+    link  = env.links[cfg.fault_source][cfg.fault_destination];
+    fault = "lost";
+    if (cfg.fault_duplicate) fault = "repeated";
     $display(
         "FIGURE use case 6 %s %s from socket %0d to %0d at %0d sockets: epoch %0d %s, %0d Faults from the relay (expected the replay's abort rule, then a lock RspOk): %s",
-        cfg.fault_duplicate ? "repeated" : "lost", cfg.fault_type.name(), cfg.fault_source,
-        cfg.fault_destination, cfg.num_sockets, link.fault_epoch,
-        link.dropped + link.duplicated == 0 ? "not faulted" : cause_of(int'(link.fault_epoch)),
-        env.model.relay.faults, verdict(env.errors == errors_before));
+        fault, cfg.fault_type.name(), cfg.fault_source, cfg.fault_destination, cfg.num_sockets,
+        link.fault_epoch, link.dropped + link.duplicated == 0 ? "not faulted" : cause_of(
+        int'(link.fault_epoch)), env.model.relay.faults, verdict(env.errors == errors_before));
   endtask
 
   // RESTART
