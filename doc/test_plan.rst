@@ -1412,7 +1412,10 @@ with nine link timeouts. The relay is checked against these rules:
 * Every ``Fault`` matches a replay of that type and epoch on the named member's
   link, or a member's ``Init``, and every member's ``Init`` is answered with
   ``InitAck`` within 64 cycles and reported once. No ``Fault`` leaves while the
-  relay owes the system master ``InitAck``.
+  relay owes the system master ``InitAck``. A member's ``Init`` that is not yet
+  reported when the relay takes the system master's ``Init`` is never reported
+  (Decision 25). A report that reaches the upward port within 4 cycles of that
+  ``Init`` is taken as sent before it.
 * After the system master's ``Init`` the relay answers only once every member
   has answered or its init wait (6 x 2,048 plus its link timeout) has run, and
   no later than 256 cycles after that wait. A member's own ``Init`` counts as

@@ -41,6 +41,7 @@ class tb_relay_ref;
   int unsigned lockreq_taken[int];  // by requester
   lock_msg_t unlock_taken[$];
   bit init_reported[MaxSockets];  // member's Init taken, its Fault not yet sent
+  bit init_report_dropped[MaxSockets];  // pending at the system master's last Init
   bit replay_seen[string];  // member, type and epoch of every replay report
   longint init_answer_due[MaxSockets];  // InitAck owed to a member's Init, -1 for none
 
@@ -68,10 +69,26 @@ class tb_relay_ref;
       answered[m] = 1'b0;
       member_ack_epoch[m] = -1;
       init_reported[m] = 1'b0;
+      init_report_dropped[m] = 1'b0;
       init_answer_due[m] = -1;
       init_acked[m] = -1;
       emptied_at[m] = -1;
     end
+  endfunction
+
+  // A member's Init report still pending when the relay takes its master's
+  // Init is dropped with its queues, because the relay then starts every member
+  // over and answers InitAck for the group. One already sent may still be on
+  // its way to the port for a few cycles.
+  function void drop_init_report(int unsigned member);
+    init_report_dropped[member] = init_reported[member];
+    init_reported[member] = 1'b0;
+  endfunction
+
+  function bit sent_before_master_init(int unsigned member);
+    if (!init_report_dropped[member] || env.cycle > init_taken + RelayForwardSlack) return 1'b0;
+    init_report_dropped[member] = 1'b0;
+    return 1'b1;
   endfunction
 
   function void empty_queue(int unsigned member);
@@ -131,6 +148,7 @@ class tb_relay_ref;
           empty_queue(m);
           init_acked[m]   = -1;
           resend_abort[m] = 1'b0;
+          drop_init_report(m);
           if (cfg.relayed_member(m)) member_wait[m] = 1'b1;
         end
       end
@@ -370,13 +388,18 @@ class tb_relay_ref;
       MsgFault: begin
         faults++;
         member = int'(msg_fault_socket(msg));
-        if (init_owed) error("sent Fault while it owed the system master InitAck");
         if (msg_lost_type(msg) == MsgInit) begin
           if (epoch != 0) error($sformatf("sent Fault of Init with epoch %0d", epoch));
+          if (sent_before_master_init(member)) return;
+          if (init_owed) error("sent Fault while it owed the system master InitAck");
           if (!init_reported[member])
-            error($sformatf("sent Fault of Init for member %0d, whose Init it had not taken", member
+            error($sformatf(
+                  "sent Fault of Init for member %0d, whose Init it had not taken or had dropped at the system master's Init",
+                  member
                   ));
           init_reported[member] = 1'b0;
+        end else if (init_owed) begin
+          error("sent Fault while it owed the system master InitAck");
         end else if (!replay_seen.exists(key_of(member, msg_lost_type(msg), msg.epoch))) begin
           msg_type_e lost;
           lost = msg_lost_type(msg);
@@ -495,6 +518,7 @@ class tb_relay_ref;
       down_q[m].delete();
       resend_abort[m] = 1'b0;
       init_reported[m] = 1'b0;
+      init_report_dropped[m] = 1'b0;
       init_answer_due[m] = -1;
       if (cfg.relayed_member(m)) member_wait[m] = 1'b1;
     end
