@@ -1427,7 +1427,10 @@ with nine link timeouts. The relay is checked against these rules:
 * Every ``StopReq`` sent on to a member is followed by a ``Resume``.
 
 The relay's own socket reaches it through the loopback, so its answers are not
-seen. Its stuck agent is accepted as it comes, and its ``InitAck`` to a relay's
+seen. Its stop is taken to start up to three cycles later than that of a socket
+whose link brings ``StopReq``, since the relay sends ``StopReq`` on in the cycle
+after it takes it (specification, Eight sockets, Relay) and the loopback
+delivers it two cycles after the hand-over (design notes, Relay). Its stuck agent is accepted as it comes, and its ``InitAck`` to a relay's
 ``Init`` is not checked against its executor. The specification does not say
 which socket a forwarded message names in ``src``, so the model accepts the
 relay or the original sender. It also does not rank same-cycle arrivals of

@@ -3,6 +3,10 @@
 localparam int unsigned LocalArrivalSlack = NumClusters + 16;
 // One cycle for the receiver to sample link_rx, then at most 2 to the ports
 localparam int unsigned StopSlack = 3;
+// The relay's own socket gets StopReq from the relay through the loopback: the
+// relay hands it over in the cycle after it takes it, and the loopback delivers
+// two cycles later.
+localparam int unsigned RelayLoopbackSlack = 3;
 localparam int unsigned GrantSlack = 8;  // arbiter grant to StopReq on the link
 localparam int unsigned FairnessTenures = 64;
 // An MMIO read completing this close to the access timeout may go either way.
@@ -1377,6 +1381,7 @@ class tb_ref;
           socket_stopped[destination] = 1'b1;
           socket_stop_epoch[destination] = epoch;
           socket_stop_start[destination] = env.cycle + StopSlack;
+          if (cfg.is_relay(destination)) socket_stop_start[destination] += RelayLoopbackSlack;
           socket_fresh[destination] = 1'b0;
         end
         MsgResume: begin
