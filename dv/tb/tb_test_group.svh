@@ -37,6 +37,12 @@ class tb_test_group;
              epoch_count(0), epoch_count(1));
   endfunction
 
+  // Every cluster gets the same lock budget, so eight sockets bring twice the
+  // locks of four and the waits grow with them.
+  function int unsigned scaled_to_sockets(int unsigned four_socket_cycles);
+    return four_socket_cycles * cfg.num_sockets / 4;
+  endfunction
+
   function string verdict(bit passed);
     return passed ? "pass" : "fail";
   endfunction
@@ -196,7 +202,7 @@ class tb_test_group;
     cfg.active_clusters = 4;
     base.random_traffic(60, 3);
     env.set_traffic(1'b1);
-    base.wait_lock_budgets(120000);
+    base.wait_lock_budgets(scaled_to_sockets(120000));
     env.set_traffic(1'b0);
     base.recovery.check_link_fault();
     if (member_link && !cfg.fault_duplicate && cfg.fault_type != MsgLockReq)
@@ -238,7 +244,7 @@ class tb_test_group;
         base.locked(
         tb_mem_addr(RegionUncached, target, 6, 0), AttrUncached, AmoAdd, Size4, 128'h2, '0));
     env.wait_cycles(6000);
-    base.wait_lock_budgets(100000);
+    base.wait_lock_budgets(scaled_to_sockets(100000));
     env.set_traffic(1'b0);
     if (target == relayed_member()) expect_relay_faults(1, "restart of the relayed member");
     base.recovery.expect_lock_ok(env.clusters[relayed_member()][13], tb_mem_addr(
@@ -593,7 +599,7 @@ class tb_test_group;
           "group_reset_master": begin
         cfg.lock_permille = 20;
         cfg.dma_permille = 10;
-        cfg.max_cycles = 200000;
+        cfg.max_cycles = scaled_to_sockets(200000);
       end
       "group_stuck", "group_lock", "group_credits", "group_link_timeout": cfg.max_cycles = 80000;
       "group8_latency": begin
