@@ -1487,38 +1487,115 @@ group_credits             Acknowledgements from the relay are lost until the
                           ``Resume`` after an ``Unlock``. The ``Resume`` to socket
                           1 leaves within 64 cycles of the ``Unlock``, and the one
                           to the relay reaches socket 3 once acknowledgements flow.
+group_link_timeout        The relay's ``TIMER_LINK`` is twice the stop timeout and
+                          its first ``StopReq`` to socket 3 is lost. The relay
+                          must replay it within the system master's link timeout
+                          plus 64 cycles and send ``Fault``, and the epoch must
+                          abort with ``CauseLinkLoss`` (fault H5 of the design
+                          review).
 ========================= ====================================================
 
-Two lines of the eight-socket build are in ``dv/tests/cases/group_long.list``
-and run with ``make long``. ``group8_latency`` runs use case 1 from socket 5, a
-member of the relayed group, with every link at 100 cycles, and holds a
-single-line and a split-line lock to 12 link latencies plus 200 cycles (1,400
-cycles). ``group8_saturate`` keeps four locks per cluster outstanding on all
-128 requesters.
+The eight-socket lines are in ``dv/tests/cases/group_long.list`` and run with
+``make long``.
 
-No line passes yet. On main every line fails at the build, since ``pls_top``
-has no group straps. We also ran ``group.list`` on a merge with the first RTL
-that joins the relay to the copy. There every line failed, ``group_credits``
-on the second fault below and the other ten on the unit checkers of that RTL.
-The recovery unit's checker still holds the local limit of ``StopReq`` to four
-link timeouts, and the arbiter's checker still expects a ``LockReq`` to name a
-requester of the socket whose link brought it.
-The two lines of ``group_long.list`` failed on the same two checkers at eight
-sockets. With those two assertions left out of the four-socket build,
-``group_stuck`` passed and the other ten failed on two faults of the RTL:
+========================= ====================================================
+test                      what it shows
+========================= ====================================================
+group8_latency            Use case 1 from socket 5, a member of the relayed
+                          group, with every link at 100 cycles and the home at
+                          16. A single-line and a split-line lock each end
+                          within 12 link latencies plus 200 cycles (1,400).
+group8_saturate           Use case 2 with four locks per cluster outstanding on
+                          all 128 requesters and every tenant eligible. Every
+                          request is granted within 128 tenures, and at least
+                          96 requests wait at a grant on average.
+group8_share              The four-socket ``weighted_share`` test on all 128
+                          requesters. Each tenant's share of quiesced cycles
+                          over 200,000 cycles is within 5% of its programmed
+                          share.
+group8_isolation          Use case 3 with the aggressor on socket 5 and the
+                          victim on socket 1. On a 1% budget the victim keeps
+                          97% of its throughput alone, and trapped split locks
+                          run no tenure.
+group_stuck               Use case 6 at eight sockets: two home slices of socket
+                          5 never acknowledge the stop.
+group_loss_member         A ``StopReq`` lost from the relay to socket 5.
+group_loss_masters        A ``StopAck`` lost from the relay to the system master.
+group_reset_member        Socket 5 is reset while a lock is held.
+========================= ====================================================
 
-* The system master names a relayed member's request by the relay's socket.
-  Socket 3's ``LockReq`` for requester 50 leaves the relay unchanged, and the
-  system master's ``StopReq`` and ``Grant`` name requester 34, so the relay
-  gives the grant to its own socket and socket 3's lock never runs
-  (``group_lock``, seed 201, ``StopReq`` in cycle 1320). Under random traffic
-  the arbiter's checker then fires on its age order or on a second request of
-  one slot.
-* When the relay takes a member's power-up ``Init`` two cycles after the
-  system master's ``Init``, it sends the member ``Init`` instead of
-  ``InitAck``. The member waits a full link timeout, sends ``Init`` again, and
-  the relay then reports a restart of that member in ``Fault``
-  (``group_credits``, seed 211).
+Status
+~~~~~~
+
+We ran ``make group`` on commit ``d413b5e``, which carries the relay of commit
+``0f4a4c8``. Eleven lines passed and ``group_link_timeout`` failed. H5's fix is
+not built, so the relay replayed the lost ``StopReq`` after its own link
+timeout (8,194 cycles after the loss), sent no ``Fault``, and the epoch
+aborted with ``CauseStopTimeout``. The line stays in and fails until the fix is
+built.
+
+We ran the eight lines of ``group_long.list`` once on commit ``fcaa0e1`` (the
+eight-socket part of ``make long``, ``SOCKETS=8 bash dv/run_tests.sh
+dv/tests/cases/group_long.list``). All eight passed, in 27 minutes and
+3,065 s of processor time. The figures against their targets are:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 45 15
+
+   * - figure
+     - measured
+     - target
+   * - use case 1, single-line lock from socket 5, every link at 100 cycles
+     - 1,315 cycles
+     - 1,400 cycles
+   * - use case 1, split-line lock, as above
+     - 1,339 cycles
+     - 1,400 cycles
+   * - use case 2, worst wait with all 128 requesters saturating
+     - 127 tenures (512 grants, 110.0 requests waiting at a grant on average)
+     - 128 tenures
+   * - use case 2, weighted shares over 200,000 cycles
+     - worst error -2.63% (40.07, 25.21, 19.50 and 15.22% against 40.06, 24.92, 20.03 and 14.98% programmed)
+     - within 5%
+   * - use case 3, victim beside split locks on a 1% budget
+     - 97.92% of its throughput alone (26.65% with no budget)
+     - within 3% of alone
+   * - use case 3, the same split locks under trap policy
+     - 98.20% of alone, no tenure
+     - no quiesce
+   * - use case 6, stuck agent on socket 5
+     - ``CauseStopTimeout``, socket 5 and agent 21 logged, next lock ``RspOk``
+     - as specified
+   * - use case 6, ``StopReq`` lost on the member link
+     - ``CauseLinkLoss`` on the relay's ``Fault``, next lock ``RspOk``
+     - as specified
+   * - use case 6, ``StopAck`` lost between the group masters
+     - ``CauseLinkLoss``, next lock ``RspOk``
+     - as specified
+   * - use case 6, restart of socket 5
+     - one abort, the relay's ``Fault`` of its ``Init``, every stop ended in ``Resume``, 193 locks ``RspOk``
+     - as specified
+
+Four earlier failures were resolved on the way:
+
+* The relay forwarded a member's ``LockReq`` that it had taken two cycles before
+  its master's ``Init``. The system master then held two requests for one
+  requester and the arbiter's checker failed (``group_reset_master``, seed
+  210). The relay now withdraws its offer in the cycle of the master's
+  ``Init`` (commit ``615d79a``).
+* The model started the stop of the relay's own socket when ``StopReq``
+  reached the relay's port, as for a socket whose link brings it. That socket
+  accepted a request in the two cycles that the relay and the loopback add
+  (``group_reset_member`` at four sockets, seed 208, and ``group_loss_member``
+  at eight, seed 226). The model now allows those cycles.
+* The model expected a member's ``Init`` taken just before the system master's
+  ``Init`` to be reported, which Decision 25 drops (``group_lock`` 201 and
+  ``group_contention`` 202).
+* ``group_reset_member`` at eight sockets (seed 228) waited 100,000 cycles for
+  its random locks, as at four. Eight sockets bring twice the locks, and the
+  last of its 193 locks ended after about 122,000 cycles, so the loss and
+  restart tests now scale their waits with the socket count.
 
 Functional coverage
 -------------------
