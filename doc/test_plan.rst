@@ -1537,7 +1537,7 @@ built.
 We ran the eight lines of ``group_long.list`` once on commit ``fcaa0e1`` (the
 eight-socket part of ``make long``, ``SOCKETS=8 bash dv/run_tests.sh
 dv/tests/cases/group_long.list``). All eight passed, in 27 minutes and
-3,065 s of processor time. The figures against their targets are:
+3,092 s of processor time, the build included. The figures against their targets are:
 
 .. list-table::
    :header-rows: 1
@@ -1593,9 +1593,10 @@ Four earlier failures were resolved on the way:
   ``Init`` to be reported, which Decision 25 drops (``group_lock`` 201 and
   ``group_contention`` 202).
 * ``group_reset_member`` at eight sockets (seed 228) waited 100,000 cycles for
-  its random locks, as at four. Eight sockets bring twice the locks, and the
-  last of its 193 locks ended after about 122,000 cycles, so the loss and
-  restart tests now scale their waits with the socket count.
+  its random locks, as at four. Eight sockets bring twice the locks, and all
+  193 had ended when the test stopped at cycle 122,642 with no stall between
+  tenures, so the loss and restart tests now scale their waits with the
+  socket count.
 
 Functional coverage
 -------------------
