@@ -2068,7 +2068,8 @@ class tb_ref;
   seq_t round_seq[MaxSockets][MaxSockets];
   int unsigned seq_stale = 0;  // sequencer messages of an epoch the master has closed
   int unsigned stale_denies = 0;  // LockReqs of answered requests that the master will deny
-  int unsigned stale_at_intake[msg_type_e];  // StopReq, Grant and Deny naming no waiting request
+  int unsigned stale_at_intake[msg_type_e];  // StopReq, Grant, Deny and Abort naming no entry
+  int unsigned stale_intake[MaxSockets];  // the same, by receiving socket since its reset
 
   function bit restarts_link(lock_msg_t msg);
     return msg.mtype inside {MsgInit, MsgInitAck};
@@ -2098,11 +2099,15 @@ class tb_ref;
     if (destination == master() && stale_allowed[source] && flit.msg.mtype == MsgLockReq &&
         answered && frozen_deny[tenant] && frozen_tokens[tenant] <= 0)
       stale_denies++;
-    if (source == master() && stale_allowed[destination] && answered &&
-        requester / NumClusters == destination &&
-        flit.msg.mtype inside {MsgStopReq, MsgGrant, MsgDeny}) begin
+    if (source == master() && requester / NumClusters == destination &&
+        ((stale_allowed[destination] && answered &&
+          flit.msg.mtype inside {MsgStopReq, MsgGrant, MsgDeny}) ||
+         (flit.msg.mtype == MsgAbort && stale_abort(
+            destination, requester, int'(flit.msg.epoch)
+        )))) begin
       if (!stale_at_intake.exists(flit.msg.mtype)) stale_at_intake[flit.msg.mtype] = 0;
       stale_at_intake[flit.msg.mtype]++;
+      stale_intake[destination]++;
     end
 
     if (destination != master() ||
@@ -2111,12 +2116,25 @@ class tb_ref;
     if (open_epoch != int'(flit.msg.epoch)) seq_stale++;
   endfunction
 
+  // An Abort finds its requester's entry while the entry is selected or granted
+  // in the Abort's epoch, or executing. An entry accepted before its copy's last
+  // reset is gone. The model's holder stands for the executing entry until its
+  // operation is complete.
+  function bit stale_abort(int unsigned socket, int requester, int epoch);
+    tb_lock lock;
+    if (!active.exists(requester)) return 1'b1;
+    lock = active[requester];
+    if (lock.accept_cycle < env.reset_release[socket]) return 1'b1;
+    if (lock.granted && lock.epoch == epoch) return 1'b0;
+    return !(lock == holder && !lock.complete);
+  endfunction
+
   function int unsigned stale_delivered(msg_type_e mtype);
     return stale_at_intake.exists(mtype) ? stale_at_intake[mtype] : 0;
   endfunction
 
-  function int unsigned stale_intake_count();
-    return stale_delivered(MsgStopReq) + stale_delivered(MsgGrant) + stale_delivered(MsgDeny);
+  function int unsigned stale_intake_count(int unsigned socket);
+    return stale_intake[socket];
   endfunction
 
   function int unsigned replay_reports(int unsigned socket, int unsigned peer);
@@ -2130,6 +2148,7 @@ class tb_ref;
       replays_delivered[i][socket] = 0;
       round_open[socket][i] = 1'b0;
     end
+    stale_intake[socket] = 0;
     if (socket == master()) seq_stale = 0;
   endfunction
 

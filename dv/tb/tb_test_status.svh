@@ -103,13 +103,15 @@ class tb_test_status;
     return expected[socket].exists(name) ? expected[socket][name] : 0;
   endfunction
 
-  // Replay reports and stale sequencer messages as the model saw them on the
-  // links, unless the test fixed them itself
+  // Replay reports and stale intake and sequencer messages as the model saw
+  // them on the links, unless the test fixed them itself
   function void expect_link_counts();
-    for (int s = 0; s < cfg.num_sockets; s++)
-    for (int n = 0; n < cfg.num_sockets; n++)
-    if (n != s)
-      expect_from_model(s, $sformatf("REPLAY_COUNT[%0d]", n), env.model.replay_reports(s, n));
+    for (int s = 0; s < cfg.num_sockets; s++) begin
+      for (int n = 0; n < cfg.num_sockets; n++)
+      if (n != s)
+        expect_from_model(s, $sformatf("REPLAY_COUNT[%0d]", n), env.model.replay_reports(s, n));
+      expect_from_model(s, "STALE_INTAKE", env.model.stale_intake_count(s));
+    end
     expect_from_model(cfg.master, "STALE_SEQ", env.model.seq_stale);
   endfunction
 
@@ -981,7 +983,6 @@ class tb_test_status;
     env.wait_cycles(6000);
     env.model.stale_allowed[socket] = 1'b0;
     expect_aborts();
-    expected[socket]["STALE_INTAKE"] = env.model.stale_intake_count();
     expected[socket][$sformatf("LINK_DOWN_COUNT[%0d]", cfg.master)] = 1;
 
     for (int s = 0; s < cfg.num_sockets; s++) begin
@@ -1135,7 +1136,6 @@ class tb_test_status;
     recovery_enables();
     env.wait_cycles(200);
     expect_aborts();
-    expected[socket]["STALE_INTAKE"] = env.model.stale_intake_count();
     $display("%s: %0d StopReq and %0d Grant found no waiting entry", what,
              env.model.stale_delivered(MsgStopReq), env.model.stale_delivered(MsgGrant));
 
@@ -1359,7 +1359,6 @@ class tb_test_status;
                 answered
                 ));
     expect_aborts();
-    expected[socket]["STALE_INTAKE"] = env.model.stale_intake_count();
     expected[socket][$sformatf("LINK_DOWN_COUNT[%0d]", cfg.master)] = 1;
 
     // The master takes the restored link's Init as a restart of the socket.
@@ -1497,7 +1496,6 @@ class tb_test_status;
     expect_aborts();
     expected[socket]["STALE_LOCAL"] =
         env.model.stale_local_count(socket, stop_at, 1'b0, -1, -1, what);
-    expected[socket]["STALE_INTAKE"] = env.model.stale_intake_count();
     expected[socket][$sformatf("LINK_DOWN_COUNT[%0d]", cfg.master)] = 1;
 
     for (int s = 0; s < cfg.num_sockets; s++) begin
@@ -1700,7 +1698,6 @@ class tb_test_status;
                 ));
     expect_aborts();
     expected[socket]["STALE_LOCAL"] = stale;
-    expected[socket]["STALE_INTAKE"] = env.model.stale_intake_count();
     expected[socket][$sformatf("LINK_DOWN_COUNT[%0d]", cfg.master)] = 1;
 
     // The socket's first entry is its own replay, and its release is a later error.
