@@ -847,8 +847,8 @@ before.
 * ``FAR_SLICE_COUNT`` of every slice and ``FAR_STATUS_COUNT`` of every status
 * ``REPLAY_COUNT`` of every link
 
-Unless a test fixes them itself, ``REPLAY_COUNT`` and the master's
-``STALE_SEQ`` are taken from the reference model at each check. The model
+Unless a test fixes them itself, ``REPLAY_COUNT``, ``STALE_INTAKE`` and the
+master's ``STALE_SEQ`` are taken from the reference model at each check. The model
 counts a replay round once at the sending copy (a replayed message that does
 not follow the previous replayed message on its link in sequence starts a
 round) and every replayed message that the receiving copy delivers in
@@ -1016,7 +1016,10 @@ We read the specification as follows where it leaves a field open:
   phase), not in ``STALE_LOCAL``.
 * ``STALE_INTAKE`` counts a ``StopReq`` or ``Deny`` that finds no waiting entry
   and a ``Grant`` that finds no selected one. The model counts those messages
-  delivered to the socket for requests that were already answered.
+  delivered to the socket for requests that were already answered. It also
+  counts an ``Abort`` whose requester on that socket has no request taken since
+  the copy's last reset that is selected in the ``Abort``'s epoch or still
+  executing, as after a reset of the holder's copy.
 * A request that waits while its socket's link to the master is down is
   answered ``RspFaultAbort`` and sends no ``LockReq``, including one that the
   intake takes after the drop. A request first offered once the socket has
