@@ -567,12 +567,15 @@ class tb_test_group_cex;
             member, cfg.relay, stale, session_at, epoch
         ) < 0)
       env.error($sformatf("%s: %s(%0d) never reached the new copy", what, stale.name(), epoch));
+    // The new copy has no entry of the old epoch, so its Abort counts too.
     expected_count = 0;
     foreach (env.rx_log[member][i]) begin
       lock_msg_t msg;
       msg = env.rx_log[member][i].msg;
       if (session_at >= 0 && env.rx_log_cycle[member][i] > session_at &&
-          !env.rx_log[member][i].replayed && msg.mtype inside {MsgStopReq, MsgGrant, MsgDeny} &&
+          !env.rx_log[member][i].replayed &&
+          (msg.mtype inside {MsgStopReq, MsgGrant, MsgDeny} ||
+           (msg.mtype == MsgAbort && int'(msg.epoch) == epoch)) &&
           int'(msg.requester) / NumClusters == member)
         expected_count++;
     end
