@@ -258,7 +258,7 @@ H3 and H5 concern the relay. The relay is built and passes its unit tests. On
 the two-groups-of-two build, ``group_init_floor`` covers the relayed form of
 H1, ``group_deny_burst`` covers H2 and ``group_lockreq_burst`` covers H3, and
 all three pass on the relay's RTL as merged at commit 0f4a4c8. H5's fix is not
-built.
+built, and its covering line ``group_link_timeout`` fails.
 
 .. list-table::
    :header-rows: 1
@@ -353,5 +353,8 @@ built.
      - low
      - ``StopReq`` carries the master's latched link timeout, and every copy
        uses the smaller of that and its own register on its links.
-     - Planned: a relay with a larger link timeout register and a lost
-       ``StopReq`` on a member link, on the two-groups-of-two build.
+     - ``group_link_timeout`` on the two-groups-of-two build: the relay's
+       ``TIMER_LINK`` is twice the stop timeout and its first ``StopReq`` to
+       socket 3 is lost. It fails, as it must until the fix is built. The
+       relay replays 8,194 cycles after the loss, sends no ``Fault``, and the
+       epoch aborts with ``CauseStopTimeout``.
