@@ -11,14 +11,16 @@ memory without stopping anything, and the master's regulator budgets each
 tenant's locks and quiesced cycles. The block runs on one 333 MHz fabric clock
 and is written in SystemVerilog for the open ASAP7 flow.
 
-Release 1.0 is not yet stated. Every feature below is in the RTL of `rtl/`,
-wired into `pls_top` and tested at the top level, and the whole block is
-synthesized and timed, but three of the eleven units have no layout: the
-root-port shim, which missed in both of its attempts, the far-atomics engine,
-whose two attempts ended in detailed routing on the machine's memory and time,
-and the intake, not yet attempted. The measured results name the make target
-that measured each figure, and the figures that miss their target are listed
-under known issues.
+Release 1.0 is the four-socket block as built by default (`GROUP_ENABLE` at
+0) from the RTL of commit `615d79a`. Every feature below is in that RTL, wired
+into `pls_top` and tested at the top level, and the whole block is synthesized
+and timed. Eight of its eleven units are laid out alone with positive slack and
+no DRC violation. The root-port shim, the far-atomics engine and the intake
+have no layout after two attempts each, and their best figures are listed under
+known issues with every other figure that misses its target. The measured
+results name the make target that measured each figure. The eight-socket
+feature is in the same RTL behind `GROUP_ENABLE` and is not part of the
+release. Its state is given at the end of the known issues.
 
 ```
              cluster ports (16)        root ports (4)        home slices (4)
@@ -179,7 +181,7 @@ Debian, which compiles the system testbench (`TB_CXX` names another compiler).
 | planted faults (root-port shim order, messenger acknowledgement) | 4 of 4 killed (P01 to P03 by the root-port shim unit tests, P04 by the messenger unit test) | every one killed | `make mutants` |
 | whole CI run, all 8 cores | 16.9 minutes (1,014 s) and 5,370 s of processor time on commit `3e36735` from a clean clone with an empty HOME: lint 68 s (51 s of processor time), elaboration 87 s (72 s) and the proofs 146 s (114 s) beside the test stage, test 671 s (3,719 s), mutants 499 s (1,411 s). It printed 399 passed, 0 failed | 30 minutes | `.ci/run` |
 | whole CI run pinned to 2 cores | 41.8 minutes (2,510 s) and 4,973 s of processor time on commit `a304bb3`, under `taskset -c 0,1`. Not measured again since: the relay's, the eight-socket messenger's and the topology's unit tests and the group lint and elaboration lines have since added about 400 s of processor time on 8 cores | 60 minutes and 6,000 s of processor time | `taskset -c 0,1 .ci/run` |
-| fresh seeds of the stop, contention, reset and link-fault tests | Three full rounds, each of the 16 lines of the fixed seed list and 240 fresh lines (20 seeds each of `traffic_quiesce`, `contention`, `reset_other`, `reset_holder`, `link_fault` and `lock_mid_quiesce` at 2 and 4 sockets), no fresh seed in two rounds. Round one on commit `ca5680e`: 255 passed, 1 failed (`traffic_quiesce 4 421630`), 2 hours and 12,381 s of processor time. Round two on commit `501a51c`: 252 passed, 4 failed (`traffic_quiesce 4` 209433 and 896084, `reset_other 4` 346091 and 682381), 2 hours and 11,574 s. The `traffic_quiesce` failures were the testbench's check of DMA writes after a `StopAck`: it missed the older writes that a waiting completion pushes into the fabric, which the interface specification allows. The `reset_other` failures were the model's check of a socket's ports at a `StopAck` that had waited past its `Resume` and left after the next `StopReq` reached the socket. Both checks were fixed in the testbench, no RTL changed for them, and the five seeds are in the fixed list and pass (`dv/run_tests.sh`). Round three on commit `9eaa3eb`, the release RTL, with the 21 lines of the fixed list and 240 fresh lines: 261 passed, 0 failed, 2 hours 5 minutes and 12,001 s of processor time | no new failure | `make seeds` |
+| fresh seeds of the stop, contention, reset and link-fault tests | Three full rounds, each of the 16 lines of the fixed seed list and 240 fresh lines (20 seeds each of `traffic_quiesce`, `contention`, `reset_other`, `reset_holder`, `link_fault` and `lock_mid_quiesce` at 2 and 4 sockets), no fresh seed in two rounds. Round one on commit `ca5680e`: 255 passed, 1 failed (`traffic_quiesce 4 421630`), 2 hours and 12,381 s of processor time. Round two on commit `501a51c`: 252 passed, 4 failed (`traffic_quiesce 4` 209433 and 896084, `reset_other 4` 346091 and 682381), 2 hours and 11,574 s. The `traffic_quiesce` failures were the testbench's check of DMA writes after a `StopAck`: it missed the older writes that a waiting completion pushes into the fabric, which the interface specification allows. The `reset_other` failures were the model's check of a socket's ports at a `StopAck` that had waited past its `Resume` and left after the next `StopReq` reached the socket. Both checks were fixed in the testbench, no RTL changed for them, and the five seeds are in the fixed list and pass (`dv/run_tests.sh`). Round three on commit `9eaa3eb`, before the MMIO access limit's bound and the tail floor, with the 21 lines of the fixed list and 240 fresh lines: 261 passed, 0 failed, 2 hours 5 minutes and 12,001 s of processor time | no new failure | `make seeds` |
 | arbiter grant bound and single holder, one bank and two banks, and the sequencer's single holder and init phase | 6 proofs: 5 unbounded (abc pdr) and a cover run at depth 20. The two-bank grant bound is proved with two requesters per bank, and the init phase with `init_limit` below 16 | proved | `make formal` |
 | messenger at two and four sockets, link straps and relay inputs at 0, against its RTL of commit `3f10338` | equivalent: 4,884 and 2,689 partitions, each closed by SAT induction, 12 minutes 46 s for both on two jobs of a shared machine | equivalent | `make equiv` |
 | flat lock model and messenger models | 4 lock configurations (64,422 to 2,490,424 states, 2 to 143 s) and 3 link configurations (9,014, 480,583 and 100,616 states, 0 to 8 s), on two threads of a shared machine | pass, each under 5 minutes | `make model` |
@@ -322,9 +324,23 @@ Targets missed or not yet measured:
   violations after the first pass), because it could not end within the
   session. Its best figures are those after global routing: 60,309 cells,
   +1,034 ps setup and +0.5 ps hold slack, no overflow.
-- The intake has not been laid out. It has 19,672 port bits, which gives a
-  die of about 271 um and a long detailed route. Layouts run one at a time and
-  have taken from 4 minutes to 3 hours of the machine each.
+- The intake missed its layout in both attempts, so it has no row. Its 19,684
+  port bits set the die, and its cells fill about 1% of the core. The first
+  attempt (commit `3f10338`, every pin on every track, a 271.89 um die, 6
+  threads) stopped in global placement after 35 minutes. Routability-driven
+  placement inflated the cells by 129% against the congestion of the pin nets
+  at the die's edges, the overflow stayed near 0.13 for about 4,000
+  iterations, and the placer ended with "RePlAce diverged". The second
+  (commit `40e2994`, a pin on every second track, a 543.51 um die) stalled
+  the same way at an overflow of 0.17 and was stopped after 55 minutes. It
+  was started again on commit `932a92b` with routability-driven placement
+  off, placed in 26 minutes, and was still in the flow's placement stages
+  when the release was stated, about 80 minutes in, so it has no routed
+  figure. Its best figure is that after placement and resizing, with the
+  clock ideal: +333 ps setup slack, TNS 0.
+- `make seeds` has not run on the release RTL. Its last round (commit
+  `9eaa3eb`, 261 passed, 0 failed) predates the MMIO access limit's bound,
+  the tail floor and the group wiring.
 - The layouts before commit `4896679` took their port delays from the ideal
   clock edge, which credits each input path with the clock tree's latency for
   setup and charges it to hold. Their rows were not taken again with the
