@@ -3,7 +3,7 @@ const
   NS: 3;                              -- sockets: 0 system master, 1 relay, 2 member
   EM: 4;                              -- epoch modulus
   CAP: 4;                             -- messages in flight on one link
-  HOLD: 2;                            -- messages waiting for a link to come up
+  HOLD: 4;                            -- messages waiting for a link to come up
   LBQ: 6;                             -- loopback of one group master
   NL: 4;                              -- links
   UQ: 2;                              -- relay's upward LockReq queue, one per requester of the group
@@ -88,6 +88,7 @@ type
     flushed: boolean;
     aborted: boolean;
     inittimedout: boolean;
+    downinit: boolean;                -- own Init sent after the link to the relay went down
   end;
 
   -- RHold is any point of an open epoch where the relay collects nothing.
@@ -103,6 +104,7 @@ type
     debt: boolean;
     stuck: stuck_t;
     wait: array [member_t] of boolean;  -- member has not answered the relay's Init
+    initout: array [member_t] of boolean;  -- relay's Init to the member not yet answered
     owe: boolean;                     -- InitAck owed to the system master
     inittimedout: boolean;
     uq: record n: 0..UQ; q: array [0..UQ-1] of sock_t; end;
@@ -123,6 +125,10 @@ var
   denials: 0..8;
   expiries: 0..8;
   restarts: 0..8;
+  downs: 0..8;
+  downat: array [1..4] of boolean;    -- the link went down at this end, numbered as LDOWN
+  reqdropped: boolean;                -- the relay dropped a queued LockReq at its master's Init
+  unacked: 0..CAP;                    -- relay's messages delivered upward, credits not yet back
   answers: array [sock_t] of 0..3;
 
 -- LINK NUMBERING
@@ -207,6 +213,14 @@ begin
   undefine chan[l].replayed[chan[l].n];
 end;
 
+-- Everything in flight on a link that went down is lost.
+procedure chanclear(l: link_t);
+begin
+  chan[l].n := 0;
+  undefine chan[l].q;
+  undefine chan[l].replayed;
+end;
+
 procedure linksend(l: link_t; m: msg_t);
 begin
   if txmode[l] = TxBlocked then
@@ -226,6 +240,7 @@ end;
 -- its Init follows whatever was already on the wire.
 procedure linkreset(l: link_t);
 begin
+  if l = up(1) then unacked := 0; end;
   txmode[l] := TxInit;
   held[l].n := 0;
   undefine held[l].q;
@@ -315,10 +330,11 @@ begin
 end;
 
 -- LockReqs leave as soon as SPARE credits stay free, so an acknowledgement
--- never waits behind them.
+-- never waits behind them.  With SLOWACK a delivered message keeps its credit
+-- until the acknowledgement returns, which is what lets LockReqs queue here.
 procedure rdrain();
 begin
-  while rs.uq.n > 0 & txmode[up(1)] = TxUp & chan[up(1)].n + SPARE < CAP do
+  while rs.uq.n > 0 & txmode[up(1)] = TxUp & chan[up(1)].n + unacked + SPARE < CAP do
     cpush(up(1), mk(LockReq, 0, rs.uq.q[0], false));
     for j: 0..UQ-2 do
       if j + 1 < rs.uq.n then rs.uq.q[j] := rs.uq.q[j + 1]; end;
@@ -517,7 +533,11 @@ begin
     if ms.ph = MInit then
       assert !ms.got[1] "second InitAck";
       ms.got[1] := true;
+      ms.downinit := false;
       mresume();
+    elsif ms.downinit then
+      -- the relay's answer to the Init sent after the link went down
+      ms.downinit := false;
     else
       assert ms.inittimedout "InitAck outside the init phase";
     end;
@@ -589,19 +609,24 @@ begin
   end;
 end;
 
-procedure relay_init();
+-- A link to the system master that went down at the relay's end is taken as
+-- the master's Init, but no Init arrived, so no InitAck is owed.
+procedure relay_init(owe: boolean);
 begin
-  rs.owe := true;
+  rs.owe := owe;
   rs.inittimedout := false;
   ridle();
+  if rs.uq.n > 0 & MAXL > 0 then reqdropped := true; end;
   rs.uq.n := 0;
   undefine rs.uq.q;
   rownclear();
   rs.wait[1] := true;
+  rs.initout[1] := true;
   lpush(1, mk(Init, 0, 0, false), false);
   -- The member's link starts over as after link down, so the member takes
   -- the relay's Init as its master's restart.
   rs.wait[2] := true;
+  rs.initout[2] := true;
   linkreset(down(2));
 end;
 
@@ -634,7 +659,7 @@ begin
     ridle();
 
   case Init:
-    relay_init();
+    relay_init(true);
 
   case InitAck:
     -- the system master answered the Init of the relay's new copy
@@ -718,8 +743,9 @@ begin
     rcheckinit();
 
   case InitAck:
-    assert rs.wait[t] | rs.inittimedout "InitAck the relay did not ask for";
+    assert rs.wait[t] | rs.initout[t] | rs.inittimedout "InitAck the relay did not ask for";
     rs.wait[t] := false;
+    rs.initout[t] := false;
     if t = 1 then
       for i: 0..HOLD-1 do
         if i < rs.own.n then lpush(1, rs.own.q[i], false); end;
@@ -734,11 +760,29 @@ begin
 end;
 
 -- LOCAL CONSUMER
+-- The master's Init, or the link to the master going down.
+procedure localinit(s: sock_t);
+begin
+  alias L: ls[s] do
+  execstop(s);
+  if L.xst != XIdle then L.xorphan := true; end;
+  if L.ist = IWait | L.ist = ISel then answer(s); end;
+  if L.ist = IHeld then answer(s); end;
+  if L.lst = LRun then L.acked := 0; end;
+  L.lst := LReset;
+  undefine L.lep;
+  L.abortowed := false;
+  undefine L.abep;
+  L.flushowed := false;
+  undefine L.flep;
+  end;
+end;
+
 -- A member's new copy can take messages that the system master sent to the
 -- earlier one before it learned of the restart.
 function restarted(s: sock_t): boolean;
 begin
-  return restarts > 0 & RSOCK = s;
+  return (restarts > 0 & RSOCK = s) | (downs > 0 & s != 0);
 end;
 
 procedure local_rx(s: sock_t; m: msg_t);
@@ -810,17 +854,7 @@ begin
 
   case Init:
     assert s != 0 "Init on the system master's own socket";
-    execstop(s);
-    if L.xst != XIdle then L.xorphan := true; end;
-    if L.ist = IWait | L.ist = ISel then answer(s); end;
-    if L.ist = IHeld then answer(s); end;
-    if L.lst = LRun then L.acked := 0; end;
-    L.lst := LReset;
-    undefine L.lep;
-    L.abortowed := false;
-    undefine L.abep;
-    L.flushowed := false;
-    undefine L.flep;
+    localinit(s);
     L.initackowed := true;
 
   case InitAck:
@@ -944,9 +978,10 @@ begin
   ms.flushed := false;
   ms.aborted := false;
   ms.inittimedout := false;
+  ms.downinit := false;
   undefine rs;
   ridle();
-  for t: member_t do rs.wait[t] := false; end;
+  for t: member_t do rs.wait[t] := false; rs.initout[t] := false; end;
   rs.owe := false;
   rs.inittimedout := false;
   rs.uq.n := 0;
@@ -955,6 +990,10 @@ begin
   denials := 0;
   expiries := 0;
   restarts := 0;
+  downs := 0;
+  for x: 1..4 do downat[x] := false; end;
+  reqdropped := false;
+  unacked := 0;
 end;
 
 -- REQUESTERS
@@ -1162,7 +1201,10 @@ ruleset l: link_t do
     m := chan[l].q[0];
     rep := chan[l].replayed[0];
     cpop(l);
+    if SLOWACK & l = up(1) & unacked < CAP then unacked := unacked + 1; end;
     if m.mt = Init then
+      -- the receiving end drops what it holds for the peer
+      if l = down(1) then unacked := 0; end;
       rxup[l] := true;
       if txmode[rev(l)] = TxInit then
         held[rev(l)].n := 0;
@@ -1192,6 +1234,14 @@ ruleset l: link_t do
     end;
     rdrain();
   end;
+end;
+
+rule "acknowledgement returns to the relay"
+  unacked > 0
+==>
+begin
+  unacked := 0;
+  rdrain();
 end;
 
 -- LINK LOSSES
@@ -1369,6 +1419,7 @@ begin
   ms.flushed := false;
   ms.aborted := false;
   ms.inittimedout := false;
+  ms.downinit := false;
   localreset(0);
   lclear(0);
   linkreset(down(1));
@@ -1384,6 +1435,8 @@ begin
   ridle();
   rs.wait[1] := false;
   rs.wait[2] := true;
+  rs.initout[1] := false;
+  rs.initout[2] := true;
   rs.owe := false;
   rs.inittimedout := false;
   rs.uq.n := 0;
@@ -1403,6 +1456,86 @@ begin
   localreset(2);
   linkreset(up(2));
   undefine last[2];
+end;
+
+-- LINK DOWN
+-- The end that gives up after its replays starts the link over and takes the
+-- far end as restarted.  The far end learns of it from the Init.  What that
+-- end had on the wire is lost, or was delivered before the drop, except on
+-- the relay's end of a member link, whose queue is emptied.  LDOWN names the
+-- end: 1 the system master's and 2 the relay's on the link between the
+-- groups, 3 the relay's and 4 the member's on the member link, and 5 and 6
+-- either end of the member link or of the link between the groups.
+function downend(e: 1..4): boolean;
+begin
+  return downs < MAXL & !downat[e] &
+         (LDOWN = e | (LDOWN = 5 & e >= 3) | (LDOWN = 6 & e <= 2));
+end;
+
+ruleset cut: boolean do
+  rule "link to the relay goes down at the system master"
+    downend(1) & (cut | chan[down(1)].n < CAP)
+  ==>
+  begin
+    downs := downs + 1;
+    downat[1] := true;
+    if cut then chanclear(down(1)); end;
+    linkreset(down(1));
+    undefine last[1];
+    ms.downinit := true;
+    ms.pend[1] := false;
+    ms.pend[2] := false;
+    if ms.ph = MAbort then
+      ms.got[1] := false;
+      msend(1, mk(Abort, ms.ep, ms.holder, false));
+    else
+      mrestart(1);
+    end;
+  end;
+
+  rule "link to the system master goes down at the relay"
+    downend(2) & (cut | chan[up(1)].n < CAP) & chan[down(2)].n < CAP
+  ==>
+  begin
+    downs := downs + 1;
+    downat[2] := true;
+    if cut then chanclear(up(1)); end;
+    linkreset(up(1));
+    undefine last[1];
+    relay_init(false);
+  end;
+
+  rule "link to the relay goes down at the member"
+    downend(4) & (cut | chan[up(2)].n < CAP)
+  ==>
+  begin
+    downs := downs + 1;
+    downat[4] := true;
+    if cut then chanclear(up(2)); end;
+    linkreset(up(2));
+    undefine last[2];
+    -- taken as the master's Init, but no Init arrived to be answered
+    localinit(2);
+    ls[2].initackowed := false;
+  end;
+end;
+
+rule "link to the member goes down at the relay"
+  downend(3) & linkroom(up(1))
+==>
+begin
+  downs := downs + 1;
+  downat[3] := true;
+  chanclear(down(2));
+  linkreset(down(2));
+  undefine last[2];
+  rs.wait[2] := true;
+  rs.initout[2] := true;
+  rfault(mk(Init, 0, 0, false), 2);
+  if rs.ph = RAbort then
+    rs.got[2] := false;
+    rsend(2, mk(Abort, rs.ep, rs.holder, false));
+  end;
 end;
 
 rule "finished"
@@ -1433,7 +1566,7 @@ liveness "every request answered and every socket released"
 -- watchdog, an abort-ack timeout or an init timeout.
 function aborts(): boolean;
 begin
-  return MAXF > 0 | (MAXW > 0 & WDOG = 1) | (MAXR > 0 & RSOCK != 0);
+  return MAXF > 0 | (MAXW > 0 & WDOG = 1) | (MAXR > 0 & RSOCK != 0) | MAXL > 0;
 end;
 
 cover "member granted" Q2 = 0 | ls[2].xst = XWrite;
@@ -1445,10 +1578,20 @@ cover "abort" !aborts() | ms.ph = MAbort;
 cover "relay collecting AbortAck" !aborts() | rs.ph = RAbort;
 cover "commit seen during an abort" !aborts() | (ms.ph = MAbort & ms.commit);
 cover "flush after an abort" !aborts() | (ms.ph = MFlush & ms.aborted);
-cover "Fault on the upward link" ((MAXF = 0 | LOSSLINK = 1) & (MAXR = 0 | RSOCK != 2)) |
+cover "Fault on the upward link"
+  ((MAXF = 0 | LOSSLINK = 1) & (MAXR = 0 | RSOCK != 2) & (MAXL = 0 | LDOWN = 1 | LDOWN = 2 | LDOWN = 6)) |
   exists i: 0..CAP-1 do i < chan[up(1)].n & chan[up(1)].q[i].mt = Fault end;
-cover "relay owes InitAck" MAXR = 0 | RSOCK != 0 | rs.owe;
-cover "member waits behind the relay's Init" MAXR = 0 | RSOCK = 2 | txmode[down(2)] = TxInit;
+cover "relay owes InitAck"
+  ((MAXR = 0 | RSOCK != 0) & (MAXL = 0 | (LDOWN != 1 & LDOWN != 6))) | rs.owe;
+cover "member waits behind the relay's Init"
+  ((MAXR = 0 | RSOCK = 2) & (MAXL = 0 | LDOWN = 4)) | txmode[down(2)] = TxInit;
+cover "link down" MAXL = 0 | downs > 0;
+cover "LockReq waits in the relay's queue" !SLOWACK | rs.uq.n > 0;
+cover "queued LockReq dropped after the link went down"
+  !SLOWACK | MAXL = 0 | (LDOWN != 1 & LDOWN != 2 & LDOWN != 6) | reqdropped;
+cover "link down at both ends" MAXL < 2 | downs = 2;
+cover "relay's InitAck on its way after the link went down"
+  MAXL = 0 | (LDOWN != 1 & LDOWN != 6) | (ms.downinit & initackup());
 cover "local watchdog release" MAXW = 0 | WDOG != 2 | expiries > 0;
 cover "abort-ack timeout" MAXW = 0 | WDOG != 4 | expiries > 0;
 cover "init timeout" MAXW = 0 | WDOG != 3 | ms.inittimedout;

@@ -15,20 +15,24 @@ lock_base    pls_lock  Q0=1 Q1=1 Q2=1 MAXF=0 MAXW=0 MAXR=0 MAXD=1
 lock_loss    pls_lock  Q0=1 Q1=1 Q2=1 MAXF=1 MAXW=0 MAXR=0 MAXD=0
 lock_timer   pls_lock  Q0=1 Q1=1 Q2=1 MAXF=0 MAXW=1 MAXR=0 MAXD=0
 lock_restart pls_lock  Q0=1 Q1=1 Q2=1 MAXF=0 MAXW=0 MAXR=1 MAXD=0
-group_base              pls_group Q0=1 Q1=1 Q2=1 MAXF=0 MAXW=0 MAXR=0 MAXD=1 LOSSLINK=0 WDOG=0 RSOCK=1 NA=2
-group_loss              pls_group Q0=0 Q1=1 Q2=1 MAXF=1 MAXW=0 MAXR=0 MAXD=0 LOSSLINK=1 WDOG=0 RSOCK=1 NA=2
-group_loss_cross        pls_group Q0=1 Q1=0 Q2=1 MAXF=1 MAXW=0 MAXR=0 MAXD=0 LOSSLINK=1 WDOG=0 RSOCK=1 NA=2
-group_loss_member       pls_group Q0=0 Q1=1 Q2=1 MAXF=1 MAXW=0 MAXR=0 MAXD=0 LOSSLINK=2 WDOG=0 RSOCK=1 NA=2
-group_loss_member_cross pls_group Q0=1 Q1=0 Q2=1 MAXF=1 MAXW=0 MAXR=0 MAXD=0 LOSSLINK=2 WDOG=0 RSOCK=1 NA=2
-group_timer             pls_group Q0=0 Q1=1 Q2=1 MAXF=0 MAXW=1 MAXR=0 MAXD=0 LOSSLINK=0 WDOG=1 RSOCK=1 NA=2
-group_timer_cross       pls_group Q0=1 Q1=0 Q2=1 MAXF=0 MAXW=1 MAXR=0 MAXD=0 LOSSLINK=0 WDOG=1 RSOCK=1 NA=2
-group_local             pls_group Q0=1 Q1=1 Q2=1 MAXF=0 MAXW=1 MAXR=0 MAXD=0 LOSSLINK=0 WDOG=2 RSOCK=1 NA=2
-group_restart           pls_group Q0=1 Q1=1 Q2=1 MAXF=0 MAXW=0 MAXR=1 MAXD=0 LOSSLINK=0 WDOG=0 RSOCK=1 NA=2
-group_member            pls_group Q0=0 Q1=1 Q2=1 MAXF=0 MAXW=0 MAXR=1 MAXD=0 LOSSLINK=0 WDOG=0 RSOCK=2 NA=2
-group_member_cross      pls_group Q0=1 Q1=0 Q2=1 MAXF=0 MAXW=0 MAXR=1 MAXD=0 LOSSLINK=0 WDOG=0 RSOCK=2 NA=2
-group_master            pls_group Q0=1 Q1=1 Q2=1 MAXF=0 MAXW=0 MAXR=1 MAXD=0 LOSSLINK=0 WDOG=0 RSOCK=0 NA=2
-group_init              pls_group Q0=1 Q1=1 Q2=1 MAXF=0 MAXW=1 MAXR=1 MAXD=0 LOSSLINK=0 WDOG=3 RSOCK=0 NA=2
-group_abort_ack         pls_group Q0=0 Q1=1 Q2=1 MAXF=0 MAXW=1 MAXR=1 MAXD=0 LOSSLINK=0 WDOG=4 RSOCK=1 NA=2
+group_base              pls_group Q0=1 Q1=1 Q2=1 MAXF=0 MAXW=0 MAXR=0 MAXD=1 LOSSLINK=0 WDOG=0 RSOCK=1 NA=2 LDOWN=0 MAXL=0 SLOWACK=false
+group_loss              pls_group Q0=0 Q1=1 Q2=1 MAXF=1 MAXW=0 MAXR=0 MAXD=0 LOSSLINK=1 WDOG=0 RSOCK=1 NA=2 LDOWN=0 MAXL=0 SLOWACK=false
+group_loss_cross        pls_group Q0=1 Q1=0 Q2=1 MAXF=1 MAXW=0 MAXR=0 MAXD=0 LOSSLINK=1 WDOG=0 RSOCK=1 NA=2 LDOWN=0 MAXL=0 SLOWACK=false
+group_loss_member       pls_group Q0=0 Q1=1 Q2=1 MAXF=1 MAXW=0 MAXR=0 MAXD=0 LOSSLINK=2 WDOG=0 RSOCK=1 NA=2 LDOWN=0 MAXL=0 SLOWACK=false
+group_loss_member_cross pls_group Q0=1 Q1=0 Q2=1 MAXF=1 MAXW=0 MAXR=0 MAXD=0 LOSSLINK=2 WDOG=0 RSOCK=1 NA=2 LDOWN=0 MAXL=0 SLOWACK=false
+group_timer             pls_group Q0=0 Q1=1 Q2=1 MAXF=0 MAXW=1 MAXR=0 MAXD=0 LOSSLINK=0 WDOG=1 RSOCK=1 NA=2 LDOWN=0 MAXL=0 SLOWACK=false
+group_timer_cross       pls_group Q0=1 Q1=0 Q2=1 MAXF=0 MAXW=1 MAXR=0 MAXD=0 LOSSLINK=0 WDOG=1 RSOCK=1 NA=2 LDOWN=0 MAXL=0 SLOWACK=false
+group_local             pls_group Q0=1 Q1=1 Q2=1 MAXF=0 MAXW=1 MAXR=0 MAXD=0 LOSSLINK=0 WDOG=2 RSOCK=1 NA=2 LDOWN=0 MAXL=0 SLOWACK=false
+group_restart           pls_group Q0=1 Q1=1 Q2=1 MAXF=0 MAXW=0 MAXR=1 MAXD=0 LOSSLINK=0 WDOG=0 RSOCK=1 NA=2 LDOWN=0 MAXL=0 SLOWACK=false
+group_member            pls_group Q0=0 Q1=1 Q2=1 MAXF=0 MAXW=0 MAXR=1 MAXD=0 LOSSLINK=0 WDOG=0 RSOCK=2 NA=2 LDOWN=0 MAXL=0 SLOWACK=false
+group_member_cross      pls_group Q0=1 Q1=0 Q2=1 MAXF=0 MAXW=0 MAXR=1 MAXD=0 LOSSLINK=0 WDOG=0 RSOCK=2 NA=2 LDOWN=0 MAXL=0 SLOWACK=false
+group_master            pls_group Q0=1 Q1=1 Q2=1 MAXF=0 MAXW=0 MAXR=1 MAXD=0 LOSSLINK=0 WDOG=0 RSOCK=0 NA=2 LDOWN=0 MAXL=0 SLOWACK=false
+group_init              pls_group Q0=1 Q1=1 Q2=1 MAXF=0 MAXW=1 MAXR=1 MAXD=0 LOSSLINK=0 WDOG=3 RSOCK=0 NA=2 LDOWN=0 MAXL=0 SLOWACK=false
+group_abort_ack         pls_group Q0=0 Q1=1 Q2=1 MAXF=0 MAXW=1 MAXR=1 MAXD=0 LOSSLINK=0 WDOG=4 RSOCK=1 NA=2 LDOWN=0 MAXL=0 SLOWACK=false
+group_down_master       pls_group Q0=0 Q1=1 Q2=1 MAXF=0 MAXW=0 MAXR=0 MAXD=0 LOSSLINK=0 WDOG=0 RSOCK=1 NA=2 LDOWN=1 MAXL=1 SLOWACK=true
+group_down_relay        pls_group Q0=0 Q1=1 Q2=1 MAXF=0 MAXW=0 MAXR=0 MAXD=0 LOSSLINK=0 WDOG=0 RSOCK=1 NA=2 LDOWN=2 MAXL=1 SLOWACK=true
+group_down_member       pls_group Q0=0 Q1=1 Q2=1 MAXF=0 MAXW=0 MAXR=0 MAXD=0 LOSSLINK=0 WDOG=0 RSOCK=1 NA=2 LDOWN=3 MAXL=1 SLOWACK=false
+group_down_member_end   pls_group Q0=0 Q1=1 Q2=1 MAXF=0 MAXW=0 MAXR=0 MAXD=0 LOSSLINK=0 WDOG=0 RSOCK=1 NA=2 LDOWN=4 MAXL=1 SLOWACK=false
 link_faults   pls_link  MAXMSG=2 MAXF=2 MAXR=0 MAXRE=0 RESTARTERS=2
 link_restart  pls_link  MAXMSG=2 MAXF=1 MAXR=1 MAXRE=1 RESTARTERS=2
 link_restart2 pls_link  MAXMSG=2 MAXF=0 MAXR=2 MAXRE=2 RESTARTERS=1
