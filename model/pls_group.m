@@ -3,11 +3,13 @@ const
   NS: 3;                              -- sockets: 0 system master, 1 relay, 2 member
   EM: 4;                              -- epoch modulus
   CAP: 4;                             -- messages in flight on one link
+  MQ: 6;                              -- member's downward queue and link
   HOLD: 4;                            -- messages waiting for a link to come up
   LBQ: 6;                             -- loopback of one group master
   NL: 4;                              -- links
   UQ: 2;                              -- relay's upward LockReq queue, one per requester of the group
   SPARE: 2;                           -- upward credits kept for acknowledgements, Unlock and Fault
+  AQ: 4;                              -- relay's upward answers waiting behind a Fault
 
 type
   sock_t: 0..NS-1;
@@ -22,7 +24,7 @@ type
 
   msg_t: record
     mt: mtype_t;
-    epoch: epoch_t;                   -- not in LockReq, Deny, Init, InitAck, the lost one's in Fault
+    epoch: epoch_t;                   -- the lost one's in Fault, the Init's number in Init and InitAck
     who: sock_t;                      -- requester, holder, or far socket of Fault
     flag: boolean;                    -- debt of Unlock, committed of AbortAck
     debt: boolean;                    -- AbortAck
@@ -31,9 +33,9 @@ type
   end;
 
   chan_t: record
-    n: 0..CAP;
-    q: array [0..CAP-1] of msg_t;
-    replayed: array [0..CAP-1] of boolean;
+    n: 0..MQ;
+    q: array [0..MQ-1] of msg_t;
+    replayed: array [0..MQ-1] of boolean;
   end;
 
   hold_t: record
@@ -108,6 +110,7 @@ type
     owe: boolean;                     -- InitAck owed to the system master
     inittimedout: boolean;
     uq: record n: 0..UQ; q: array [0..UQ-1] of sock_t; end;
+    aq: record n: 0..AQ; q: array [0..AQ-1] of msg_t; end;
     own: hold_t;                      -- waiting for the own socket's InitAck
   end;
 
@@ -116,6 +119,8 @@ var
   held: array [link_t] of hold_t;
   txmode: array [link_t] of txmode_t;
   rxup: array [link_t] of boolean;
+  initno: array [link_t] of epoch_t;  -- number of the last Init sent on a link
+  ansno: array [link_t] of epoch_t;   -- number of the last Init taken from the far end
   last: array [member_t] of msg_t;    -- last message delivered from a socket's master
   loop: array [child_t] of loop_t;    -- loopback of the system master (0) and the relay (1)
   ls: array [sock_t] of local_t;
@@ -128,6 +133,7 @@ var
   downs: 0..8;
   downat: array [1..4] of boolean;    -- the link went down at this end, numbered as LDOWN
   reqdropped: boolean;                -- the relay dropped a queued LockReq at its master's Init
+  reportdropped: boolean;             -- the relay dropped a member's Init report at its master's Init
   unacked: 0..CAP;                    -- relay's messages delivered upward, credits not yet back
   answers: array [sock_t] of 0..3;
 
@@ -192,9 +198,14 @@ begin
 end;
 
 -- LINKS AND LOOPBACKS
+function capof(l: link_t): 0..MQ;
+begin
+  if l = down(2) then return MQ; else return CAP; end;
+end;
+
 procedure cpush(l: link_t; m: msg_t);
 begin
-  assert chan[l].n < CAP "link overflow";
+  assert chan[l].n < capof(l) "link overflow";
   chan[l].q[chan[l].n] := m;
   chan[l].replayed[chan[l].n] := false;
   chan[l].n := chan[l].n + 1;
@@ -202,7 +213,7 @@ end;
 
 procedure cpop(l: link_t);
 begin
-  for j: 0..CAP-2 do
+  for j: 0..MQ-2 do
     if j + 1 < chan[l].n then
       chan[l].q[j] := chan[l].q[j + 1];
       chan[l].replayed[j] := chan[l].replayed[j + 1];
@@ -221,37 +232,50 @@ begin
   undefine chan[l].replayed;
 end;
 
+-- An end that owes InitAck holds everything else until it has sent it.
 procedure linksend(l: link_t; m: msg_t);
+var a: msg_t;
 begin
-  if txmode[l] = TxBlocked then
-    assert m.mt = InitAck "message on a link waiting for InitAck";
+  a := m;
+  if a.mt = InitAck then a.epoch := ansno[l]; end;
+  if txmode[l] = TxBlocked & a.mt = InitAck then
     txmode[l] := TxUp;
-    cpush(l, m);
-  elsif txmode[l] = TxInit then
+    cpush(l, a);
+    for i: 0..HOLD-1 do
+      if i < held[l].n then cpush(l, held[l].q[i]); end;
+    end;
+    held[l].n := 0;
+    undefine held[l].q;
+  elsif txmode[l] != TxUp then
     assert held[l].n < HOLD "overflow behind Init";
-    held[l].q[held[l].n] := m;
+    held[l].q[held[l].n] := a;
     held[l].n := held[l].n + 1;
   else
-    cpush(l, m);
+    cpush(l, a);
   end;
 end;
 
 -- The sending end drops whatever reaches it before the peer's InitAck, and
 -- its Init follows whatever was already on the wire.
 procedure linkreset(l: link_t);
+var m: msg_t;
 begin
   if l = up(1) then unacked := 0; end;
   txmode[l] := TxInit;
   held[l].n := 0;
   undefine held[l].q;
-  cpush(l, mk(Init, 0, 0, false));
+  initno[l] := epnext(initno[l]);
+  m := mk(Init, 0, 0, false);
+  m.epoch := initno[l];
+  cpush(l, m);
   rxup[rev(l)] := false;
 end;
 
 function linkroom(l: link_t): boolean;
 begin
   if txmode[l] = TxInit then return held[l].n < HOLD; end;
-  return chan[l].n < CAP;
+  if txmode[l] = TxBlocked then return held[l].n < HOLD & chan[l].n + held[l].n < capof(l); end;
+  return chan[l].n < capof(l);
 end;
 
 procedure lpush(g: child_t; m: msg_t; isup: boolean);
@@ -324,17 +348,33 @@ begin
   rsend(2, m);
 end;
 
+-- A Fault waits in the relay's answer queue for a free credit, and every
+-- answer after it waits behind it.
+procedure aqpush(m: msg_t);
+begin
+  assert rs.aq.n < AQ "relay answer queue overflow";
+  rs.aq.q[rs.aq.n] := m;
+  rs.aq.n := rs.aq.n + 1;
+end;
+
+procedure aqclear();
+begin
+  rs.aq.n := 0;
+  undefine rs.aq.q;
+end;
+
 procedure rup(m: msg_t);
 begin
-  linksend(up(1), m);
+  if rs.aq.n > 0 then aqpush(m); else linksend(up(1), m); end;
 end;
 
 -- LockReqs leave as soon as SPARE credits stay free, so an acknowledgement
 -- never waits behind them.  With SLOWACK a delivered message keeps its credit
 -- until the acknowledgement returns, which is what lets LockReqs queue here.
+-- A queued answer goes first, because it waits only for a credit.
 procedure rdrain();
 begin
-  while rs.uq.n > 0 & txmode[up(1)] = TxUp & chan[up(1)].n + unacked + SPARE < CAP do
+  while rs.uq.n > 0 & rs.aq.n = 0 & txmode[up(1)] = TxUp & chan[up(1)].n + unacked + SPARE < CAP do
     cpush(up(1), mk(LockReq, 0, rs.uq.q[0], false));
     for j: 0..UQ-2 do
       if j + 1 < rs.uq.n then rs.uq.q[j] := rs.uq.q[j + 1]; end;
@@ -605,7 +645,7 @@ end;
 procedure rfault(m: msg_t; far: sock_t);
 begin
   if !rs.owe & (m.mt = Init | hasepoch(m.mt)) then
-    rup(mkfault(m, far));
+    aqpush(mkfault(m, far));
   end;
 end;
 
@@ -619,6 +659,14 @@ begin
   if rs.uq.n > 0 & MAXL > 0 then reqdropped := true; end;
   rs.uq.n := 0;
   undefine rs.uq.q;
+  -- A member's Init report still queued goes too, because the member now
+  -- gets the relay's own Init and the relay answers for the whole group.
+  for i: 0..AQ-1 do
+    if i < rs.aq.n then
+      if rs.aq.q[i].mt = Fault & rs.aq.q[i].lost = Init then reportdropped := true; end;
+    end;
+  end;
+  aqclear();
   rownclear();
   rs.wait[1] := true;
   rs.initout[1] := true;
@@ -913,7 +961,8 @@ end;
 
 function relayidle(): boolean;
 begin
-  return rs.ph = RIdle & !rs.owe & rs.uq.n = 0 & rs.own.n = 0 & forall t: member_t do !rs.wait[t] end;
+  return rs.ph = RIdle & !rs.owe & rs.uq.n = 0 & rs.aq.n = 0 & rs.own.n = 0 &
+         forall t: member_t do !rs.wait[t] end;
 end;
 
 function alldone(): boolean;
@@ -951,6 +1000,8 @@ begin
     held[l].n := 0;
     txmode[l] := TxUp;
     rxup[l] := true;
+    initno[l] := 0;
+    ansno[l] := 0;
   end;
   undefine loop;
   for c: child_t do loop[c].n := 0; end;
@@ -985,6 +1036,7 @@ begin
   rs.owe := false;
   rs.inittimedout := false;
   rs.uq.n := 0;
+  rs.aq.n := 0;
   rs.own.n := 0;
   reports := 0;
   denials := 0;
@@ -993,6 +1045,7 @@ begin
   downs := 0;
   for x: 1..4 do downat[x] := false; end;
   reqdropped := false;
+  reportdropped := false;
   unacked := 0;
 end;
 
@@ -1205,13 +1258,16 @@ ruleset l: link_t do
     if m.mt = Init then
       -- the receiving end drops what it holds for the peer
       if l = down(1) then unacked := 0; end;
+      ansno[rev(l)] := m.epoch;
       rxup[l] := true;
-      if txmode[rev(l)] = TxInit then
+      if txmode[rev(l)] != TxUp then
         held[rev(l)].n := 0;
         undefine held[rev(l)].q;
       end;
       txmode[rev(l)] := TxBlocked;
       deliver(l, m);
+    elsif m.mt = InitAck & m.epoch != initno[rev(l)] then
+      -- answers an Init that a later one replaced
     elsif m.mt = InitAck then
       rxup[l] := true;
       if txmode[rev(l)] = TxInit then
@@ -1234,6 +1290,19 @@ ruleset l: link_t do
     end;
     rdrain();
   end;
+end;
+
+rule "relay sends a queued answer"
+  rs.aq.n > 0 & txmode[up(1)] != TxBlocked & linkroom(up(1))
+==>
+begin
+  linksend(up(1), rs.aq.q[0]);
+  for j: 0..AQ-2 do
+    if j + 1 < rs.aq.n then rs.aq.q[j] := rs.aq.q[j + 1]; end;
+  end;
+  rs.aq.n := rs.aq.n - 1;
+  undefine rs.aq.q[rs.aq.n];
+  rdrain();
 end;
 
 rule "acknowledgement returns to the relay"
@@ -1285,7 +1354,7 @@ end;
 
 rule "message to the member lost and replayed"
   reports < MAXF & LOSSLINK = 2 & chan[down(2)].n > 0 & openlater(chan[down(2)].q[0]) &
-  linkroom(up(1))
+  rs.aq.n < AQ
 ==>
 begin
   reports := reports + 1;
@@ -1293,7 +1362,7 @@ begin
 end;
 
 rule "acknowledgement from the member lost, message replayed"
-  reports < MAXF & LOSSLINK = 2 & !isundefined(last[2].mt) & openlater(last[2]) & linkroom(up(1))
+  reports < MAXF & LOSSLINK = 2 & !isundefined(last[2].mt) & openlater(last[2]) & rs.aq.n < AQ
 ==>
 begin
   reports := reports + 1;
@@ -1342,7 +1411,7 @@ end;
 -- the relay's InitAck is on its way.
 function initdown(): boolean;
 begin
-  return (forall i: 0..CAP-1 do i < chan[down(2)].n -> chan[down(2)].q[i].mt != Init end) &
+  return (forall i: 0..MQ-1 do i < chan[down(2)].n -> chan[down(2)].q[i].mt != Init end) &
          forall i: 0..LBQ-1 do (i < loop[1].n & !loop[1].up[i]) -> loop[1].q[i].mt != Init end;
 end;
 
@@ -1350,7 +1419,7 @@ end;
 function abortdown(): boolean;
 begin
   return (forall l: link_t do
-            (forall i: 0..CAP-1 do i < chan[l].n -> chan[l].q[i].mt != Abort end) &
+            (forall i: 0..MQ-1 do i < chan[l].n -> chan[l].q[i].mt != Abort end) &
             forall i: 0..HOLD-1 do i < held[l].n -> held[l].q[i].mt != Abort end
           end) &
          (forall c: child_t do forall i: 0..LBQ-1 do
@@ -1440,6 +1509,7 @@ begin
   rs.owe := false;
   rs.inittimedout := false;
   rs.uq.n := 0;
+  rs.aq.n := 0;
   rs.own.n := 0;
   localreset(1);
   lclear(1);
@@ -1494,7 +1564,7 @@ ruleset cut: boolean do
   end;
 
   rule "link to the system master goes down at the relay"
-    downend(2) & (cut | chan[up(1)].n < CAP) & chan[down(2)].n < CAP
+    downend(2) & (cut | chan[up(1)].n < CAP) & chan[down(2)].n < MQ
   ==>
   begin
     downs := downs + 1;
@@ -1521,7 +1591,7 @@ ruleset cut: boolean do
 end;
 
 rule "link to the member goes down at the relay"
-  downend(3) & linkroom(up(1))
+  downend(3) & rs.aq.n < AQ
 ==>
 begin
   downs := downs + 1;
@@ -1553,9 +1623,12 @@ invariant "executor runs only while every agent is stopped"
 
 invariant "no message more than one epoch old"
   restarts > 0 |
-  forall l: link_t do forall i: 0..CAP-1 do
+  forall l: link_t do forall i: 0..MQ-1 do
     (i < chan[l].n & hasepoch(chan[l].q[i].mt)) -> epochdist(chan[l].q[i].epoch) <= 1
   end end;
+
+invariant "no Fault queued while the relay owes InitAck"
+  rs.owe -> forall i: 0..AQ-1 do i < rs.aq.n -> rs.aq.q[i].mt != Fault end;
 
 liveness "every request answered and every socket released"
   alldone();
@@ -1590,6 +1663,9 @@ cover "LockReq waits in the relay's queue" !SLOWACK | rs.uq.n > 0;
 cover "queued LockReq dropped after the link went down"
   !SLOWACK | MAXL = 0 | (LDOWN != 1 & LDOWN != 2 & LDOWN != 6) | reqdropped;
 cover "link down at both ends" MAXL < 2 | downs = 2;
+cover "member's Init report dropped at the master's Init"
+  !(MAXL > 0 & MAXR > 0 & (((LDOWN = 3 | LDOWN = 4) & RSOCK = 0) | ((LDOWN = 1 | LDOWN = 2) & RSOCK = 2))) |
+  reportdropped;
 cover "relay's InitAck on its way after the link went down"
   MAXL = 0 | (LDOWN != 1 & LDOWN != 6) | (ms.downinit & initackup());
 cover "local watchdog release" MAXW = 0 | WDOG != 2 | expiries > 0;

@@ -33,13 +33,17 @@ group_down_master       pls_group Q0=0 Q1=1 Q2=1 MAXF=0 MAXW=0 MAXR=0 MAXD=0 LOS
 group_down_relay        pls_group Q0=0 Q1=1 Q2=1 MAXF=0 MAXW=0 MAXR=0 MAXD=0 LOSSLINK=0 WDOG=0 RSOCK=1 NA=2 LDOWN=2 MAXL=1 SLOWACK=true
 group_down_member       pls_group Q0=0 Q1=1 Q2=1 MAXF=0 MAXW=0 MAXR=0 MAXD=0 LOSSLINK=0 WDOG=0 RSOCK=1 NA=2 LDOWN=3 MAXL=1 SLOWACK=false
 group_down_member_end   pls_group Q0=0 Q1=1 Q2=1 MAXF=0 MAXW=0 MAXR=0 MAXD=0 LOSSLINK=0 WDOG=0 RSOCK=1 NA=2 LDOWN=4 MAXL=1 SLOWACK=false
+group_report            pls_group Q0=0 Q1=0 Q2=1 MAXF=0 MAXW=0 MAXR=1 MAXD=0 LOSSLINK=0 WDOG=0 RSOCK=2 NA=2 LDOWN=1 MAXL=1 SLOWACK=false
+group_report_relay      pls_group Q0=0 Q1=0 Q2=1 MAXF=0 MAXW=0 MAXR=1 MAXD=0 LOSSLINK=0 WDOG=0 RSOCK=0 NA=2 LDOWN=3 MAXL=1 SLOWACK=false
+group_report_down       pls_group Q0=0 Q1=0 Q2=1 MAXF=0 MAXW=0 MAXR=1 MAXD=0 LOSSLINK=0 WDOG=0 RSOCK=0 NA=2 LDOWN=4 MAXL=1 SLOWACK=false
+group_report_cut        pls_group Q0=1 Q1=0 Q2=1 MAXF=0 MAXW=0 MAXR=1 MAXD=0 LOSSLINK=0 WDOG=0 RSOCK=0 NA=2 LDOWN=3 MAXL=1 SLOWACK=false
 link_faults   pls_link  MAXMSG=2 MAXF=2 MAXR=0 MAXRE=0 RESTARTERS=2
 link_restart  pls_link  MAXMSG=2 MAXF=1 MAXR=1 MAXRE=1 RESTARTERS=2
 link_restart2 pls_link  MAXMSG=2 MAXF=0 MAXR=2 MAXRE=2 RESTARTERS=1
 '
 
 failed=0
-echo "$configs" | while read -r name model constants; do
+while read -r name model constants; do
   [ -z "$name" ] && continue
   if [ $# -gt 0 ]; then
     case " $* " in *" $name "*) ;; *) continue ;; esac
@@ -69,5 +73,7 @@ echo "$configs" | while read -r name model constants; do
   else
     echo "$name: pass, $states states, $took s"
   fi
-  [ "$failed" -eq 0 ] || exit 1
-done
+done <<EOF
+$configs
+EOF
+exit "$failed"
