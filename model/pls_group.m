@@ -106,7 +106,7 @@ type
     debt: boolean;
     stuck: stuck_t;
     wait: array [member_t] of boolean;  -- member has not answered the relay's Init
-    initout: array [member_t] of boolean;  -- relay's Init to the member not yet answered
+    initout: array [member_t] of 0..2;  -- relay's Init messages to the member not yet answered
     owe: boolean;                     -- InitAck owed to the system master
     inittimedout: boolean;
     uq: record n: 0..UQ; q: array [0..UQ-1] of sock_t; end;
@@ -669,12 +669,13 @@ begin
   aqclear();
   rownclear();
   rs.wait[1] := true;
-  rs.initout[1] := true;
+  -- The loopback does not number Init, so an earlier one can still be owed.
+  if rs.initout[1] < 2 then rs.initout[1] := rs.initout[1] + 1; end;
   lpush(1, mk(Init, 0, 0, false), false);
   -- The member's link starts over as after link down, so the member takes
   -- the relay's Init as its master's restart.
   rs.wait[2] := true;
-  rs.initout[2] := true;
+  rs.initout[2] := 1;
   linkreset(down(2));
 end;
 
@@ -791,9 +792,9 @@ begin
     rcheckinit();
 
   case InitAck:
-    assert rs.wait[t] | rs.initout[t] | rs.inittimedout "InitAck the relay did not ask for";
+    assert rs.wait[t] | rs.initout[t] > 0 | rs.inittimedout "InitAck the relay did not ask for";
     rs.wait[t] := false;
-    rs.initout[t] := false;
+    if rs.initout[t] > 0 then rs.initout[t] := rs.initout[t] - 1; end;
     if t = 1 then
       for i: 0..HOLD-1 do
         if i < rs.own.n then lpush(1, rs.own.q[i], false); end;
@@ -1032,7 +1033,7 @@ begin
   ms.downinit := false;
   undefine rs;
   ridle();
-  for t: member_t do rs.wait[t] := false; rs.initout[t] := false; end;
+  for t: member_t do rs.wait[t] := false; rs.initout[t] := 0; end;
   rs.owe := false;
   rs.inittimedout := false;
   rs.uq.n := 0;
@@ -1504,8 +1505,8 @@ begin
   ridle();
   rs.wait[1] := false;
   rs.wait[2] := true;
-  rs.initout[1] := false;
-  rs.initout[2] := true;
+  rs.initout[1] := 0;
+  rs.initout[2] := 1;
   rs.owe := false;
   rs.inittimedout := false;
   rs.uq.n := 0;
@@ -1600,7 +1601,7 @@ begin
   linkreset(down(2));
   undefine last[2];
   rs.wait[2] := true;
-  rs.initout[2] := true;
+  rs.initout[2] := 1;
   rfault(mk(Init, 0, 0, false), 2);
   if rs.ph = RAbort then
     rs.got[2] := false;
