@@ -30,7 +30,7 @@ group_master            pls_group Q0=1 Q1=1 Q2=1 MAXF=0 MAXW=0 MAXR=1 MAXD=0 LOS
 group_init              pls_group Q0=1 Q1=1 Q2=1 MAXF=0 MAXW=1 MAXR=1 MAXD=0 LOSSLINK=0 WDOG=3 RSOCK=0 NA=2 LDOWN=0 MAXL=0 SLOWACK=false
 group_abort_ack         pls_group Q0=0 Q1=1 Q2=1 MAXF=0 MAXW=1 MAXR=1 MAXD=0 LOSSLINK=0 WDOG=4 RSOCK=1 NA=2 LDOWN=0 MAXL=0 SLOWACK=false
 group_down_master       pls_group Q0=0 Q1=1 Q2=1 MAXF=0 MAXW=0 MAXR=0 MAXD=0 LOSSLINK=0 WDOG=0 RSOCK=1 NA=2 LDOWN=1 MAXL=1 SLOWACK=true
-group_down_relay        pls_group Q0=0 Q1=1 Q2=1 MAXF=0 MAXW=0 MAXR=0 MAXD=0 LOSSLINK=0 WDOG=0 RSOCK=1 NA=2 LDOWN=2 MAXL=1 SLOWACK=true
+group_down_relay        pls_group Q0=0 Q1=1 Q2=1 MAXF=0 MAXW=0 MAXR=0 MAXD=0 LOSSLINK=0 WDOG=0 RSOCK=1 NA=2 LDOWN=2 MAXL=1 SLOWACK=false
 group_down_member       pls_group Q0=0 Q1=1 Q2=1 MAXF=0 MAXW=0 MAXR=0 MAXD=0 LOSSLINK=0 WDOG=0 RSOCK=1 NA=2 LDOWN=3 MAXL=1 SLOWACK=false
 group_down_member_end   pls_group Q0=0 Q1=1 Q2=1 MAXF=0 MAXW=0 MAXR=0 MAXD=0 LOSSLINK=0 WDOG=0 RSOCK=1 NA=2 LDOWN=4 MAXL=1 SLOWACK=false
 group_down_both         pls_group Q0=0 Q1=0 Q2=1 MAXF=0 MAXW=0 MAXR=0 MAXD=0 LOSSLINK=0 WDOG=0 RSOCK=1 NA=2 LDOWN=6 MAXL=2 SLOWACK=false
