@@ -333,13 +333,38 @@ modeled as the interface specification gives it (section Eight sockets):
 * it collects ``StopAck``, ``FlushAck`` and ``AbortAck`` per epoch and answers
   once, with ``committed`` and ``debt`` ORed and the lowest stuck socket;
 * it queues ``LockReq`` upward and lets one leave only while two credits stay
-  free, so acknowledgements, ``Unlock`` and ``Fault`` never wait behind it;
-* on its master's ``Init`` it drops the queued ``LockReq`` messages, ends its
-  collection, sends ``Init`` to both members and drops what a member sends until
-  that member's ``InitAck``;
+  free and no answer is waiting, so acknowledgements, ``Unlock`` and ``Fault``
+  never wait behind it;
+* it queues each ``Fault`` until a credit is free, and the answers that follow
+  wait behind it;
+* on its master's ``Init``, or when its own end of the link to the system
+  master goes down, it drops the queued ``LockReq`` and ``Fault`` messages,
+  ends its collection, sends ``Init`` to both members and drops what a member
+  sends until that member's ``InitAck``;
 * it answers a member's ``Init`` and reports it in ``Fault``, and it reports a
   replay on the member's link in ``Fault`` with the lost message's type and
-  epoch.
+  epoch;
+* when its own end of the member's link goes down, it empties that member's
+  queue, sends ``Init`` to the member and reports it in ``Fault`` as a restart
+  of the member.
+
+A member's report that is still queued when the relay takes its master's
+``Init`` is dropped with the queues (rule 25 of the interface specification's
+Eight sockets decisions). While the relay owes its master ``InitAck`` it
+queues no ``Fault`` (rule 5).
+
+A link goes down at one end, or at both ends of one cut. The end that gives up
+sends ``Init`` and takes the far end as restarted, as the messenger does after
+its last replay. What it had on the wire is lost or was delivered ahead of its
+``Init``, except on the relay's end of the member's link, where the member's
+queue is emptied. A member whose link goes down takes the drop as its
+master's ``Init`` but owes no ``InitAck``, because no ``Init`` arrived, and so
+does the relay when its end of the link to the system master goes down. The
+system master takes the drop of its link to the relay as a restart of the
+relay's copy, and takes the relay's ``InitAck`` that follows as the answer to
+its own ``Init``, outside its init phase. As in the messenger, ``Init`` is
+numbered, an ``InitAck`` that answers a replaced ``Init`` is never taken, and an
+end that owes ``InitAck`` holds every other message until it has sent it.
 
 ========================================= ===== ========
 size                                      model hardware
@@ -351,13 +376,14 @@ stop agents per socket                    2     24
 requesters                                3     128
 epoch modulus                             4     256
 link capacity                             4     replay window of 8
-member's downward queue                   4     24
+member's downward queue and link          6     24
 relay's upward ``LockReq`` queue          2     64
+relay's upward answer queue               4     not given
 upward credits kept for acknowledgements  2     2
 ========================================= ===== ========
 
-The member's downward queue is the member link itself, so its bound is the
-link capacity.
+The member's downward queue is the member link itself, so its bound of 6 also
+holds what is on the wire.
 
 Checked properties:
 
@@ -377,8 +403,9 @@ Checked properties:
 * the system master stops the run on a committed ``AbortAck`` from a child that
   does not hold the lock, and on an ``AbortAck`` naming a stuck socket of
   another child;
-* the relay's upward queue, its hold for its own socket, every link and
+* the relay's two upward queues, its hold for its own socket, every link and
   every loopback never overflow;
+* the relay queues no ``Fault`` while it owes its master ``InitAck``;
 * while no copy restarts, no message in flight is more than one epoch older
   than the system master's epoch.
 
@@ -388,10 +415,14 @@ far end lost, an acknowledgement lost), one watchdog expiry (the system
 master's stop, hold or flush limit, a local watchdog, the two init waits after
 a restart of the system master, or the abort-ack limit after a restart of the
 relay), one restart of the relay's, the member's or the system master's copy,
-and one regulator denial. A run enables one kind, or a restart and the wait
-that follows it. Agent acknowledgements, executor reads and writes, debt, the
+one link down (at one end of the link between the groups or of the member's
+link, or at both ends of one of them) and one regulator denial. A run enables
+one kind, a restart and the wait that follows it, or one of the pairs named in
+the results. Agent acknowledgements, executor reads and writes, debt, the
 outcome of a write after an abort and every delivery order allowed by the links
-are free choices.
+are free choices. In ``group_down_master`` a message that the relay sent up
+keeps its credit after delivery until a free choice returns it, so that
+``LockReq`` messages queue at the relay.
 
 The timer order of the two-level rule is modeled by guards. The system
 master's abort-ack and init waits expire only once their ``Abort`` or ``Init``
@@ -406,45 +437,75 @@ Two-level results
 
 Each configuration is a line of ``model/run.sh`` and runs under ``make model``.
 Every run has two stop agents per socket. The requesters column names the
-sockets with a requester. The figures are from
-``MODEL_THREADS=1 bash model/run.sh build/final NAME``, the script that
-``make model`` runs, two runs at a time on the shared machine (load average
-about 12 on 8 cores). The time includes the liveness check but not the
-compilation.
+sockets with a requester. The figures are from ``MODEL_THREADS=1 bash
+model/run.sh`` with the configuration's name, the script that ``make model``
+runs, three runs at a time on the shared machine (load average about 10 on 8
+cores). The time includes the liveness check but not the compilation.
 
-======================= ========== ================================= ========= ======
-configuration           requesters events per run                     states    time
-======================= ========== ================================= ========= ======
-group_base              0, 1, 2    1 denial                          80,963    5 s
-group_loss              1, 2       1 loss between the groups         381,623   38 s
-group_loss_cross        0, 2       1 loss between the groups         355,122   32 s
-group_loss_member       1, 2       1 loss on the member's link       387,935   35 s
-group_loss_member_cross 0, 2       1 loss on the member's link       360,481   31 s
-group_timer             1, 2       1 stop, hold or flush expiry      381,543   45 s
-group_timer_cross       0, 2       1 stop, hold or flush expiry      355,024   35 s
-group_local             0, 1, 2    1 local watchdog expiry           72,756    4 s
-group_restart           0, 1, 2    1 restart of the relay's copy     1,538,024 105 s
-group_member            1, 2       1 restart of the member's copy    540,588   41 s
-group_member_cross      0, 2       1 restart of the member's copy    490,868   40 s
-group_master            0, 1, 2    1 restart of the system master    282,109   15 s
-group_init              0, 1, 2    1 restart of the system master,   769,360   37 s
-                                   1 init wait expiry
-group_abort_ack         1, 2       1 restart of the relay's copy,    804,419   46 s
-                                   1 abort-ack expiry
-======================= ========== ================================= ========= ======
+======================== ========== ================================= ========= ======
+configuration            requesters events per run                    states    time
+======================== ========== ================================= ========= ======
+group_base               0, 1, 2    1 denial                          80,963    4 s
+group_loss               1, 2       1 loss between the groups         381,623   27 s
+group_loss_cross         0, 2       1 loss between the groups         355,122   25 s
+group_loss_member        1, 2       1 loss on the member's link       408,267   30 s
+group_loss_member_cross  0, 2       1 loss on the member's link       378,399   27 s
+group_timer              1, 2       1 stop, hold or flush expiry      381,543   28 s
+group_timer_cross        0, 2       1 stop, hold or flush expiry      355,024   29 s
+group_local              0, 1, 2    1 local watchdog expiry           72,756    5 s
+group_restart            0, 1, 2    1 restart of the relay's copy     1,538,024 108 s
+group_member             1, 2       1 restart of the member's copy    570,760   33 s
+group_member_cross       0, 2       1 restart of the member's copy    517,402   32 s
+group_master             0, 1, 2    1 restart of the system master    282,109   17 s
+group_init               0, 1, 2    1 restart of the system master,   769,360   49 s
+                                    1 init wait expiry
+group_abort_ack          1, 2       1 restart of the relay's copy,    804,419   62 s
+                                    1 abort-ack expiry
+group_down_master        1, 2       link between the groups down at   565,218   51 s
+                                    the system master, slow
+                                    acknowledgements
+group_down_relay         1, 2       link between the groups down at   738,523   61 s
+                                    the relay
+group_down_member        1, 2       member's link down at the relay   1,045,129 95 s
+group_down_member_end    1, 2       member's link down at the member  825,270   75 s
+group_down_both          2          link between the groups down at   1,462,754 112 s
+                                    both ends
+group_down_member_both   2          member's link down at both ends   1,104,193 103 s
+group_member_loss        2          1 restart of the member's copy,   317,683   22 s
+                                    1 loss between the groups
+group_report             2          1 restart of the member's copy,   553,583   40 s
+                                    link between the groups down at
+                                    the system master
+group_report_relay       2          1 restart of the system master,   273,771   14 s
+                                    member's link down at the relay
+group_report_down        2          1 restart of the system master,   fails, G6
+                                    member's link down at the member
+group_report_cut         0, 2       1 restart of the system master,   fails, G7
+                                    member's link down at the relay
+======================== ========== ================================= ========= ======
 
-With ``MODEL_THREADS=2``, one ``make model`` ran all 24 configurations of the
-table in ``model/run.sh`` and passed each, the two-level ones with the states
-above in 3 to 64 s and the lock protocol ones in 2 to 143 s.
+``group_down_relay`` was run alone. ``group_report_down`` stops after 140,000
+states in 4 s with a trace of 33 rules, and ``group_report_cut`` after 2.78
+million states in 82 s with a trace of 59 rules. ``make model`` was not run as
+a whole on this version of the model. The lock protocol and messenger
+configurations were run in the same way and passed with the states of the
+Results table above.
 
 Every run covers a grant to the member and, where it has a requester, to the
 relay's socket, a flush, every requester outstanding at once, and the event it
 enables. The runs with an abort also cover the relay collecting
 ``AbortAck``, a commit seen during an abort and a flush after an abort. The
-runs with a loss on the member's link or a restart of the member cover a
-``Fault`` on the upward link, the runs with a restart of the system master
+runs with a loss on the member's link, a restart of the member or the member's
+link down cover a ``Fault`` on the upward link, the runs with a restart of the
+system master or with the link between the groups down at the system master
 cover the relay owing ``InitAck``, and those with a restart of the system
-master or the relay cover the member waiting behind the relay's ``Init``.
+master or the relay, or a link down at the relay's end or between the groups,
+cover the member waiting behind the relay's ``Init``. ``group_down_master``
+covers a ``LockReq`` waiting in the relay's queue and dropped there, and the
+relay's ``InitAck`` on its way to the system master after the drop. The runs
+that pair a member's ``Init`` with its master's ``Init`` cover a member's
+report dropped at the master's ``Init``, and the runs with both ends down
+cover the second end going down.
 
 Two-level counterexamples
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -493,16 +554,75 @@ G5, the relay's own socket stopped before its ``InitAck`` (``group_init``)
    so the stop never completes. Fix: rule 6, messages for a member that has not
    answered the relay's ``Init`` wait in its queue, the own socket included.
 
+G6 and G7 are open. The specification does not settle them yet, so their runs
+fail under ``make model`` and stay in ``model/run.sh`` as they are.
+
+G6, a link-down ``Init`` taken as the member's answer (``group_report_down``)
+   The member holds the lock and its executor has a read outstanding when the
+   system master restarts. The relay sends ``Init`` to both members, and its
+   own socket answers. Before the relay's ``Init`` reaches the member, the
+   member's end of its link goes down. The member stops its executor as in an
+   abort, which leaves the read outstanding, and sends ``Init``. The relay
+   takes that ``Init`` as the member's answer (rule 9), sends no ``Fault``
+   (rule 5) and answers ``InitAck`` for the group. The system master ends its
+   init phase, and its ``Resume`` releases socket 0 while the member's read is
+   still outstanding, which breaks the check that an executor runs only while
+   every agent is stopped. Rule 9 is safe for a member's new copy, whose
+   executor is idle, but not for a copy whose link went down. An ``Init`` after
+   link down is never numbered 0, so the relay could tell the two apart and
+   wait for the ``InitAck`` of a copy whose link went down.
+
+G7, a commit from before the system master's restart (``group_report_cut``)
+   The member commits epoch 1, and the system master restarts before the
+   ``Unlock`` arrives, so its epochs start again. The ``Resume`` that ends its
+   init phase and the ``StopReq`` of its new epoch 1, held by socket 0, are
+   still in the member's queue when the relay's end of the member's link goes
+   down and empties it. The relay reports the member as restarted and the
+   system master aborts the new epoch 1. The member, stopped since the relay's
+   ``Init``, takes ``Abort(1)`` and answers ``AbortAck(1)`` with ``committed``
+   set by its own epoch 1. The relay passes it on, and the system master stops
+   the run on a committed ``AbortAck`` from a child that does not hold the lock.
+   The member cannot tell this ``Init`` from that of a relay restart, after
+   which rule 2 needs its record. One way out is that a socket sets
+   ``committed`` only when ``Abort(E)`` names it as the holder.
+
+The same runs found four faults of the model, each fixed in ``pls_group.m``:
+
+* A ``LockReq`` that the member sent once its link was back overtook the
+  queued ``Fault`` of its ``Init``. The system master dropped it as a request
+  of a restarted socket, and it was never answered. The credit rule of the
+  Relay section forbids this, because the ``Fault`` waits only for a credit and
+  the ``LockReq`` needs three, so a ``LockReq`` now leaves only when no answer
+  waits. That order rests on the credit rule alone and deserves a system test.
+* A member that owed ``InitAck`` sent ``StopAck`` first. The messenger holds
+  every other message until its ``InitAck`` has left (messenger rule 3).
+* The member's ``InitAck`` to the relay's earlier ``Init`` answered the one sent
+  after the relay's end of the member's link went down. ``InitAck`` now names
+  the ``Init`` it answers (messenger rule 4).
+* When both ends of the link between the groups went down, the relay's own
+  socket answered the first of two ``Init`` messages in the loopback and its
+  second answer was unexpected. The relay now counts the ``Init`` messages it
+  sends through the loopback.
+
 What the two-level model leaves out
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 * Losses that cannot abort anything. A loss is made only while the lost
   message's epoch is still the system master's epoch and not yet ended,
   because any other loss is only a delay and a log entry.
-* Two events in one run. A loss, an expiry and a restart are each checked
-  alone, except that ``group_init`` and ``group_abort_ack`` pair a restart with
-  the wait that follows it. Link down is not modeled. It is handled as a
-  restart of the far end, which the restart runs cover.
+* Most pairs of events. A loss, an expiry, a restart and a link down are each
+  checked alone, and only the pairs in the results table together. A link
+  down is not paired with a watchdog expiry, a restart of the relay's copy or
+  a loss, and no copy restarts twice.
+* The replays that come before a link goes down. The model takes the link
+  down at once, without the replay reports of the messages that were not
+  acknowledged, because the drop itself aborts an open epoch.
+* Whether a write after a link down is reported as committed. A member whose
+  link goes down handles its executor as on the master's ``Init``. A write that
+  then completes sends no ``Unlock``, and the member's ``AbortAck`` does not
+  set ``committed``, so its debt is not flushed, although the system master did
+  not restart. The specification does not say which the member must do, and
+  no property of the model depends on it.
 * The size of the member's queue. The model merges it with the member's link,
   so its bound of 24 is not checked. The relay's upward queue has one
   ``LockReq`` per requester, as in hardware.
@@ -524,4 +644,13 @@ What the two-level model leaves out
   about 3.9 million states and 260 to 280 s on one thread, ``group_member``
   took 297 s, and ``group_abort_ack`` had passed 7.5 million states after
   192 s. The shared machine then ran them at about half speed, past the limit.
+  The link-down runs have the two requesters of the relayed group, and the
+  runs with both ends of a link down or with two events one or two
+  requesters. On earlier versions of this model with three requesters, a
+  link down at either end of the link between the groups reached 9.9 million
+  states and did not finish its liveness check in 300 s on two threads, and
+  one at either end of the member's link passed 14.5 million states in 300 s.
+  With the two requesters of the relayed group, both ends of the link between
+  the groups and of the member's link passed 2.2 and 3.5 million states in
+  100 and 150 s on one thread and were stopped.
 

@@ -182,7 +182,7 @@ Debian, which compiles the system testbench (`TB_CXX` names another compiler).
 | arbiter grant bound and single holder, one bank and two banks, and the sequencer's single holder and init phase | 6 proofs: 5 unbounded (abc pdr) and a cover run at depth 20. The two-bank grant bound is proved with two requesters per bank, and the init phase with `init_limit` below 16 | proved | `make formal` |
 | messenger at two and four sockets, link straps and relay inputs at 0, against its RTL of commit `3f10338` | equivalent: 4,884 and 2,689 partitions, each closed by SAT induction, 12 minutes 46 s for both on two jobs of a shared machine | equivalent | `make equiv` |
 | flat lock model and messenger models | 4 lock configurations (64,422 to 2,490,424 states, 2 to 143 s) and 3 link configurations (9,014, 480,583 and 100,616 states, 0 to 8 s), on two threads of a shared machine | pass, each under 5 minutes | `make model` |
-| two-level lock protocol model (eight sockets) | 14 configurations, 72,756 to 1,538,024 states and 4 to 105 s each on one thread of a shared machine. It found five counterexamples, G1 to G5 of the model notes, whose fixes are in the specification's Eight sockets section | pass, each under 5 minutes | `make model` |
+| two-level lock protocol model (eight sockets) | 25 configurations, each on one thread of a shared machine, three at a time. 23 pass with 72,756 to 1,538,024 states and 4 to 112 s each. `group_report_down` and `group_report_cut` fail with the open counterexamples G6 and G7 of the model notes, a member's link-down `Init` taken as its answer to the relay's `Init` and a commit from before the system master's restart. The runs found G1 to G5 before, whose fixes are in the specification's Eight sockets section | pass, each under 5 minutes | `make model` |
 | whole `pls_top` synthesized in ASAP7, 4 sockets, commit `3f10338` | 576,225 cells, 79,711 flops, 91,668 um2, 65 fakeregfile_32x46 and 50 fakeregfile_64x64 macros from the RAM wrapper; 37 minutes of Yosys and OpenSTA | none | `make synth` |
 | whole `pls_top` at 3.0 ns, slow corner, commit `3f10338` | +205 ps worst slack, TNS 0 (input to register +205 ps, input to output +275 ps, register to output +900 ps, register to register +774 ps). The worst paths run from a root port's non-posted input into its hold buffer's stored flags and read pointer, and from a completion input to its ready output | positive slack | `make synth`, then `make sta` |
 
@@ -501,9 +501,13 @@ Eight sockets, built but not yet tested as a system:
 - `pls_top` itself was not proved equivalent to its earlier RTL. Its units
   were (`make equiv`), and the default build's flattened netlist has the same
   cells, by type and count, as that of commit `962c391`.
-- The two-level model leaves out two events in one run, link down, the member
-  queue's size and the stuck agent's number, and its abort runs have fewer than
-  three requesters. Its timer figures for two levels are derived, not checked.
+- The two-level model checks link down at either end of each link and at both
+  ends of one, and five more pairs of events. Two of those pairs fail (G6 and
+  G7 of the model notes), and `make model` fails with them until the
+  specification settles them. Other pairs of events, the replays before a link goes down,
+  the member queue's size and the stuck agent's number are left out, and its
+  runs with an abort have fewer than three requesters. Its timer figures for
+  two levels are derived, not checked.
 - The two-bank arbiter's grant bound is proved with two requesters per bank.
   With four per bank abc pdr had not finished after 400 s. At 128 slots the
   bound rests on the order proof and the unit test (longest wait 128 tenures
