@@ -486,10 +486,14 @@ group_report_cut         0, 2       1 restart of the system master,   fails, G7
 
 ``group_down_relay`` was run alone. ``group_report_down`` stops after 140,000
 states in 4 s with a trace of 33 rules, and ``group_report_cut`` after 2.78
-million states in 82 s with a trace of 59 rules. ``make model`` was not run as
-a whole on this version of the model. The lock protocol and messenger
-configurations were run in the same way and passed with the states of the
-Results table above.
+million states in 82 s with a trace of 59 rules. The lock protocol and
+messenger configurations were run in the same way and passed with the states
+of the Results table above. With ``MODEL_THREADS=2``, one ``make model`` then
+ran all 32 configurations of ``model/run.sh``. The 23 two-level ones above
+that pass did so with the same states in 3 to 86 s, the lock protocol and
+messenger ones in 0 to 96 s, and ``group_report_down`` and
+``group_report_cut`` failed with the same counterexamples, so ``make model``
+failed.
 
 Every run covers a grant to the member and, where it has a requester, to the
 relay's socket, a flush, every requester outstanding at once, and the event it

@@ -827,8 +827,8 @@ begin
   end;
 end;
 
--- A member's new copy can take messages that the system master sent to the
--- earlier one before it learned of the restart.
+-- A member's new copy, or a member whose link went down, can take messages
+-- that the system master sent before it learned of the restart or the drop.
 function restarted(s: sock_t): boolean;
 begin
   return (restarts > 0 & RSOCK = s) | (downs > 0 & s != 0);
