@@ -3,11 +3,13 @@ const
   NS: 3;                              -- sockets: 0 system master, 1 relay, 2 member
   EM: 4;                              -- epoch modulus
   CAP: 4;                             -- messages in flight on one link
-  HOLD: 2;                            -- messages waiting for a link to come up
+  MQ: 6;                              -- member's downward queue and link
+  HOLD: 4;                            -- messages waiting for a link to come up
   LBQ: 6;                             -- loopback of one group master
   NL: 4;                              -- links
   UQ: 2;                              -- relay's upward LockReq queue, one per requester of the group
   SPARE: 2;                           -- upward credits kept for acknowledgements, Unlock and Fault
+  AQ: 4;                              -- relay's upward answers waiting behind a Fault
 
 type
   sock_t: 0..NS-1;
@@ -22,7 +24,7 @@ type
 
   msg_t: record
     mt: mtype_t;
-    epoch: epoch_t;                   -- not in LockReq, Deny, Init, InitAck, the lost one's in Fault
+    epoch: epoch_t;                   -- the lost one's in Fault, the Init's number in Init and InitAck
     who: sock_t;                      -- requester, holder, or far socket of Fault
     flag: boolean;                    -- debt of Unlock, committed of AbortAck
     debt: boolean;                    -- AbortAck
@@ -31,9 +33,9 @@ type
   end;
 
   chan_t: record
-    n: 0..CAP;
-    q: array [0..CAP-1] of msg_t;
-    replayed: array [0..CAP-1] of boolean;
+    n: 0..MQ;
+    q: array [0..MQ-1] of msg_t;
+    replayed: array [0..MQ-1] of boolean;
   end;
 
   hold_t: record
@@ -88,6 +90,7 @@ type
     flushed: boolean;
     aborted: boolean;
     inittimedout: boolean;
+    downinit: boolean;                -- own Init sent after the link to the relay went down
   end;
 
   -- RHold is any point of an open epoch where the relay collects nothing.
@@ -103,9 +106,11 @@ type
     debt: boolean;
     stuck: stuck_t;
     wait: array [member_t] of boolean;  -- member has not answered the relay's Init
+    initout: array [member_t] of 0..2;  -- relay's Init messages to the member not yet answered
     owe: boolean;                     -- InitAck owed to the system master
     inittimedout: boolean;
     uq: record n: 0..UQ; q: array [0..UQ-1] of sock_t; end;
+    aq: record n: 0..AQ; q: array [0..AQ-1] of msg_t; end;
     own: hold_t;                      -- waiting for the own socket's InitAck
   end;
 
@@ -114,6 +119,8 @@ var
   held: array [link_t] of hold_t;
   txmode: array [link_t] of txmode_t;
   rxup: array [link_t] of boolean;
+  initno: array [link_t] of epoch_t;  -- number of the last Init sent on a link
+  ansno: array [link_t] of epoch_t;   -- number of the last Init taken from the far end
   last: array [member_t] of msg_t;    -- last message delivered from a socket's master
   loop: array [child_t] of loop_t;    -- loopback of the system master (0) and the relay (1)
   ls: array [sock_t] of local_t;
@@ -123,6 +130,11 @@ var
   denials: 0..8;
   expiries: 0..8;
   restarts: 0..8;
+  downs: 0..8;
+  downat: array [1..4] of boolean;    -- the link went down at this end, numbered as LDOWN
+  reqdropped: boolean;                -- the relay dropped a queued LockReq at its master's Init
+  reportdropped: boolean;             -- the relay dropped a member's Init report at its master's Init
+  unacked: 0..CAP;                    -- relay's messages delivered upward, credits not yet back
   answers: array [sock_t] of 0..3;
 
 -- LINK NUMBERING
@@ -186,9 +198,14 @@ begin
 end;
 
 -- LINKS AND LOOPBACKS
+function capof(l: link_t): 0..MQ;
+begin
+  if l = down(2) then return MQ; else return CAP; end;
+end;
+
 procedure cpush(l: link_t; m: msg_t);
 begin
-  assert chan[l].n < CAP "link overflow";
+  assert chan[l].n < capof(l) "link overflow";
   chan[l].q[chan[l].n] := m;
   chan[l].replayed[chan[l].n] := false;
   chan[l].n := chan[l].n + 1;
@@ -196,7 +213,7 @@ end;
 
 procedure cpop(l: link_t);
 begin
-  for j: 0..CAP-2 do
+  for j: 0..MQ-2 do
     if j + 1 < chan[l].n then
       chan[l].q[j] := chan[l].q[j + 1];
       chan[l].replayed[j] := chan[l].replayed[j + 1];
@@ -207,36 +224,58 @@ begin
   undefine chan[l].replayed[chan[l].n];
 end;
 
-procedure linksend(l: link_t; m: msg_t);
+-- Everything in flight on a link that went down is lost.
+procedure chanclear(l: link_t);
 begin
-  if txmode[l] = TxBlocked then
-    assert m.mt = InitAck "message on a link waiting for InitAck";
+  chan[l].n := 0;
+  undefine chan[l].q;
+  undefine chan[l].replayed;
+end;
+
+-- An end that owes InitAck holds everything else until it has sent it.
+procedure linksend(l: link_t; m: msg_t);
+var a: msg_t;
+begin
+  a := m;
+  if a.mt = InitAck then a.epoch := ansno[l]; end;
+  if txmode[l] = TxBlocked & a.mt = InitAck then
     txmode[l] := TxUp;
-    cpush(l, m);
-  elsif txmode[l] = TxInit then
+    cpush(l, a);
+    for i: 0..HOLD-1 do
+      if i < held[l].n then cpush(l, held[l].q[i]); end;
+    end;
+    held[l].n := 0;
+    undefine held[l].q;
+  elsif txmode[l] != TxUp then
     assert held[l].n < HOLD "overflow behind Init";
-    held[l].q[held[l].n] := m;
+    held[l].q[held[l].n] := a;
     held[l].n := held[l].n + 1;
   else
-    cpush(l, m);
+    cpush(l, a);
   end;
 end;
 
 -- The sending end drops whatever reaches it before the peer's InitAck, and
 -- its Init follows whatever was already on the wire.
 procedure linkreset(l: link_t);
+var m: msg_t;
 begin
+  if l = up(1) then unacked := 0; end;
   txmode[l] := TxInit;
   held[l].n := 0;
   undefine held[l].q;
-  cpush(l, mk(Init, 0, 0, false));
+  initno[l] := epnext(initno[l]);
+  m := mk(Init, 0, 0, false);
+  m.epoch := initno[l];
+  cpush(l, m);
   rxup[rev(l)] := false;
 end;
 
 function linkroom(l: link_t): boolean;
 begin
   if txmode[l] = TxInit then return held[l].n < HOLD; end;
-  return chan[l].n < CAP;
+  if txmode[l] = TxBlocked then return held[l].n < HOLD & chan[l].n + held[l].n < capof(l); end;
+  return chan[l].n < capof(l);
 end;
 
 procedure lpush(g: child_t; m: msg_t; isup: boolean);
@@ -309,16 +348,33 @@ begin
   rsend(2, m);
 end;
 
+-- A Fault waits in the relay's answer queue for a free credit, and every
+-- answer after it waits behind it.
+procedure aqpush(m: msg_t);
+begin
+  assert rs.aq.n < AQ "relay answer queue overflow";
+  rs.aq.q[rs.aq.n] := m;
+  rs.aq.n := rs.aq.n + 1;
+end;
+
+procedure aqclear();
+begin
+  rs.aq.n := 0;
+  undefine rs.aq.q;
+end;
+
 procedure rup(m: msg_t);
 begin
-  linksend(up(1), m);
+  if rs.aq.n > 0 then aqpush(m); else linksend(up(1), m); end;
 end;
 
 -- LockReqs leave as soon as SPARE credits stay free, so an acknowledgement
--- never waits behind them.
+-- never waits behind them.  With SLOWACK a delivered message keeps its credit
+-- until the acknowledgement returns, which is what lets LockReqs queue here.
+-- A queued answer goes first, because it waits only for a credit.
 procedure rdrain();
 begin
-  while rs.uq.n > 0 & txmode[up(1)] = TxUp & chan[up(1)].n + SPARE < CAP do
+  while rs.uq.n > 0 & rs.aq.n = 0 & txmode[up(1)] = TxUp & chan[up(1)].n + unacked + SPARE < CAP do
     cpush(up(1), mk(LockReq, 0, rs.uq.q[0], false));
     for j: 0..UQ-2 do
       if j + 1 < rs.uq.n then rs.uq.q[j] := rs.uq.q[j + 1]; end;
@@ -517,7 +573,11 @@ begin
     if ms.ph = MInit then
       assert !ms.got[1] "second InitAck";
       ms.got[1] := true;
+      ms.downinit := false;
       mresume();
+    elsif ms.downinit then
+      -- the relay's answer to the Init sent after the link went down
+      ms.downinit := false;
     else
       assert ms.inittimedout "InitAck outside the init phase";
     end;
@@ -585,23 +645,37 @@ end;
 procedure rfault(m: msg_t; far: sock_t);
 begin
   if !rs.owe & (m.mt = Init | hasepoch(m.mt)) then
-    rup(mkfault(m, far));
+    aqpush(mkfault(m, far));
   end;
 end;
 
-procedure relay_init();
+-- A link to the system master that went down at the relay's end is taken as
+-- the master's Init, but no Init arrived, so no InitAck is owed.
+procedure relay_init(owe: boolean);
 begin
-  rs.owe := true;
+  rs.owe := owe;
   rs.inittimedout := false;
   ridle();
+  if rs.uq.n > 0 & MAXL > 0 then reqdropped := true; end;
   rs.uq.n := 0;
   undefine rs.uq.q;
+  -- A member's Init report still queued goes too, because the member now
+  -- gets the relay's own Init and the relay answers for the whole group.
+  for i: 0..AQ-1 do
+    if i < rs.aq.n then
+      if rs.aq.q[i].mt = Fault & rs.aq.q[i].lost = Init then reportdropped := true; end;
+    end;
+  end;
+  aqclear();
   rownclear();
   rs.wait[1] := true;
+  -- The loopback does not number Init, so an earlier one can still be owed.
+  if rs.initout[1] < 2 then rs.initout[1] := rs.initout[1] + 1; end;
   lpush(1, mk(Init, 0, 0, false), false);
   -- The member's link starts over as after link down, so the member takes
   -- the relay's Init as its master's restart.
   rs.wait[2] := true;
+  rs.initout[2] := 1;
   linkreset(down(2));
 end;
 
@@ -634,7 +708,7 @@ begin
     ridle();
 
   case Init:
-    relay_init();
+    relay_init(true);
 
   case InitAck:
     -- the system master answered the Init of the relay's new copy
@@ -718,8 +792,9 @@ begin
     rcheckinit();
 
   case InitAck:
-    assert rs.wait[t] | rs.inittimedout "InitAck the relay did not ask for";
+    assert rs.wait[t] | rs.initout[t] > 0 | rs.inittimedout "InitAck the relay did not ask for";
     rs.wait[t] := false;
+    if rs.initout[t] > 0 then rs.initout[t] := rs.initout[t] - 1; end;
     if t = 1 then
       for i: 0..HOLD-1 do
         if i < rs.own.n then lpush(1, rs.own.q[i], false); end;
@@ -734,11 +809,29 @@ begin
 end;
 
 -- LOCAL CONSUMER
--- A member's new copy can take messages that the system master sent to the
--- earlier one before it learned of the restart.
+-- The master's Init, or the link to the master going down.
+procedure localinit(s: sock_t);
+begin
+  alias L: ls[s] do
+  execstop(s);
+  if L.xst != XIdle then L.xorphan := true; end;
+  if L.ist = IWait | L.ist = ISel then answer(s); end;
+  if L.ist = IHeld then answer(s); end;
+  if L.lst = LRun then L.acked := 0; end;
+  L.lst := LReset;
+  undefine L.lep;
+  L.abortowed := false;
+  undefine L.abep;
+  L.flushowed := false;
+  undefine L.flep;
+  end;
+end;
+
+-- A member's new copy, or a member whose link went down, can take messages
+-- that the system master sent before it learned of the restart or the drop.
 function restarted(s: sock_t): boolean;
 begin
-  return restarts > 0 & RSOCK = s;
+  return (restarts > 0 & RSOCK = s) | (downs > 0 & s != 0);
 end;
 
 procedure local_rx(s: sock_t; m: msg_t);
@@ -810,17 +903,7 @@ begin
 
   case Init:
     assert s != 0 "Init on the system master's own socket";
-    execstop(s);
-    if L.xst != XIdle then L.xorphan := true; end;
-    if L.ist = IWait | L.ist = ISel then answer(s); end;
-    if L.ist = IHeld then answer(s); end;
-    if L.lst = LRun then L.acked := 0; end;
-    L.lst := LReset;
-    undefine L.lep;
-    L.abortowed := false;
-    undefine L.abep;
-    L.flushowed := false;
-    undefine L.flep;
+    localinit(s);
     L.initackowed := true;
 
   case InitAck:
@@ -879,7 +962,8 @@ end;
 
 function relayidle(): boolean;
 begin
-  return rs.ph = RIdle & !rs.owe & rs.uq.n = 0 & rs.own.n = 0 & forall t: member_t do !rs.wait[t] end;
+  return rs.ph = RIdle & !rs.owe & rs.uq.n = 0 & rs.aq.n = 0 & rs.own.n = 0 &
+         forall t: member_t do !rs.wait[t] end;
 end;
 
 function alldone(): boolean;
@@ -917,6 +1001,8 @@ begin
     held[l].n := 0;
     txmode[l] := TxUp;
     rxup[l] := true;
+    initno[l] := 0;
+    ansno[l] := 0;
   end;
   undefine loop;
   for c: child_t do loop[c].n := 0; end;
@@ -944,17 +1030,24 @@ begin
   ms.flushed := false;
   ms.aborted := false;
   ms.inittimedout := false;
+  ms.downinit := false;
   undefine rs;
   ridle();
-  for t: member_t do rs.wait[t] := false; end;
+  for t: member_t do rs.wait[t] := false; rs.initout[t] := 0; end;
   rs.owe := false;
   rs.inittimedout := false;
   rs.uq.n := 0;
+  rs.aq.n := 0;
   rs.own.n := 0;
   reports := 0;
   denials := 0;
   expiries := 0;
   restarts := 0;
+  downs := 0;
+  for x: 1..4 do downat[x] := false; end;
+  reqdropped := false;
+  reportdropped := false;
+  unacked := 0;
 end;
 
 -- REQUESTERS
@@ -1162,14 +1255,20 @@ ruleset l: link_t do
     m := chan[l].q[0];
     rep := chan[l].replayed[0];
     cpop(l);
+    if SLOWACK & l = up(1) & unacked < CAP then unacked := unacked + 1; end;
     if m.mt = Init then
+      -- the receiving end drops what it holds for the peer
+      if l = down(1) then unacked := 0; end;
+      ansno[rev(l)] := m.epoch;
       rxup[l] := true;
-      if txmode[rev(l)] = TxInit then
+      if txmode[rev(l)] != TxUp then
         held[rev(l)].n := 0;
         undefine held[rev(l)].q;
       end;
       txmode[rev(l)] := TxBlocked;
       deliver(l, m);
+    elsif m.mt = InitAck & m.epoch != initno[rev(l)] then
+      -- answers an Init that a later one replaced
     elsif m.mt = InitAck then
       rxup[l] := true;
       if txmode[rev(l)] = TxInit then
@@ -1192,6 +1291,27 @@ ruleset l: link_t do
     end;
     rdrain();
   end;
+end;
+
+rule "relay sends a queued answer"
+  rs.aq.n > 0 & txmode[up(1)] != TxBlocked & linkroom(up(1))
+==>
+begin
+  linksend(up(1), rs.aq.q[0]);
+  for j: 0..AQ-2 do
+    if j + 1 < rs.aq.n then rs.aq.q[j] := rs.aq.q[j + 1]; end;
+  end;
+  rs.aq.n := rs.aq.n - 1;
+  undefine rs.aq.q[rs.aq.n];
+  rdrain();
+end;
+
+rule "acknowledgement returns to the relay"
+  unacked > 0
+==>
+begin
+  unacked := 0;
+  rdrain();
 end;
 
 -- LINK LOSSES
@@ -1235,7 +1355,7 @@ end;
 
 rule "message to the member lost and replayed"
   reports < MAXF & LOSSLINK = 2 & chan[down(2)].n > 0 & openlater(chan[down(2)].q[0]) &
-  linkroom(up(1))
+  rs.aq.n < AQ
 ==>
 begin
   reports := reports + 1;
@@ -1243,7 +1363,7 @@ begin
 end;
 
 rule "acknowledgement from the member lost, message replayed"
-  reports < MAXF & LOSSLINK = 2 & !isundefined(last[2].mt) & openlater(last[2]) & linkroom(up(1))
+  reports < MAXF & LOSSLINK = 2 & !isundefined(last[2].mt) & openlater(last[2]) & rs.aq.n < AQ
 ==>
 begin
   reports := reports + 1;
@@ -1292,7 +1412,7 @@ end;
 -- the relay's InitAck is on its way.
 function initdown(): boolean;
 begin
-  return (forall i: 0..CAP-1 do i < chan[down(2)].n -> chan[down(2)].q[i].mt != Init end) &
+  return (forall i: 0..MQ-1 do i < chan[down(2)].n -> chan[down(2)].q[i].mt != Init end) &
          forall i: 0..LBQ-1 do (i < loop[1].n & !loop[1].up[i]) -> loop[1].q[i].mt != Init end;
 end;
 
@@ -1300,7 +1420,7 @@ end;
 function abortdown(): boolean;
 begin
   return (forall l: link_t do
-            (forall i: 0..CAP-1 do i < chan[l].n -> chan[l].q[i].mt != Abort end) &
+            (forall i: 0..MQ-1 do i < chan[l].n -> chan[l].q[i].mt != Abort end) &
             forall i: 0..HOLD-1 do i < held[l].n -> held[l].q[i].mt != Abort end
           end) &
          (forall c: child_t do forall i: 0..LBQ-1 do
@@ -1369,6 +1489,7 @@ begin
   ms.flushed := false;
   ms.aborted := false;
   ms.inittimedout := false;
+  ms.downinit := false;
   localreset(0);
   lclear(0);
   linkreset(down(1));
@@ -1384,9 +1505,12 @@ begin
   ridle();
   rs.wait[1] := false;
   rs.wait[2] := true;
+  rs.initout[1] := 0;
+  rs.initout[2] := 1;
   rs.owe := false;
   rs.inittimedout := false;
   rs.uq.n := 0;
+  rs.aq.n := 0;
   rs.own.n := 0;
   localreset(1);
   lclear(1);
@@ -1405,6 +1529,86 @@ begin
   undefine last[2];
 end;
 
+-- LINK DOWN
+-- The end that gives up after its replays starts the link over and takes the
+-- far end as restarted.  The far end learns of it from the Init.  What that
+-- end had on the wire is lost, or was delivered before the drop, except on
+-- the relay's end of a member link, whose queue is emptied.  LDOWN names the
+-- end: 1 the system master's and 2 the relay's on the link between the
+-- groups, 3 the relay's and 4 the member's on the member link, and 5 and 6
+-- either end of the member link or of the link between the groups.
+function downend(e: 1..4): boolean;
+begin
+  return downs < MAXL & !downat[e] &
+         (LDOWN = e | (LDOWN = 5 & e >= 3) | (LDOWN = 6 & e <= 2));
+end;
+
+ruleset cut: boolean do
+  rule "link to the relay goes down at the system master"
+    downend(1) & (cut | chan[down(1)].n < CAP)
+  ==>
+  begin
+    downs := downs + 1;
+    downat[1] := true;
+    if cut then chanclear(down(1)); end;
+    linkreset(down(1));
+    undefine last[1];
+    ms.downinit := true;
+    ms.pend[1] := false;
+    ms.pend[2] := false;
+    if ms.ph = MAbort then
+      ms.got[1] := false;
+      msend(1, mk(Abort, ms.ep, ms.holder, false));
+    else
+      mrestart(1);
+    end;
+  end;
+
+  rule "link to the system master goes down at the relay"
+    downend(2) & (cut | chan[up(1)].n < CAP) & chan[down(2)].n < MQ
+  ==>
+  begin
+    downs := downs + 1;
+    downat[2] := true;
+    if cut then chanclear(up(1)); end;
+    linkreset(up(1));
+    undefine last[1];
+    relay_init(false);
+  end;
+
+  rule "link to the relay goes down at the member"
+    downend(4) & (cut | chan[up(2)].n < CAP)
+  ==>
+  begin
+    downs := downs + 1;
+    downat[4] := true;
+    if cut then chanclear(up(2)); end;
+    linkreset(up(2));
+    undefine last[2];
+    -- taken as the master's Init, but no Init arrived to be answered
+    localinit(2);
+    ls[2].initackowed := false;
+  end;
+end;
+
+rule "link to the member goes down at the relay"
+  downend(3) & rs.aq.n < AQ
+==>
+begin
+  downs := downs + 1;
+  downat[3] := true;
+  chanclear(down(2));
+  linkreset(down(2));
+  undefine last[2];
+  rs.wait[2] := true;
+  rs.initout[2] := 1;
+  rfault(mk(Init, 0, 0, false), 2);
+  if rs.ph = RAbort then
+    rs.got[2] := false;
+    rsend(2, mk(Abort, rs.ep, rs.holder, false));
+  end;
+end;
+
 rule "finished"
   alldone()
 ==>
@@ -1420,9 +1624,12 @@ invariant "executor runs only while every agent is stopped"
 
 invariant "no message more than one epoch old"
   restarts > 0 |
-  forall l: link_t do forall i: 0..CAP-1 do
+  forall l: link_t do forall i: 0..MQ-1 do
     (i < chan[l].n & hasepoch(chan[l].q[i].mt)) -> epochdist(chan[l].q[i].epoch) <= 1
   end end;
+
+invariant "no Fault queued while the relay owes InitAck"
+  rs.owe -> forall i: 0..AQ-1 do i < rs.aq.n -> rs.aq.q[i].mt != Fault end;
 
 liveness "every request answered and every socket released"
   alldone();
@@ -1433,7 +1640,7 @@ liveness "every request answered and every socket released"
 -- watchdog, an abort-ack timeout or an init timeout.
 function aborts(): boolean;
 begin
-  return MAXF > 0 | (MAXW > 0 & WDOG = 1) | (MAXR > 0 & RSOCK != 0);
+  return MAXF > 0 | (MAXW > 0 & WDOG = 1) | (MAXR > 0 & RSOCK != 0) | MAXL > 0;
 end;
 
 cover "member granted" Q2 = 0 | ls[2].xst = XWrite;
@@ -1445,10 +1652,23 @@ cover "abort" !aborts() | ms.ph = MAbort;
 cover "relay collecting AbortAck" !aborts() | rs.ph = RAbort;
 cover "commit seen during an abort" !aborts() | (ms.ph = MAbort & ms.commit);
 cover "flush after an abort" !aborts() | (ms.ph = MFlush & ms.aborted);
-cover "Fault on the upward link" ((MAXF = 0 | LOSSLINK = 1) & (MAXR = 0 | RSOCK != 2)) |
+cover "Fault on the upward link"
+  ((MAXF = 0 | LOSSLINK = 1) & (MAXR = 0 | RSOCK != 2) & (MAXL = 0 | LDOWN = 1 | LDOWN = 2 | LDOWN = 6)) |
   exists i: 0..CAP-1 do i < chan[up(1)].n & chan[up(1)].q[i].mt = Fault end;
-cover "relay owes InitAck" MAXR = 0 | RSOCK != 0 | rs.owe;
-cover "member waits behind the relay's Init" MAXR = 0 | RSOCK = 2 | txmode[down(2)] = TxInit;
+cover "relay owes InitAck"
+  ((MAXR = 0 | RSOCK != 0) & (MAXL = 0 | (LDOWN != 1 & LDOWN != 6))) | rs.owe;
+cover "member waits behind the relay's Init"
+  ((MAXR = 0 | RSOCK = 2) & (MAXL = 0 | LDOWN = 4)) | txmode[down(2)] = TxInit;
+cover "link down" MAXL = 0 | downs > 0;
+cover "LockReq waits in the relay's queue" !SLOWACK | rs.uq.n > 0;
+cover "queued LockReq dropped after the link went down"
+  !SLOWACK | MAXL = 0 | (LDOWN != 1 & LDOWN != 2 & LDOWN != 6) | reqdropped;
+cover "link down at both ends" MAXL < 2 | downs = 2;
+cover "member's Init report dropped at the master's Init"
+  !(MAXL > 0 & MAXR > 0 & (((LDOWN = 3 | LDOWN = 4) & RSOCK = 0) | ((LDOWN = 1 | LDOWN = 2) & RSOCK = 2))) |
+  reportdropped;
+cover "relay's InitAck on its way after the link went down"
+  MAXL = 0 | (LDOWN != 1 & LDOWN != 6) | (ms.downinit & initackup());
 cover "local watchdog release" MAXW = 0 | WDOG != 2 | expiries > 0;
 cover "abort-ack timeout" MAXW = 0 | WDOG != 4 | expiries > 0;
 cover "init timeout" MAXW = 0 | WDOG != 3 | ms.inittimedout;
