@@ -1430,7 +1430,10 @@ with nine link timeouts. The relay is checked against these rules:
 * Every ``Fault`` matches a replay of that type and epoch on the named member's
   link, or a member's ``Init``, and every member's ``Init`` is answered with
   ``InitAck`` within 64 cycles and reported once. No ``Fault`` leaves while the
-  relay owes the system master ``InitAck``.
+  relay owes the system master ``InitAck``. A member's ``Init`` that is not yet
+  reported when the relay takes the system master's ``Init`` is never reported
+  (Decision 25). A report that reaches the upward port within 4 cycles of that
+  ``Init`` is taken as sent before it.
 * After the system master's ``Init`` the relay answers only once every member
   has answered or its init wait (6 x 2,048 plus its link timeout) has run, and
   no later than 256 cycles after that wait. A member's own ``Init`` counts as
@@ -1438,7 +1441,10 @@ with nine link timeouts. The relay is checked against these rules:
 * Every ``StopReq`` sent on to a member is followed by a ``Resume``.
 
 The relay's own socket reaches it through the loopback, so its answers are not
-seen. Its stuck agent is accepted as it comes, and its ``InitAck`` to a relay's
+seen. Its stop is taken to start up to three cycles later than that of a socket
+whose link brings ``StopReq``, since the relay sends ``StopReq`` on in the cycle
+after it takes it (specification, Eight sockets, Relay) and the loopback
+delivers it two cycles after the hand-over (design notes, Relay). Its stuck agent is accepted as it comes, and its ``InitAck`` to a relay's
 ``Init`` is not checked against its executor. The specification does not say
 which socket a forwarded message names in ``src``, so the model accepts the
 relay or the original sender. It also does not rank same-cycle arrivals of

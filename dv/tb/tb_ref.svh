@@ -3,6 +3,10 @@
 localparam int unsigned LocalArrivalSlack = NumClusters + 16;
 // One cycle for the receiver to sample link_rx, then at most 2 to the ports
 localparam int unsigned StopSlack = 3;
+// The relay's own socket gets StopReq from the relay through the loopback: the
+// relay hands it over in the cycle after it takes it, and the loopback delivers
+// two cycles later.
+localparam int unsigned RelayLoopbackSlack = 3;
 localparam int unsigned GrantSlack = 8;  // arbiter grant to StopReq on the link
 localparam int unsigned FairnessTenures = 64;
 // An MMIO read completing this close to the access timeout may go either way.
@@ -191,6 +195,7 @@ class tb_ref;
   int unsigned abort_ack_limit[int];  // by epoch, latched at StopReq
   int unsigned local_limit_sent[int];  // by epoch, as the first StopReq carried it
   int unsigned abort_link_timeout[MaxSockets];  // largest link timeout since the open abort began
+  int unsigned stop_link_timeout[int];  // by epoch, the system master's as StopReq carries it
 
   // INIT PHASE OF THE MASTER
   longint master_reset = -1;
@@ -405,6 +410,18 @@ class tb_ref;
     abort_ack_limit[epoch] = abort_ack_limit_of_master();
     if (limit_recent() && limit_before < abort_ack_limit[epoch])
       abort_ack_limit[epoch] = limit_before;
+  endfunction
+
+  // LINK TIMEOUT IN USE
+  // In a grouped build StopReq carries the system master's link timeout, and a
+  // copy that took it replays on its links after the smaller of that and its
+  // own register. A larger register on a relay would otherwise delay the
+  // replay of a lost message past the system master's stop watchdog.
+  function int unsigned link_timeout_in_use(int unsigned socket, int epoch);
+    int unsigned own;
+    own = timer[socket]["TIMER_LINK"];
+    if (!cfg.grouped || !stop_link_timeout.exists(epoch)) return own;
+    return stop_link_timeout[epoch] < own ? stop_link_timeout[epoch] : own;
   endfunction
 
   // Every copy of one StopReq carries the same local limit.
@@ -1163,6 +1180,7 @@ class tb_ref;
             epoch_holder[epoch] = msg.requester;
             epoch_tenant[epoch] = int'(msg.tenant);
             latch_abort_ack_limit(epoch);
+            if (cfg.grouped) stop_link_timeout[epoch] = timer[master()]["TIMER_LINK"];
             stop_time[epoch] = env.cycle;
             grant_event(epoch, msg.requester);
             grants_since_reset++;
@@ -1305,6 +1323,7 @@ class tb_ref;
     abort_ack_last.delete(epoch);
     abort_ack_limit.delete(epoch);
     local_limit_sent.delete(epoch);
+    stop_link_timeout.delete(epoch);
     debt_seq.delete(epoch);
     abort_acked.delete(epoch);
     abort_time.delete(epoch);
@@ -1362,6 +1381,7 @@ class tb_ref;
           socket_stopped[destination] = 1'b1;
           socket_stop_epoch[destination] = epoch;
           socket_stop_start[destination] = env.cycle + StopSlack;
+          if (cfg.is_relay(destination)) socket_stop_start[destination] += RelayLoopbackSlack;
           socket_fresh[destination] = 1'b0;
         end
         MsgResume: begin
@@ -1955,6 +1975,7 @@ class tb_ref;
       abort_ack_last.delete();
       abort_ack_limit.delete();
       local_limit_sent.delete();
+      stop_link_timeout.delete();
       debt_seq.delete();
       abort_acked.delete();
       abort_time.delete();
