@@ -3,10 +3,6 @@
 localparam int unsigned LocalArrivalSlack = NumClusters + 16;
 // One cycle for the receiver to sample link_rx, then at most 2 to the ports
 localparam int unsigned StopSlack = 3;
-// The relay's own socket gets StopReq from the relay through the loopback: the
-// relay hands it over in the cycle after it takes it, and the loopback delivers
-// two cycles later.
-localparam int unsigned RelayLoopbackSlack = 3;
 localparam int unsigned GrantSlack = 8;  // arbiter grant to StopReq on the link
 localparam int unsigned FairnessTenures = 64;
 // An MMIO read completing this close to the access timeout may go either way.
@@ -220,6 +216,12 @@ class tb_ref;
   // SOCKET STOP WINDOWS
   bit socket_stopped[MaxSockets];
   longint socket_stop_start[MaxSockets];
+  // The relay's own socket takes StopReq and Init from its member queue through
+  // the loopback, with no fixed delay, so its stop start is known only once the
+  // relay's answer for the group leaves.
+  bit stop_start_unbounded[MaxSockets];
+  int unsigned relay_stops_bounded[msg_type_e];  // by the relay's answer that bounded them
+  int unsigned relay_stops_unbounded = 0;  // released with no bound
   bit socket_fresh[MaxSockets];  // stopped since reset, accepts any epoch
   int socket_stop_epoch[MaxSockets];  // epoch of the last StopReq delivered
 
@@ -250,6 +252,7 @@ class tb_ref;
       link_open[i] = 1'b0;
       socket_stopped[i] = 1'b1;
       socket_stop_start[i] = 0;
+      stop_start_unbounded[i] = 1'b0;
       socket_fresh[i] = 1'b1;
       socket_stop_epoch[i] = -1;
       rmw_open[i] = 0;
@@ -842,8 +845,8 @@ class tb_ref;
 
   // An offer made before the port saw stop stays open and may be taken later.
   function void check_accept(int unsigned socket, longint offered);
-    if (socket_stopped[socket] && env.cycle > socket_stop_start[socket] &&
-        offered > socket_stop_start[socket])
+    if (socket_stopped[socket] && !stop_start_unbounded[socket] &&
+        env.cycle > socket_stop_start[socket] && offered > socket_stop_start[socket])
       env.error($sformatf("socket %0d accepted a new request while stopped", socket));
   endfunction
 
@@ -1256,6 +1259,12 @@ class tb_ref;
   function void upward_sent(int unsigned source, int unsigned destination, lock_msg_t msg);
     int epoch;
     epoch = int'(msg.epoch);
+
+    // The relay answers its master's Init before its init wait has run only
+    // once its own socket has answered, which stops its agents first.
+    if (msg.mtype == MsgInitAck && cfg.is_relay(source) && relay.init_owed) begin
+      if (env.cycle < relay.init_taken + relay.init_wait()) bound_relay_stop(source, msg.mtype);
+    end
     if (cfg.is_relay(source)) relay.up_sent(msg);
     if (msg.mtype == MsgLockReq && active.exists(
             int'(msg.requester)
@@ -1277,6 +1286,7 @@ class tb_ref;
     // one that the StopAck answers.
     if (msg.mtype == MsgStopAck && socket_stopped[source] && socket_stop_epoch[source] == epoch)
       begin
+      bound_relay_stop(source, msg.mtype);
       env.check_socket_stopped(source);
       socket_drained[source] = 1'b1;
     end else if (msg.mtype == MsgStopAck) begin
@@ -1308,6 +1318,18 @@ class tb_ref;
       unlock_seen[epoch] = 1'b1;
       if (msg.debt) debt_owed[epoch] = 1'b1;
     end
+  endfunction
+
+  // The relay's answer for its group waits for its own socket's, and that
+  // socket closes its ports before it answers. So its ports were closed at the
+  // edge on which the relay's answer left, and a request taken before it was
+  // ahead of the stop.
+  function void bound_relay_stop(int unsigned socket, msg_type_e mtype);
+    if (!stop_start_unbounded[socket]) return;
+    stop_start_unbounded[socket] = 1'b0;
+    socket_stop_start[socket] = env.cycle - 1;
+    if (!relay_stops_bounded.exists(mtype)) relay_stops_bounded[mtype] = 0;
+    relay_stops_bounded[mtype]++;
   endfunction
 
   // Epoch numbers wrap after 256 tenures, so a closed epoch's records are
@@ -1381,11 +1403,14 @@ class tb_ref;
           socket_stopped[destination] = 1'b1;
           socket_stop_epoch[destination] = epoch;
           socket_stop_start[destination] = env.cycle + StopSlack;
-          if (cfg.is_relay(destination)) socket_stop_start[destination] += RelayLoopbackSlack;
+          stop_start_unbounded[destination] = cfg.is_relay(destination);
           socket_fresh[destination] = 1'b0;
         end
         MsgResume: begin
           resume_delivered[epoch][destination] = 1'b1;
+          if (socket_stopped[destination] && stop_start_unbounded[destination])
+            relay_stops_unbounded++;
+          stop_start_unbounded[destination] = 1'b0;
           socket_stopped[destination] = 1'b0;
           socket_drained[destination] = 1'b0;
           socket_flushing[destination] = 1'b0;
@@ -1739,6 +1764,7 @@ class tb_ref;
     master_resync[socket] = 1'b1;
     socket_stopped[socket] = 1'b1;
     socket_stop_start[socket] = env.cycle + StopSlack;
+    stop_start_unbounded[socket] = cfg.is_relay(socket);
     socket_fresh[socket] = 1'b1;
     socket_drained[socket] = 1'b0;
     socket_flushing[socket] = 1'b0;
@@ -1931,6 +1957,8 @@ class tb_ref;
     if (socket == master()) limit_changed = -1;
     socket_stopped[socket] = 1'b1;
     socket_stop_start[socket] = env.cycle;
+    if (socket_stopped[socket] && stop_start_unbounded[socket]) relay_stops_unbounded++;
+    stop_start_unbounded[socket] = 1'b0;
     socket_fresh[socket] = 1'b1;
     socket_stop_epoch[socket] = -1;
     socket_drained[socket] = 1'b0;
@@ -2155,6 +2183,17 @@ class tb_ref;
   endfunction
 
   // END OF TEST
+  function void report_relay_stops();
+    int unsigned by_stop_ack;
+    int unsigned by_init_ack;
+    by_stop_ack = relay_stops_bounded.exists(MsgStopAck) ? relay_stops_bounded[MsgStopAck] : 0;
+    by_init_ack = relay_stops_bounded.exists(MsgInitAck) ? relay_stops_bounded[MsgInitAck] : 0;
+    if (socket_stopped[cfg.relay] && stop_start_unbounded[cfg.relay]) relay_stops_unbounded++;
+    $display(
+        "[%0d] relay %0d: own socket's ports checked from %0d StopAck and %0d InitAck of the relay, %0d stops left unchecked",
+        env.cycle, cfg.relay, by_stop_ack, by_init_ack, relay_stops_unbounded);
+  endfunction
+
   function void final_check();
     foreach (early_abort_index[i])
     if (!early_abort_covered(i))
@@ -2168,7 +2207,10 @@ class tb_ref;
     for (int d = 0; d < cfg.num_sockets; d++)
     if (cfg.is_child(d) && link_open[d])
       env.error($sformatf("epoch %0d to socket %0d never ended in Resume", link_epoch[d], d));
-    if (relay != null) relay.final_check();
+    if (relay != null) begin
+      relay.final_check();
+      report_relay_stops();
+    end
     if (hold_open) env.error("hold window still open at the end");
     if (stop_acks_after_resume != 0)
       $display(
