@@ -1441,10 +1441,20 @@ with nine link timeouts. The relay is checked against these rules:
 * Every ``StopReq`` sent on to a member is followed by a ``Resume``.
 
 The relay's own socket reaches it through the loopback, so its answers are not
-seen. Its stop is taken to start up to three cycles later than that of a socket
-whose link brings ``StopReq``, since the relay sends ``StopReq`` on in the cycle
-after it takes it (specification, Eight sockets, Relay) and the loopback
-delivers it two cycles after the hand-over (design notes, Relay). Its stuck agent is accepted as it comes, and its ``InitAck`` to a relay's
+seen. It takes the system master's messages from its member queue with no fixed
+delay (specification, Eight sockets, Decision 26), so the model gives its stop no
+start until the relay's ``StopAck(E)`` leaves for the system master. A request
+that the socket takes before that edge belongs to the traffic ahead of the stop.
+One first offered after that edge and taken fails the test, as does an open
+cluster port or a running home slice when the relay's ``StopAck(E)`` leaves.
+After the system master's ``Init`` the relay's ``InitAck`` bounds the stop in the
+same way if it leaves before the relay's init wait has run, because the relay
+then has its own socket's answer. Its drain and flush windows open and close
+with the relay's messages to and from the system master, which reach the own
+socket later than the relay, so these checks are looser there than at a member.
+The socket's ports are not checked in an epoch aborted before the relay's
+``StopAck``, nor after an ``Init`` that the relay answers at the end of its init
+wait. Its stuck agent is accepted as it comes, and its ``InitAck`` to a relay's
 ``Init`` is not checked against its executor. The specification does not say
 which socket a forwarded message names in ``src``, so the model accepts the
 relay or the original sender. It also does not rank same-cycle arrivals of
