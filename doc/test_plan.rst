@@ -1452,6 +1452,9 @@ same way if it leaves before the relay's init wait has run, because the relay
 then has its own socket's answer. Its drain and flush windows open and close
 with the relay's messages to and from the system master, which reach the own
 socket later than the relay, so these checks are looser there than at a member.
+An answer of the fabric that reaches the socket during a stop is not counted in
+the bin ``corner.fabric_error_in_stop``, since the socket's stop has no known
+start before its drain ends.
 The socket's ports are not checked in an epoch aborted before the relay's
 ``StopAck``, nor after an ``Init`` that the relay answers at the end of its init
 wait. Its stuck agent is accepted as it comes, and its ``InitAck`` to a relay's

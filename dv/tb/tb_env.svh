@@ -1119,10 +1119,12 @@ class tb_env;
 
   // A socket that has taken the StopReq of the epoch and not yet sent its
   // StopAck. The master's own StopReq and StopAck stay in its loopback, so there
-  // only the open epoch is known.
+  // only the open epoch is known. The relay's own socket is never known to be
+  // stopping, because its stop may start as late as its drain ends.
   function bit stopping_in(int unsigned s, int epoch);
     if (epoch < 0 || !model.stop_time.exists(epoch) || !model.socket_stopped[s]) return 1'b0;
     if (s == cfg.master) return model.open_epoch == epoch;
+    if (model.stop_start_unbounded[s]) return 1'b0;
     return model.socket_stop_epoch[s] == epoch && !model.socket_drained[s];
   endfunction
 
