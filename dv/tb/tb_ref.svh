@@ -1320,6 +1320,16 @@ class tb_ref;
     end
   endfunction
 
+  // A StopReq or Init that a link brings stops the ports within StopSlack. The
+  // relay's own socket takes it from its member queue instead, so a stop that
+  // finds it running has no known start, and one that finds it stopped keeps
+  // the start it had.
+  function void stop_reached(int unsigned socket);
+    if (!cfg.is_relay(socket)) socket_stop_start[socket] = env.cycle + StopSlack;
+    else if (!socket_stopped[socket]) stop_start_unbounded[socket] = 1'b1;
+    socket_stopped[socket] = 1'b1;
+  endfunction
+
   // The relay's answer for its group waits for its own socket's, and that
   // socket closes its ports before it answers. So its ports were closed at the
   // edge on which the relay's answer left, and a request taken before it was
@@ -1400,10 +1410,8 @@ class tb_ref;
       case (msg.mtype)
         MsgStopReq: begin
           stop_delivery[epoch][destination] = env.cycle;
-          socket_stopped[destination] = 1'b1;
+          stop_reached(destination);
           socket_stop_epoch[destination] = epoch;
-          socket_stop_start[destination] = env.cycle + StopSlack;
-          stop_start_unbounded[destination] = cfg.is_relay(destination);
           socket_fresh[destination] = 1'b0;
         end
         MsgResume: begin
@@ -1762,9 +1770,7 @@ class tb_ref;
       end
     end
     master_resync[socket] = 1'b1;
-    socket_stopped[socket] = 1'b1;
-    socket_stop_start[socket] = env.cycle + StopSlack;
-    stop_start_unbounded[socket] = cfg.is_relay(socket);
+    stop_reached(socket);
     socket_fresh[socket] = 1'b1;
     socket_drained[socket] = 1'b0;
     socket_flushing[socket] = 1'b0;
