@@ -1442,28 +1442,33 @@ with nine link timeouts. The relay is checked against these rules:
 
 The relay's own socket reaches it through the loopback, so its answers are not
 seen. It takes the system master's messages from its member queue with no fixed
-delay (specification, Eight sockets, Decision 26), so the model gives its stop no
-start until the relay's ``StopAck(E)`` leaves for the system master. A request
-that the socket takes before that edge belongs to the traffic ahead of the stop.
-One first offered after that edge and taken fails the test, as does an open
-cluster port or a running home slice when the relay's ``StopAck(E)`` leaves.
-After the system master's ``Init`` the relay's ``InitAck`` bounds the stop in the
-same way if it leaves before the relay's init wait has run, because the relay
-then has its own socket's answer. Its drain and flush windows open and close
-with the relay's messages to and from the system master, which reach the own
-socket later than the relay, so these checks are looser there than at a member.
-An answer of the fabric that reaches the socket during a stop is not counted in
-the bin ``corner.fabric_error_in_stop``, since the socket's stop has no known
-start before its drain ends.
-The socket's ports are not checked in an epoch aborted before the relay's
-``StopAck``, nor after an ``Init`` that the relay answers at the end of its init
-wait. Its stuck agent is accepted as it comes, and its ``InitAck`` to a relay's
-``Init`` is not checked against its executor. The specification does not say
-which socket a forwarded message names in ``src``, so the model accepts the
-relay or the original sender. It also does not rank same-cycle arrivals of
-``LockReq`` from two groups, so that check is left out of grouped builds. At
-eight sockets the arbiter ranks the heads of its two banks by their wait, so
-the age order is not checked there and a request may wait 128 tenures.
+delay (specification, Eight sockets, Decision 26). A ``StopReq`` that finds the
+socket running therefore gives its stop no start until the relay's
+``StopAck(E)`` leaves for the system master, and a request that the socket takes
+before that edge belongs to the traffic ahead of the stop. One first offered
+after that edge and taken fails the test, as does an open cluster port or a
+running home slice when the relay's ``StopAck(E)`` leaves. After the system
+master's ``Init`` the relay's ``InitAck`` bounds the stop in the same way if it
+leaves before the relay's init wait has run, because the relay then has its own
+socket's answer. A ``StopReq`` or ``Init`` that finds the socket still stopped
+since its reset or an earlier stop keeps that stop's start.
+
+The socket's drain and flush windows open and close with the relay's messages to
+and from the system master, which reach the own socket later than the relay, so
+these checks are looser there than at a member. An answer of the fabric that
+reaches the socket during a stop is not counted in the bin
+``corner.fabric_error_in_stop``, since the socket's stop has no known start
+before its drain ends. The socket's ports are not checked in an epoch aborted
+before the relay's ``StopAck``, nor after an ``Init`` that the relay answers at
+the end of its init wait. Its stuck agent is accepted as it comes, and its
+``InitAck`` to a relay's ``Init`` is not checked against its executor.
+
+The specification does not say which socket a forwarded message names in
+``src``, so the model accepts the relay or the original sender. It also does
+not rank same-cycle arrivals of ``LockReq`` from two groups, so that check is
+left out of grouped builds. At eight sockets the arbiter ranks the heads of its
+two banks by their wait, so the age order is not checked there and a request
+may wait 128 tenures.
 
 The lines below are in ``dv/tests/cases/group.list`` and run with ``make
 group``, which is not part of CI. They need ``GROUP_ENABLE`` and the group straps
