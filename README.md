@@ -494,34 +494,64 @@ Weaknesses found by probes and reasoning:
   before the `Init` has arrived. It also does not run a cut flush again, which
   the interface specification's Abort section requires.
 
-Eight sockets, built but not yet tested as a system:
+Eight sockets, on main and not part of release 1.0:
 
 - `pls_top` with `GROUP_ENABLE` at 1 carries the group straps, the relay
   (`pls_topology`, `pls_group`), the messenger's strapped link ports above
   four sockets, the two-level sequencer rules with the system master's
   handling of `Fault`, and the two-level timer floors. It passes lint and
-  Yosys elaboration at four sockets and with `PLS_MAX_SOCKETS=8` at eight.
-  Its only system run so far is the default test list on a build with
-  `GROUP_ENABLE` at 1 and the straps naming one group, which runs the
-  one-level rules. No test of two groups has run, so the covering tests of
-  the design review's H2 to H5 are still planned.
-- `make group` runs 11 lines at four sockets strapped as two groups of two,
-  and `make long` two lines at eight sockets, with a two-level reference model
-  written from the specification. They run outside CI, and on commit
-  `c5eb031` all 11 group lines failed. The system master took a relayed
-  member's `LockReq` as a request of the relay's socket (requester 50 granted
-  as 34 in `group_lock`), and the arbiter checker's `a_own_socket` fired. The
-  recovery checker's `a_local_limit_carried` still expects four link timeouts
-  in `local_limit`, where the specification gives nine with groups, and fired
-  in nine lines. The relay sent its own `Init` to a member whose power-up
-  `Init` it had taken instead of answering it (`group_credits`). The first and
-  third are design faults, the second and the arbiter assertion are checkers
-  not yet brought to the two-level rules. None is fixed yet.
+  Yosys elaboration in CI at four sockets and with `PLS_MAX_SOCKETS=8` at
+  eight. The default test list also passes on a build with `GROUP_ENABLE` at
+  1 and the straps naming one group, which runs the one-level rules.
+- `make group` runs 22 lines on the four-socket build strapped as two groups
+  of two, with a two-level reference model written from the specification and
+  the invariant checkers on: a lock from each group, contention, a stuck
+  agent in the relayed group, lost messages on a member link and between the
+  group masters, restarts of a member, of the relay's copy and of the system
+  master, exhausted credits, the relay's link timeout, and the system tests of
+  the two-level model's counterexamples G1 to G5 and of the design review's
+  H1 to H3. On commit `133f8c4` 21 passed and `group_link_timeout` failed (below),
+  in 9 minutes and 1,079 s of processor time with the build.
+- The group lines are not in CI. CI's four-socket testbench is built with
+  `GROUP_ENABLE` at 0, the release's build, so the group straps cannot be set
+  on it, and a grouped build of its own with these lines would add
+  about 1,079 s of processor time (`make group`) to a run that used 5,370 s of
+  its 6,000 s.
+- `group_link_timeout` fails, as it must until the fix of the design review's
+  H5 is built. A relay whose `TIMER_LINK` is above the system master's
+  replays a lost `StopReq` after its own link timeout (8,194 cycles after the
+  loss), sends no `Fault`, and the epoch aborts with `CauseStopTimeout`. The
+  fix (`StopReq` carrying the master's link timeout) changes the four-socket
+  build too, so it waits for the release to be stated.
+- `make long` runs eight lines at eight sockets strapped as two groups of
+  four. All eight passed once on commit `fcaa0e1` (27 minutes, 3,092 s of
+  processor time), each figure from one seed. The reference model's window for
+  the relay's own socket (Decision 26) changed after that run, and the eight
+  lines were not run again:
+
+  | figure | value | target |
+  |---|---|---|
+  | use case 1 from socket 5, a relayed member, every link at 100 cycles | 1,315 cycles single-line, 1,339 split-line | 1,400 cycles (12 link latencies plus 200) |
+  | use case 2, worst wait with all 128 requesters saturating | 127 tenures (512 grants, 110.0 requests waiting at a grant on average) | 128 tenures |
+  | use case 2, weighted shares over 200,000 cycles | worst error -2.63% | within 5% |
+  | use case 3, victim beside split locks on a 1% budget | 97.92% of its throughput alone (26.65% with no budget) | within 3% |
+  | use case 3, the same locks under trap policy | 98.20% of alone, no tenure | no quiesce |
+  | use case 6, stuck agent, lost `StopReq` on a member link, lost `StopAck` between the group masters | `CauseStopTimeout` naming socket 5 and agent 21, `CauseLinkLoss` on the relay's `Fault`, `CauseLinkLoss`, each followed by a lock answered `RspOk` | as specified |
+  | use case 6, restart of socket 5 | one abort, the relay's `Fault` of its `Init`, every stop ended in `Resume`, 193 locks `RspOk` | as specified |
+
+- Mutant rows M70 to M75 are drawn on the relay, the group topology, the
+  messenger's strapped ports and the two-bank arbiter, and each is killed by
+  its unit testbench. The group lines of `pls_top`, the sequencer, the stop
+  controller and the recovery unit have no row yet, because their rows need
+  a grouped system build, which CI does not have.
 - The flat-port wrappers of the equivalence proofs (`dv/mutants/eqy/`) repeat
   the port flattening of the synthesis shells in `syn/` for the register file,
   the quiesce unit and the messenger (`duplicates` lists them), and the
   topology unit testbench connects `pls_topology` with the same port list as
-  `pls_top` does. They were left as they are.
+  `pls_top` does. The eight-socket arbiter's synthesis shell repeats the
+  four-socket one but for its socket count and a check of the define, and the
+  eight-socket messenger's repeats the four-socket one's producer flattening.
+  They were left as they are.
 - The relay alone synthesizes to 69,982 cells at eight sockets, more than the
   far-atomics engine, because its 4 member queues of 24, its 64-entry
   `LockReq` queue and its 16-entry answer queue are flops. RAM macros for the
