@@ -1662,7 +1662,8 @@ Four earlier failures were resolved on the way:
   reached the relay's port, as for a socket whose link brings it. That socket
   accepted a request in the two cycles that the relay and the loopback add
   (``group_reset_member`` at four sockets, seed 208, and ``group_loss_member``
-  at eight, seed 226). The model now allows those cycles.
+  at eight, seed 226). By Decision 26 the model now takes the relay's
+  ``StopAck`` to the system master as the latest start of that socket's stop.
 * The model expected a member's ``Init`` taken just before the system master's
   ``Init`` to be reported, which Decision 25 drops (``group_lock`` 201 and
   ``group_contention`` 202).
@@ -1672,17 +1673,10 @@ Four earlier failures were resolved on the way:
   tenures, so the loss and restart tests now scale their waits with the
   socket count.
 
-On the merge with the relay's RTL of commit 0f4a4c8 we ran all 21 lines of
-``group.list`` on the build of ``make group``, and 18 passed. Ten of the eleven
-lines above pass, among them ``group_lock`` and ``group_credits``.
-``group_reset_member`` (seed 208) fails because the reference model sees
-socket 2, the relay's own socket, accept a new request in cycle 38,594 after
-``StopReq`` of epoch 65 reached the relay. The model takes the relay's socket
-as stopped 3 cycles after that ``StopReq`` arrives, while the socket takes it
-through the relay and the loopback. We have not yet decided whether the
-model's allowance or the relay's forwarding is at fault. The other two
-failures are the lines of ``group_member_stale`` given with the
-counterexample tests.
+On commit ``133f8c4`` we ran all 22 lines of ``group.list`` with ``make group``.
+Twenty-one passed and ``group_link_timeout`` failed, as it must until the fix
+of H5 is built. The eight lines of ``group_long.list`` were not run again after
+the model's change for Decision 26.
 
 Functional coverage
 -------------------
