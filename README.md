@@ -334,10 +334,12 @@ Targets missed or not yet measured:
   (commit `40e2994`, a pin on every second track, a 543.51 um die) stalled
   the same way at an overflow of 0.17 and was stopped after 55 minutes. It
   was started again on commit `932a92b` with routability-driven placement
-  off, placed in 26 minutes, and was still in the flow's placement stages
-  when the release was stated, about 80 minutes in, so it has no routed
-  figure. Its best figure is that after placement and resizing, with the
-  clock ideal: +333 ps setup slack, TNS 0.
+  off. It placed in 26 minutes and passed clock tree synthesis about 2 hours
+  in, with 5,184 hold buffers on 506 endpoints, and was in the flow's
+  stage reports before global routing when the release was stated. The flow's
+  reports take 20 to 40 minutes a stage on its ports. It has no routed figure.
+  Its best figures are those after clock tree synthesis, the worst over both
+  corners: +230 ps setup slack, TNS 0, and +0.01 ps hold slack.
 - `make seeds` has not run on the release RTL. Its last round (commit
   `9eaa3eb`, 261 passed, 0 failed) predates the MMIO access limit's bound,
   the tail floor and the group wiring.
