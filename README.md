@@ -173,14 +173,14 @@ Debian, which compiles the system testbench (`TB_CXX` names another compiler).
 | use case 5, far atomics on distinct lines, one slice, home latency 16 | 1.000 per cycle (2,000 in 2,000 cycles) | 1 per cycle | `make test` (far unit test `rate`) |
 | use case 5, back-to-back same-line adds | 2.000 cycles each at the response, 1.992 at acceptance | 2 cycles | `make test` (far unit test `chain`) |
 | use case 5 at the top, distinct lines and same-line adds | 1.000 per cycle on each slice, 1.992 cycles per add | 1 per cycle, 2 cycles | `make test` (`far_rate`, `far_chain` at 2 sockets); `make long` at 4 sockets |
-| unit and system tests | 325 passed, 0 failed and no listed known failure in the final CI run on commit `3e36735`: 116 system test lines (70 at two sockets, 43 at four, 3 in the builds without far atomics and without the regulator) and 209 unit tests, among them the relay's 68 (`group` at eight sockets and `group4` at four), the messenger's 18 at eight sockets, the group topology's 8, the two-bank arbiter's 8 at eight sockets and the regulator's run on both the behavioural array and the macro models. The group system lines of `make group` are outside CI and fail (known issues) | all pass | `make test` |
+| unit and system tests | 333 passed, 0 failed and no listed known failure in the final CI run on commit `347b7b1`: 116 system test lines (70 at two sockets, 43 at four, 3 in the builds without far atomics and without the regulator) and 217 unit tests, among them the relay's 72 (`group` at eight sockets and `group4` at four), the messenger's 20 at eight sockets, the group topology's 8, the two-bank arbiter's 8 at eight sockets and the regulator's run on both the behavioural array and the macro models. The group system lines of `make group` are outside CI (known issues) | all pass | `make test` |
 | master restart in a peer's committed tail across two MMIO lines, peer `TIMER_ACCESS` 2,000 above the master's 1,024 | `Resume` follows the executor's last confirming read and no other write reaches the lines between the lock's read and write (`init_floor` at 2 sockets in CI, at 4 in `make long`). With no peer answering, the init phase ends 12,803 cycles after the master's reset against the floor of 12,800 (`init_timeout`) | no intervening write, floor of 6 x 2,048 + link timeout | `make test`, `make long` |
-| RTL line and branch coverage | 99.1% of lines (2,495 of 2,518) and 97.1% of branches (946 of 974) of the two-socket build. `pls_far_reject` (used only without far atomics), `pls_arb_bank` (built only at eight sockets) and the files that hold only packages or wiring (`pls_far`, `pls_quiesce`, four packages) have no coverage points | 90% | `make coverage` |
+| RTL line and branch coverage | 98.7% of lines (2,518 of 2,552) and 96.0% of branches (967 of 1,007) of the two-socket build in the final CI run on commit `347b7b1`. `pls_far_reject` (used only without far atomics), `pls_arb_bank` (built only at eight sockets), the relay's and the topology's files (built only with `GROUP_ENABLE`) and the files that hold only packages or wiring (`pls_far`, `pls_quiesce`, four packages) have no coverage points | 90% | `make coverage` |
 | functional coverage | 106 of 106 bins hit over the 116 system test logs of the final CI run (corner cases, traffic open at `StopReq`, class by policy, bucket modes, abort causes, stuck-agent kinds, lost and duplicated link messages, restarts, far operations by size, compare-and-swap hit and miss, poison and chain lengths) | every bin hit | `make coverage` |
-| mutants | 68 drawn rows (M00 to M75, less six whose lines are gone, M44, whose line the tail-floor change rewrote, and M55, which did not build): 65 killed, M13 and M51 waived, and M56 recorded as equivalent. eqy proved M56 with the macros off. With them on, SymbiYosys proved the RAM wrapper's two bodies equal on every row written since reset, and that the tally reads no other row is argued from its code. The far, ALU, package, FIFO, far-responder, root-port shim, messenger, arbiter, relay, group topology and regulator rows are killed by unit tests, the RAM wrapper's row by the tally unit test on the macro models, and the others by short two-socket test lists. M67 and M68, on the tail floor's lines, and M69, drawn in place of M44, are killed. Fourteen rows (M11, M13, M19, M27, M38, M40, M43, M51, M58, M64, M65, M67, M68, M69) were moved with their lines when the group wiring shifted them, and M03 to M06, M35 and P04 with the messenger's link mapping. M70 to M75, drawn on the relay, the group topology, the strapped link ports and the two-bank arbiter, are killed by the unit tests `group`, `topology`, `xmsg8` and `arb_banks`. No row is drawn yet on the group lines of `pls_top`, the sequencer, the stop controller and the recovery unit. The table of commit `3e36735` ran whole in the final CI run on that commit, and M70 to M75 ran alone with `scripts/mutants.sh` on commit `4d18a3d` | every one killed or proved equivalent, at most two waived | `make mutants` |
+| mutants | 68 drawn rows (M00 to M75, less six whose lines are gone, M44, whose line the tail-floor change rewrote, and M55, which did not build): 65 killed, M13 and M51 waived, and M56 recorded as equivalent. eqy proved M56 with the macros off. With them on, SymbiYosys proved the RAM wrapper's two bodies equal on every row written since reset, and that the tally reads no other row is argued from its code. The far, ALU, package, FIFO, far-responder, root-port shim, messenger, arbiter, relay, group topology and regulator rows are killed by unit tests, the RAM wrapper's row by the tally unit test on the macro models, and the others by short two-socket test lists. M67 and M68, on the tail floor's lines, and M69, drawn in place of M44, are killed. Fourteen rows (M11, M13, M19, M27, M38, M40, M43, M51, M58, M64, M65, M67, M68, M69) were moved with their lines when the group wiring shifted them, and M03 to M06, M35 and P04 with the messenger's link mapping. M70 to M75, drawn on the relay, the group topology, the strapped link ports and the two-bank arbiter, are killed by the unit tests `group`, `topology`, `xmsg8` and `arb_banks`. No row is drawn yet on the group lines of `pls_top`, the sequencer, the stop controller and the recovery unit. The whole table ran in the final CI run on commit `347b7b1` | every one killed or proved equivalent, at most two waived | `make mutants` |
 | planted faults (root-port shim order, messenger acknowledgement) | 4 of 4 killed (P01 to P03 by the root-port shim unit tests, P04 by the messenger unit test) | every one killed | `make mutants` |
-| whole CI run, all 8 cores | 16.9 minutes (1,014 s) and 5,370 s of processor time on commit `3e36735` from a clean clone with an empty HOME: lint 68 s (51 s of processor time), elaboration 87 s (72 s) and the proofs 146 s (114 s) beside the test stage, test 671 s (3,719 s), mutants 499 s (1,411 s). It printed 399 passed, 0 failed | 30 minutes | `.ci/run` |
-| whole CI run pinned to 2 cores | 41.8 minutes (2,510 s) and 4,973 s of processor time on commit `a304bb3`, under `taskset -c 0,1`. Not measured again since: the relay's, the eight-socket messenger's and the topology's unit tests and the group lint and elaboration lines have since added about 400 s of processor time on 8 cores | 60 minutes and 6,000 s of processor time | `taskset -c 0,1 .ci/run` |
+| whole CI run, all 8 cores | 17.2 minutes (1,033 s) and 5,634 s of processor time on commit `347b7b1` from a clean clone with an empty HOME, on a machine that also ran a 6-thread layout: lint 54 s (37 s of processor time), elaboration 67 s (52 s) and the proofs 131 s (94 s) beside the test stage, test 740 s (3,561 s), mutants 547 s (1,888 s). It printed 413 passed, 0 failed | 30 minutes | `.ci/run` |
+| whole CI run pinned to 2 cores | 41.8 minutes (2,510 s) and 4,973 s of processor time on commit `a304bb3`, under `taskset -c 0,1`. Not measured again since. The relay's, the eight-socket messenger's and the topology's unit tests and the group lint and elaboration lines have since been added, and the run on 8 cores used 5,634 s on commit `347b7b1` | 60 minutes and 6,000 s of processor time | `taskset -c 0,1 .ci/run` |
 | fresh seeds of the stop, contention, reset and link-fault tests | Three full rounds, each of the 16 lines of the fixed seed list and 240 fresh lines (20 seeds each of `traffic_quiesce`, `contention`, `reset_other`, `reset_holder`, `link_fault` and `lock_mid_quiesce` at 2 and 4 sockets), no fresh seed in two rounds. Round one on commit `ca5680e`: 255 passed, 1 failed (`traffic_quiesce 4 421630`), 2 hours and 12,381 s of processor time. Round two on commit `501a51c`: 252 passed, 4 failed (`traffic_quiesce 4` 209433 and 896084, `reset_other 4` 346091 and 682381), 2 hours and 11,574 s. The `traffic_quiesce` failures were the testbench's check of DMA writes after a `StopAck`: it missed the older writes that a waiting completion pushes into the fabric, which the interface specification allows. The `reset_other` failures were the model's check of a socket's ports at a `StopAck` that had waited past its `Resume` and left after the next `StopReq` reached the socket. Both checks were fixed in the testbench, no RTL changed for them, and the five seeds are in the fixed list and pass (`dv/run_tests.sh`). Round three on commit `9eaa3eb`, before the MMIO access limit's bound and the tail floor, with the 21 lines of the fixed list and 240 fresh lines: 261 passed, 0 failed, 2 hours 5 minutes and 12,001 s of processor time | no new failure | `make seeds` |
 | arbiter grant bound and single holder, one bank and two banks, and the sequencer's single holder and init phase | 6 proofs: 5 unbounded (abc pdr) and a cover run at depth 20. The two-bank grant bound is proved with two requesters per bank, and the init phase with `init_limit` below 16 | proved | `make formal` |
 | messenger at two and four sockets, link straps and relay inputs at 0, against its RTL of commit `3f10338` | equivalent: 4,884 and 2,689 partitions, each closed by SAT induction, 12 minutes 46 s for both on two jobs of a shared machine | equivalent | `make equiv` |
@@ -296,10 +296,10 @@ budget. The worst paths are these:
 
 Targets missed or not yet measured:
 
-- The 30-minute aim of the whole CI run holds on 8 cores (16.9 minutes on
-  commit `3e36735`), not on 2 cores (41.8 minutes pinned with `taskset` on
-  commit `a304bb3`, not measured since). The run on 8 cores used 5,370 s of
-  processor time of the 6,000 s limit.
+- The 30-minute aim of the whole CI run holds on 8 cores (17.2 minutes on
+  commit `347b7b1`), not on 2 cores (41.8 minutes pinned with `taskset` on
+  commit `a304bb3`, not measured since). The run on 8 cores used 5,634 s of
+  processor time of the 6,000 s limit, so little room is left for new lines.
 - Layout (`make pnr`) has run on eight of the eleven units. The cluster shim,
   the stop controller, the recovery unit, the arbiter, the register file, the
   messenger, the executor and the regulator have positive setup and hold
@@ -517,7 +517,7 @@ Eight sockets, on main and not part of release 1.0:
 - The group lines are not in CI. CI's four-socket testbench is built with
   `GROUP_ENABLE` at 0, the release's build, so the group straps cannot be set
   on it, and a grouped build of its own with these lines would add
-  about 1,079 s of processor time (`make group`) to a run that used 5,370 s of
+  about 1,079 s of processor time (`make group`) to a run that used 5,634 s of
   its 6,000 s.
 - `group_link_timeout` fails, as it must until the fix of the design review's
   H5 is built. A relay whose `TIMER_LINK` is above the system master's
