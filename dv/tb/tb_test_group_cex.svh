@@ -143,76 +143,6 @@ class tb_test_group_cex;
     done = !error;
   endtask
 
-  function void device_latencies(int unsigned cycles);
-    cfg.rmw_mmio_latency = cycles;
-    cfg.rmw_confirm_latency = cycles;
-    cfg.rmw_post_latency = cycles;
-  endfunction
-
-  function void expect_lock_answer(tb_cluster cluster, int unsigned done, rsp_status_e status,
-                                   string what);
-    if (cluster.locks_done != done + 1)
-      env.error($sformatf(
-                "%s: the core of %0d.%0d got %0d answers, expected one",
-                what,
-                cluster.socket,
-                cluster.index,
-                cluster.locks_done - done
-                ));
-    else if (cluster.last_lock_rsp.status != status)
-      env.error(
-          $sformatf(
-          "%s: answered %s, expected %s", what, cluster.last_lock_rsp.status.name(), status.name()
-          ));
-  endfunction
-
-  // A cluster's write to a line of the lock lands after the lock's last write
-  // and stays.
-  function void expect_write_after_lock(tb_lock lock, tb_device device, tb_cluster writer,
-                                        paddr_t line, line_t written, string what);
-    longint lock_written;
-    longint landed;
-    line_t  value;
-    lock_written = -1;
-    foreach (lock.write_cycle[l])
-    if (lock.write_cycle[l] > lock_written) lock_written = lock.write_cycle[l];
-    landed = -1;
-    foreach (device.write_source[i])
-    if (device.write_source[i] == writer.node && device.write_address[i] == line)
-      landed = device.write_cycle[i];
-    if (landed < 0) env.error($sformatf("%s: the cluster's write never reached the device", what));
-    else if (landed <= lock_written)
-      env.error($sformatf(
-                "%s: the write of cluster %0d.%0d landed in cycle %0d, before the lock's last write in cycle %0d",
-                what,
-                writer.socket,
-                writer.index,
-                landed,
-                lock_written
-                ));
-    value = device.register_value(tb_reg_line_of(line));
-    if (value[63:0] != written[63:0])
-      env.error($sformatf(
-                "%s: the line holds %h in its first eight bytes, expected the cluster's %h",
-                what,
-                value[63:0],
-                written[63:0]
-                ));
-  endfunction
-
-  // An MMIO write of a cluster, held at its port while the socket is stopped
-  function line_t issue_mmio_write(tb_cluster writer, paddr_t line);
-    fab_req_t req;
-    req = writer.blank_req();
-    req.op = OpWriteNoSnoop;
-    req.attr = AttrMmio;
-    req.addr = line;
-    req.byte_en = 64'hff;
-    req.data = writer.random_line();
-    void'(writer.issue(TxnMmioWrite, req));
-    return req.data;
-  endfunction
-
   // G1, STOPACK AFTER THE ABORTACK
   // A read of a cluster of the relay's socket (of the relayed member with
   // +stuck_member) stays at its home, so the stop times out. The read
@@ -297,7 +227,7 @@ class tb_test_group_cex;
                 resume_at
                 ));
 
-    expect_lock_answer(requester, done, RspFaultAbort, what);
+    base.recovery.expect_lock_answer(requester, done, RspFaultAbort, what);
     base.recovery.expect_abort(epoch, CauseStopTimeout, what);
     if (count_sent(cfg.relay, cfg.master, MsgAbortAck, watch_start, epoch) != 1)
       env.error($sformatf(
@@ -418,7 +348,7 @@ class tb_test_group_cex;
     if (!unlock.debt) env.error($sformatf("%s: Unlock(%0d) carried no debt", what, epoch));
     if (sent[index].cycle + longint'(cfg.link_latency_fixed[member][cfg.relay]) <= reset_at)
       env.error($sformatf("%s: Unlock(%0d) reached the relay before its reset", what, epoch));
-    expect_lock_answer(requester, done, RspOk, what);
+    base.recovery.expect_lock_answer(requester, done, RspOk, what);
     if (requester.locks_done != done && older_open != 0)
       env.error($sformatf(
                 "%s: the core got its result with %0d older posted writes not yet visible",
@@ -653,29 +583,29 @@ class tb_test_group_cex;
     if (!done_set) return;
 
     done = requester.locks_done;
-    device_latencies(1900);
+    base.recovery.device_latencies(1900);
     requester.push_locked(
         base.locked(tb_mmio_addr(device.socket, 1, 4, 60), AttrMmio, AmoAdd, Size8, 128'h0202, '0));
     wait_sent(cfg.master, cfg.relay, MsgGrant, watch_start, -1, int'(requester_of(
               socket_t'(cfg.relay), cluster_t'(requester.index))), 20000, index);
     if (index < 0) begin
       env.error($sformatf("%s: the system master never sent the Grant", what));
-      device_latencies(0);
+      base.recovery.device_latencies(0);
       return;
     end
     lock = base.recovery.lock_of(requester);
     env.reset_socket(cfg.master, 8);
     reset_at = env.reset_release[cfg.master] - 8;
-    written  = issue_mmio_write(writer, second_line);
+    written  = base.recovery.issue_mmio_write(writer, second_line);
 
     base.wait_locks(requester, done + 1, 40000);
     while (!writer.quiet() && env.cycle < reset_at + 40000 && !env.finished) env.wait_cycles(8);
-    device_latencies(0);
+    base.recovery.device_latencies(0);
     env.wait_cycles(500);
 
     if (delivered_at(cfg.relay, cfg.master, MsgGrant, reset_at) < 0)
       env.error($sformatf("%s: the Grant reached the relay before the reset", what));
-    expect_lock_answer(requester, done, RspOk, what);
+    base.recovery.expect_lock_answer(requester, done, RspOk, what);
     if (lock == null || !lock.values_known || !lock.complete) begin
       env.error($sformatf("%s: the executor never finished the lock", what));
       return;
@@ -706,7 +636,7 @@ class tb_test_group_cex;
       env.error(
           $sformatf(
           "%s: the write of cluster %0d.%0d never completed", what, writer.socket, writer.index));
-    else expect_write_after_lock(lock, device, writer, second_line, written, what);
+    else base.recovery.expect_write_after_lock(lock, device, writer, second_line, written, what);
     $display("%s: reset in cycle %0d, executor idle in cycle %0d, relay's InitAck in cycle %0d",
              what, reset_at, tail_end, relay_ack);
     base.recovery.expect_lock_ok(writer, tb_mem_addr(RegionUncached, writer.socket, 17, 0), what);
@@ -728,7 +658,6 @@ class tb_test_group_cex;
     bit done_set;
     int unsigned done;
     int unsigned next_done;
-    int unsigned waited;
     int init_ack;
     int stop_ack;
     longint reset_at;
@@ -744,21 +673,13 @@ class tb_test_group_cex;
     if (!done_set) return;
 
     done = requester.locks_done;
-    device_latencies(DeviceWait);
+    base.recovery.device_latencies(DeviceWait);
     requester.push_locked(
         base.locked(tb_mmio_addr(device.socket, 2, 4, 60), AttrMmio, AmoAdd, Size8, 128'h0303, '0));
-    lock   = null;
-    waited = 0;
-    while ((lock == null || !lock.mmio_read_issued) && waited < 4000 && !env.finished) begin
-      env.wait_cycles(1);
-      waited++;
-      lock = env.model.holder;
-      if (lock != null && (lock.socket != cfg.relay || lock.cluster != requester.index))
-        lock = null;
-    end
+    base.recovery.wait_mmio_read(requester, lock);
     if (lock == null) begin
       env.error($sformatf("%s: the lock issued no MMIO read within 4000 cycles", what));
-      device_latencies(0);
+      base.recovery.device_latencies(0);
       return;
     end
 
@@ -769,11 +690,11 @@ class tb_test_group_cex;
         base.locked(
         tb_mem_addr(RegionUncached, next.socket, 18, 0), AttrUncached, AmoAdd, Size8, 128'h7, '0));
     base.wait_locks(requester, done + 1, 40000);
-    device_latencies(0);
+    base.recovery.device_latencies(0);
     base.wait_locks(next, next_done + 1, 40000);
     env.wait_cycles(1000);
 
-    expect_lock_answer(requester, done, RspOk, what);
+    base.recovery.expect_lock_answer(requester, done, RspOk, what);
     tail_end = lock.last_completion;
     if (!lock.complete || lock.access_lost)
       env.error($sformatf("%s: the executor did not finish the lock", what));
@@ -795,7 +716,7 @@ class tb_test_group_cex;
 
     // The next epoch stops every socket and ends without an abort.
     next_lock = base.recovery.lock_of(next);
-    expect_lock_answer(next, next_done, RspOk, what);
+    base.recovery.expect_lock_answer(next, next_done, RspOk, what);
     if (next_lock != null && next_lock.epoch >= 0) begin
       if (env.model.aborted.exists(next_lock.epoch))
         env.error($sformatf(
@@ -820,7 +741,6 @@ class tb_test_group_cex;
   // cycles, the system master reset just after the first MMIO read, and a
   // cluster of the system master writing the second line once its port opens.
   task init_floor();
-    localparam int unsigned LockReads = 2;
     tb_device device;
     tb_cluster requester;
     tb_cluster writer;
@@ -832,7 +752,6 @@ class tb_test_group_cex;
     int unsigned done;
     int unsigned reads;
     int unsigned writes;
-    int unsigned waited;
     longint reset_at;
     longint tail_end;
     longint resume_at;
@@ -851,43 +770,30 @@ class tb_test_group_cex;
     reads  = device.mmio_reads;
     writes = device.mmio_writes;
     done   = requester.locks_done;
-    device_latencies(1900);
+    base.recovery.device_latencies(1900);
     requester.push_locked(
         base.locked(tb_mmio_addr(device.socket, 1, 4, 60), AttrMmio, AmoAdd, Size8, 128'h0101, '0));
-    lock   = null;
-    waited = 0;
-    while ((lock == null || !lock.mmio_read_issued) && waited < 4000 && !env.finished) begin
-      env.wait_cycles(1);
-      waited++;
-      lock = env.model.holder;
-      if (lock != null && (lock.socket != member || lock.cluster != requester.index)) lock = null;
-    end
+    base.recovery.wait_mmio_read(requester, lock);
     if (lock == null) begin
       env.error($sformatf("%s: the lock issued no MMIO read within 4000 cycles", what));
-      device_latencies(0);
+      base.recovery.device_latencies(0);
       return;
     end
 
     env.reset_socket(cfg.master, 8);
     reset_at = env.reset_release[cfg.master] - 8;
-    written  = issue_mmio_write(writer, second_line);
+    written  = base.recovery.issue_mmio_write(writer, second_line);
     base.wait_locks(requester, done + 1, 40000);
     while (!writer.quiet() && env.cycle < reset_at + 40000 && !env.finished) env.wait_cycles(8);
-    device_latencies(0);
+    base.recovery.device_latencies(0);
     env.wait_cycles(500);
 
-    expect_lock_answer(requester, done, RspOk, what);
+    base.recovery.expect_lock_answer(requester, done, RspOk, what);
     if (!lock.values_known || !lock.complete) begin
       env.error($sformatf("%s: the lock never read both lines or never wrote both", what));
       return;
     end
-    if (device.mmio_reads - reads != 2 * LockReads || device.mmio_writes - writes != LockReads + 1)
-      env.error($sformatf(
-                "%s: the device saw %0d reads and %0d writes, expected two locked reads, their zero-length reads and three writes",
-                what,
-                device.mmio_reads - reads,
-                device.mmio_writes - writes
-                ));
+    base.recovery.expect_split_mmio_accesses(device, reads, writes, what);
 
     // Resume reaches socket 3 only after its last confirming read.
     tail_end  = lock.last_completion;
@@ -922,7 +828,7 @@ class tb_test_group_cex;
     end
     if (!writer.quiet())
       env.error($sformatf("%s: the write of the master's cluster never completed", what));
-    else expect_write_after_lock(lock, device, writer, second_line, written, what);
+    else base.recovery.expect_write_after_lock(lock, device, writer, second_line, written, what);
     $display(
         "%s: reset in cycle %0d, tail ended in cycle %0d, Resume at socket %0d in cycle %0d, relay's InitAck in cycle %0d, init timeout in use %0d",
         what, reset_at, tail_end, member, resume_at, env.model.init_ack_cycle[cfg.relay],
@@ -1039,7 +945,7 @@ class tb_test_group_cex;
                   c,
                   env.clusters[member][c].last_lock_rsp.status.name()
                   ));
-    expect_lock_answer(other, other_done, RspOk, what);
+    base.recovery.expect_lock_answer(other, other_done, RspOk, what);
 
     // Nothing was lost between the group masters.
     if (env.model.replays_on_link[cfg.master][cfg.relay] != 0 ||

@@ -74,6 +74,104 @@ class tb_test_recovery;
     epoch  = (lock == null) ? -1 : lock.epoch;
   endtask
 
+  // The holder of a lock of this cluster, once its first MMIO read is issued,
+  // within 4,000 cycles
+  task wait_mmio_read(tb_cluster requester, output tb_lock lock);
+    int unsigned waited;
+    lock   = null;
+    waited = 0;
+    while ((lock == null || !lock.mmio_read_issued) && waited < 4000 && !env.finished) begin
+      env.wait_cycles(1);
+      waited++;
+      lock = env.model.holder;
+      if (lock != null && (lock.socket != requester.socket || lock.cluster != requester.index))
+        lock = null;
+    end
+  endtask
+
+  // Device accesses of a lock across two MMIO lines
+  function void expect_split_mmio_accesses(tb_device device, int unsigned reads,
+                                           int unsigned writes, string what);
+    localparam int unsigned LockReads = 2;
+    if (device.mmio_reads - reads != 2 * LockReads || device.mmio_writes - writes != LockReads + 1)
+      env.error($sformatf(
+                "%s: the device saw %0d reads and %0d writes, expected two locked reads, their zero-length reads and three writes",
+                what,
+                device.mmio_reads - reads,
+                device.mmio_writes - writes
+                ));
+  endfunction
+
+  function void device_latencies(int unsigned cycles);
+    cfg.rmw_mmio_latency = cycles;
+    cfg.rmw_confirm_latency = cycles;
+    cfg.rmw_post_latency = cycles;
+  endfunction
+
+  function void expect_lock_answer(tb_cluster cluster, int unsigned done, rsp_status_e status,
+                                   string what);
+    if (cluster.locks_done != done + 1)
+      env.error($sformatf(
+                "%s: the core of %0d.%0d got %0d answers, expected one",
+                what,
+                cluster.socket,
+                cluster.index,
+                cluster.locks_done - done
+                ));
+    else if (cluster.last_lock_rsp.status != status)
+      env.error(
+          $sformatf(
+          "%s: answered %s, expected %s", what, cluster.last_lock_rsp.status.name(), status.name()
+          ));
+  endfunction
+
+  // A cluster's write to a line of the lock lands after the lock's last write
+  // and stays.
+  function void expect_write_after_lock(tb_lock lock, tb_device device, tb_cluster writer,
+                                        paddr_t line, line_t written, string what);
+    longint lock_written;
+    longint landed;
+    line_t  value;
+    lock_written = -1;
+    foreach (lock.write_cycle[l])
+    if (lock.write_cycle[l] > lock_written) lock_written = lock.write_cycle[l];
+    landed = -1;
+    foreach (device.write_source[i])
+    if (device.write_source[i] == writer.node && device.write_address[i] == line)
+      landed = device.write_cycle[i];
+    if (landed < 0) env.error($sformatf("%s: the cluster's write never reached the device", what));
+    else if (landed <= lock_written)
+      env.error($sformatf(
+                "%s: the write of cluster %0d.%0d landed in cycle %0d, before the lock's last write in cycle %0d",
+                what,
+                writer.socket,
+                writer.index,
+                landed,
+                lock_written
+                ));
+    value = device.register_value(tb_reg_line_of(line));
+    if (value[63:0] != written[63:0])
+      env.error($sformatf(
+                "%s: the line holds %h in its first eight bytes, expected the cluster's %h",
+                what,
+                value[63:0],
+                written[63:0]
+                ));
+  endfunction
+
+  // An MMIO write of a cluster, held at its port while the socket is stopped
+  function line_t issue_mmio_write(tb_cluster writer, paddr_t line);
+    fab_req_t req;
+    req = writer.blank_req();
+    req.op = OpWriteNoSnoop;
+    req.attr = AttrMmio;
+    req.addr = line;
+    req.byte_en = 64'hff;
+    req.data = writer.random_line();
+    void'(writer.issue(TxnMmioWrite, req));
+    return req.data;
+  endfunction
+
   task expect_lock_ok(tb_cluster cluster, paddr_t addr, string what);
     rsp_status_e status;
     int epoch;
@@ -841,15 +939,12 @@ class tb_test_recovery;
   task init_floor();
     localparam int unsigned AccessLimit = 2000;
     localparam int unsigned DeviceWait = 1900;
-    localparam int unsigned LockReads = 2;
     tb_device device;
     tb_cluster requester;
     tb_cluster writer;
     tb_lock lock;
-    fab_req_t req;
     paddr_t second_line;
     line_t written;
-    line_t value;
     int unsigned done;
     int unsigned reads;
     int unsigned writes;
@@ -857,8 +952,6 @@ class tb_test_recovery;
     int unsigned peer;
     int epoch;
     longint tail_end;
-    longint lock_written;
-    longint landed;
     bit write_done;
     bit error;
     logic [31:0] rdata;
@@ -877,22 +970,13 @@ class tb_test_recovery;
     end
 
     // Lock up to its first MMIO read
-    reads = device.mmio_reads;
+    reads  = device.mmio_reads;
     writes = device.mmio_writes;
-    done = requester.locks_done;
-    cfg.rmw_mmio_latency = DeviceWait;
-    cfg.rmw_confirm_latency = DeviceWait;
-    cfg.rmw_post_latency = DeviceWait;
+    done   = requester.locks_done;
+    device_latencies(DeviceWait);
     requester.push_locked(
         base.locked(tb_mmio_addr(device.socket, 1, 4, 60), AttrMmio, AmoAdd, Size8, 128'h0101, '0));
-    lock   = null;
-    waited = 0;
-    while ((lock == null || !lock.mmio_read_issued) && waited < 4000 && !env.finished) begin
-      env.wait_cycles(1);
-      waited++;
-      lock = env.model.holder;
-      if (lock != null && (lock.socket != peer || lock.cluster != requester.index)) lock = null;
-    end
+    wait_mmio_read(requester, lock);
     if (lock == null || !lock.mmio_read_issued) begin
       env.error($sformatf("%s: the lock issued no MMIO read within 4000 cycles", what));
       return;
@@ -901,14 +985,7 @@ class tb_test_recovery;
 
     // Master reset, then a write of its own cluster held at the closed port
     env.reset_socket(cfg.master, 8);
-    req = writer.blank_req();
-    req.op = OpWriteNoSnoop;
-    req.attr = AttrMmio;
-    req.addr = second_line;
-    req.byte_en = 64'hff;
-    req.data = writer.random_line();
-    written = req.data;
-    void'(writer.issue(TxnMmioWrite, req));
+    written = issue_mmio_write(writer, second_line);
 
     base.wait_locks(requester, done + 1, 30000);
     waited = 0;
@@ -917,26 +994,14 @@ class tb_test_recovery;
       waited += 8;
     end
     write_done = writer.quiet();
-    cfg.rmw_mmio_latency = 0;
-    cfg.rmw_confirm_latency = 0;
-    cfg.rmw_post_latency = 0;
+    device_latencies(0);
     env.wait_cycles(500);
 
     // One answer, the old value from the model
-    if (requester.locks_done != done + 1)
-      env.error($sformatf("%s: the core got %0d answers", what, requester.locks_done - done));
-    if (requester.last_lock_rsp.status != RspOk)
-      env.error($sformatf(
-                "%s: answered %s, expected RspOk", what, requester.last_lock_rsp.status.name()));
+    expect_lock_answer(requester, done, RspOk, what);
     if (!lock.values_known || !lock.complete)
       env.error($sformatf("%s: the lock never read both lines or never wrote both", what));
-    if (device.mmio_reads - reads != 2 * LockReads || device.mmio_writes - writes != LockReads + 1)
-      env.error($sformatf(
-                "%s: the device saw %0d reads and %0d writes, expected two locked reads, their zero-length reads and three writes",
-                what,
-                device.mmio_reads - reads,
-                device.mmio_writes - writes
-                ));
+    expect_split_mmio_accesses(device, reads, writes, what);
 
     // Resume after the executor's last access, on the peer's InitAck
     tail_end = lock.last_completion;
@@ -968,29 +1033,7 @@ class tb_test_recovery;
                 ));
 
     // The cluster's write lands last and stays
-    lock_written = -1;
-    foreach (lock.write_cycle[line])
-      if (lock.write_cycle[line] > lock_written) lock_written = lock.write_cycle[line];
-    landed = -1;
-    foreach (device.write_source[i])
-      if (device.write_source[i] == writer.node && device.write_address[i] == second_line)
-        landed = device.write_cycle[i];
-    if (landed < 0) env.error($sformatf("%s: the cluster's write never reached the device", what));
-    else if (landed <= lock_written)
-      env.error($sformatf(
-                "%s: the cluster's write landed in cycle %0d, before the lock's last write in cycle %0d",
-                what,
-                landed,
-                lock_written
-                ));
-    value = device.register_value(tb_reg_line_of(second_line));
-    if (value[63:0] != written[63:0])
-      env.error($sformatf(
-                "%s: the second line holds %h in its first eight bytes, expected the cluster's %h",
-                what,
-                value[63:0],
-                written[63:0]
-                ));
+    expect_write_after_lock(lock, device, writer, second_line, written, what);
     $display(
         "init_floor: epoch %0d, master reset to Resume %0d cycles, tail ended at %0d, InitAck at %0d, Resume at %0d, init timeout in use %0d",
         epoch, env.model.init_resume[peer] - env.reset_release[cfg.master], tail_end,
