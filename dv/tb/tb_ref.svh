@@ -1342,6 +1342,13 @@ class tb_ref;
     relay_stops_bounded[mtype]++;
   endfunction
 
+  // A stop of the relay's own socket that ends before the relay's answer
+  // bounded its start goes unchecked, and is counted.
+  function void end_unbounded_stop(int unsigned socket);
+    if (socket_stopped[socket] && stop_start_unbounded[socket]) relay_stops_unbounded++;
+    stop_start_unbounded[socket] = 1'b0;
+  endfunction
+
   // Epoch numbers wrap after 256 tenures, so a closed epoch's records are
   // dropped when its number is opened again.
   function void recycle_epoch(int epoch);
@@ -1416,11 +1423,9 @@ class tb_ref;
         end
         MsgResume: begin
           resume_delivered[epoch][destination] = 1'b1;
-          if (socket_stopped[destination] && stop_start_unbounded[destination])
-            relay_stops_unbounded++;
-          stop_start_unbounded[destination] = 1'b0;
-          socket_stopped[destination] = 1'b0;
-          socket_drained[destination] = 1'b0;
+          end_unbounded_stop(destination);
+          socket_stopped[destination]  = 1'b0;
+          socket_drained[destination]  = 1'b0;
           socket_flushing[destination] = 1'b0;
         end
         MsgFlush: socket_flushing[destination] = 1'b1;
@@ -1963,8 +1968,7 @@ class tb_ref;
     if (socket == master()) limit_changed = -1;
     socket_stopped[socket] = 1'b1;
     socket_stop_start[socket] = env.cycle;
-    if (socket_stopped[socket] && stop_start_unbounded[socket]) relay_stops_unbounded++;
-    stop_start_unbounded[socket] = 1'b0;
+    end_unbounded_stop(socket);
     socket_fresh[socket] = 1'b1;
     socket_stop_epoch[socket] = -1;
     socket_drained[socket] = 1'b0;
@@ -2213,7 +2217,7 @@ class tb_ref;
     int unsigned by_init_ack;
     by_stop_ack = relay_stops_bounded.exists(MsgStopAck) ? relay_stops_bounded[MsgStopAck] : 0;
     by_init_ack = relay_stops_bounded.exists(MsgInitAck) ? relay_stops_bounded[MsgInitAck] : 0;
-    if (socket_stopped[cfg.relay] && stop_start_unbounded[cfg.relay]) relay_stops_unbounded++;
+    end_unbounded_stop(cfg.relay);
     $display(
         "[%0d] relay %0d: own socket's ports checked from %0d StopAck and %0d InitAck of the relay, %0d stops left unchecked",
         env.cycle, cfg.relay, by_stop_ack, by_init_ack, relay_stops_unbounded);
