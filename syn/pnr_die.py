@@ -41,16 +41,15 @@ def main():
     # Pins on every track left the router no room to jog at the regulator's
     # clk pin, and overflowed the die's edges of the root-port shim in global
     # routing and of the intake in global placement.
-    pin_tracks = PIN_TRACKS
-    pin_side = port_bits * PIN_PITCH * pin_tracks * PIN_SLACK / 4.0
+    pin_side = port_bits * PIN_PITCH * PIN_TRACKS * PIN_SLACK / 4.0
     side = snap(max(cell_side, pin_side))
     core_high = side - CORE_MARGIN
 
     print(f"0 0 {side:.2f} {side:.2f}")
     print(f"{CORE_MARGIN:.2f} {CORE_MARGIN:.2f} {core_high:.2f} {core_high:.2f}")
-    print(pin_tracks)
+    print(PIN_TRACKS)
     print(f"{args.design}: {port_bits} port bits, {area:.1f} um2 of cells, "
-          f"die {side:.2f} um square, pins every {pin_tracks} track(s)", file=sys.stderr)
+          f"die {side:.2f} um square, pins every {PIN_TRACKS} track(s)", file=sys.stderr)
 
 
 if __name__ == "__main__":
