@@ -11,16 +11,29 @@ memory without stopping anything, and the master's regulator budgets each
 tenant's locks and quiesced cycles. The block runs on one 333 MHz fabric clock
 and is written in SystemVerilog for the open ASAP7 flow.
 
-Release 1.0 is the four-socket block as built by default (`GROUP_ENABLE` at
-0) from the RTL of commit `615d79a`. Every feature below is in that RTL, wired
-into `pls_top` and tested at the top level, and the whole block is synthesized
-and timed. Eight of its eleven units are laid out alone with positive slack and
-no DRC violation. The root-port shim, the far-atomics engine and the intake
-have no layout after two attempts each, and their best figures are listed under
-known issues with every other figure that misses its target. The measured
+The four-socket block as built by default (`GROUP_ENABLE` at 0) is not yet a
+release, because a master restart can still let messages of its old
+incarnation into the new one and a lost `Init` defeats the init floor. Release
+1.0 waits for these items:
+
+- link resynchronization after a master restart, so that no message of the
+  old incarnation is taken in the new one, at any point of the sequence wrap;
+- the commit deadline, with `Grant` carrying the master's latched hold limit
+  clamped to a hardware maximum;
+- the init phase with committed and debt in `InitAck`, its flush, no release
+  before its `Resume`, and the init floor from the hold maximum;
+- the unreachable holder's `Resume` bound;
+- `StopReq` carrying the master's latched link timeout;
+- layouts of the root-port shim, the far-atomics engine and the intake, at
+  reduced sizes where the full size does not fit the machine;
+- a round of `make seeds` on the final RTL.
+
+Every other feature below is in the RTL, wired into `pls_top` and tested at the
+top level, and the whole block is synthesized and timed. Eight of its eleven
+units are laid out alone with positive slack and no DRC violation. The measured
 results name the make target that measured each figure. The eight-socket
-feature is in the same RTL behind `GROUP_ENABLE` and is not part of the
-release. Its state is given at the end of the known issues.
+feature is in the same RTL behind `GROUP_ENABLE`. Its state is given at the end
+of the known issues.
 
 ```
              cluster ports (16)        root ports (4)        home slices (4)
