@@ -524,9 +524,11 @@ message       code from                  to                    fields used
 LockReq       0    requester's socket    master                requester, tenant, lclass
 Deny          1    master                requester's socket    requester
 StopReq       2    master                every socket          epoch, requester (holder),
-                                                               tenant, local_limit
+                                                               tenant, local_limit,
+                                                               link_limit
 StopAck       3    every socket          master                epoch
-Grant         4    master                holder's socket       epoch, requester
+Grant         4    master                holder's socket       epoch, requester,
+                                                               local_limit (hold limit)
 Unlock        5    holder's socket       master                epoch, requester, debt
 Flush         6    master                every socket          epoch
 FlushAck      7    every socket          master                epoch
@@ -538,7 +540,8 @@ Resume        10   master                every socket, or the  epoch
 Init          11   messenger after reset every peer            none
                    or link down
 InitAck       12   messenger             the Init's sender     ack: the number after the
-                                                               answered Init
+                                                               answered Init, committed,
+                                                               debt
 ============= ==== ===================== ===================== ===========================
 
 The code is that of ``mtype`` (``msg_type_e``, where each name carries the
@@ -713,13 +716,14 @@ stopped and its messenger sends ``Init`` to every peer.
   abort's ``Resume`` releases the restarted socket too. If the master is
   already collecting ``AbortAck(E)``, it drops that socket's answer and sends
   it ``Abort(E)`` again. If no epoch is open the master sends it ``Resume`` at
-  once.
+  once, except during its own init phase, whose ``Resume`` releases the
+  restarted socket with the others (see Restart of the master).
 * The master restarts. Every other socket stops its executor as in an abort,
   answers with ``RspFaultAbort`` every locked request whose ``LockReq`` was sent
   before the master's ``Init`` arrived and that has not reached its executor,
   stops its agents and answers ``InitAck`` once its executor has finished (see
-  Recovery and timers). An executor past its MMIO commit point finishes its
-  operation first. A request whose ``LockReq`` leaves
+  Recovery and timers). An executor past its commit point finishes its
+  operation first (see Restart of the master). A request whose ``LockReq`` leaves
   after that is queued at the restarted master. While the link to the master is
   down, every request that waits for a grant is answered the same way, whether
   its ``LockReq`` has left or not, and no ``LockReq`` is sent. The master sends ``Resume`` to every socket
@@ -737,8 +741,9 @@ down. A request first offered in the cycle of the stop or later waits at its
 port, as at any stopped port. The port opens at the master's ``Resume``, and the
 request is then served as usual, with its ``LockReq`` sent on the restored link.
 
-A socket that is still stopping in an epoch, or stopped since its own reset,
-accepts ``Flush`` of that epoch and answers ``FlushAck`` once its root ports have
+A socket that is still stopping in an epoch, or stopped since its own reset or
+the master's ``Init``, accepts ``Flush`` of that epoch, or of any epoch when
+stopped since a reset or ``Init``, and answers ``FlushAck`` once its root ports have
 sent their held writes, because the flush after an abort reaches every socket.
 The master accepts a second ``InitAck`` from a socket during its init phase, and
 a running socket drops a ``Resume`` and counts it.
@@ -786,6 +791,83 @@ at ``access_timeout`` (see MMIO lines).
 An access in the first cycle after reset is held at the port until the first
 ``Resume``, which is the only thing that opens the request channels.
 
+Restart of the master
+~~~~~~~~~~~~~~~~~~~~~
+
+The master's epochs and sequence numbers start again at its reset, and a peer
+can hear its ``Init`` late, or not at all while the link is down. Four rules
+keep every message and commit of the old incarnation out of the new one.
+
+Link resynchronization:
+
+* After its reset a copy's receiver takes from each peer only that peer's
+  ``Init`` or the ``InitAck`` that answers its own ``Init``. Every other flit
+  from that peer is dropped and its acknowledgement ignored, whatever its
+  sequence number, and the numbering of the link starts again at the
+  ``InitAck``.
+* A socket that takes the master's ``Init``, or whose link to the master goes
+  down, drops every message that it had queued or in replay toward the master.
+  From that cycle until its ``InitAck`` has left, its messenger also drops
+  every message toward the master other than ``LockReq``. A ``StopAck``,
+  ``FlushAck``, ``AbortAck`` or ``Unlock`` of the old incarnation therefore
+  never reaches the new one, and a commit made in that time is reported in
+  ``InitAck``.
+* A ``LockReq`` produced in that time waits and leaves after the ``InitAck``.
+  After its ``InitAck`` a socket sends no message of an epoch opened before
+  the ``Init``.
+
+Commit deadline:
+
+* ``Grant(E)`` carries in ``local_limit`` the master's hold limit in use for
+  E, latched at its ``StopReq``. The hold limit in use is the smaller of
+  ``hold_timeout`` and 16,384 cycles, the hardware maximum of the hold limit.
+* The holder's executor issues the access that is its commit point (the MMIO
+  read of an operation with an MMIO line, the first write of any other) only
+  in a cycle less than that many cycles after the cycle in which its
+  messenger delivered the ``Grant``.
+* An operation whose deadline passes before its commit point ends as when
+  ``Abort(E)`` arrives in the same state: the core gets ``RspFaultAbort``,
+  nothing is written, no ``Unlock`` is sent, and a later ``Abort(E)`` or
+  ``Init`` is answered with ``committed`` clear. Reads already issued are
+  completed and their data discarded. The master's hold watchdog then aborts
+  E as usual.
+
+Init phase:
+
+* ``InitAck`` carries ``committed`` and ``debt`` as ``AbortAck`` does.
+  ``committed`` is set when the socket's executor had passed its commit point
+  in the operation that the ``Init`` found, and ``debt`` when that operation
+  took a completion with ``debt`` or a root port of the socket holds order
+  debt.
+* An executor that finishes a committed operation after taking the master's
+  ``Init`` keeps the core's result until the socket's next ``Resume``.
+* The init phase waits for every peer's ``InitAck`` or for the init timeout in
+  use. If an ``InitAck`` carried ``debt``, or the init timeout expired, the
+  master then runs a flush phase at every socket before the init phase's
+  ``Resume``. It carries the master's current epoch, runs under the flush
+  watchdog and is never aborted. A lost message in it is only replayed and
+  logged.
+* The master releases no socket before the init phase's ``Resume``. A socket
+  that restarts during the init phase is answered as a restart, is sent no
+  ``Resume`` of its own, and is released by the init phase's ``Resume``. An
+  ``InitAck`` that it sent before its restart still counts as its answer.
+* The init timeout in use is the larger of ``init_timeout`` and the init
+  floor, ``link_timeout`` + 16,384 + 6 x 2,048 + ``link_timeout`` (29,696
+  cycles with the default ``link_timeout``): a peer may have taken a ``Grant``
+  just before the master's reset and never hear the ``Init``, and it commits
+  within the hold maximum and ends its tail within six access maxima.
+
+Unreachable holder:
+
+* When the master aborts an epoch E whose ``Grant`` it had sent and excuses
+  the holder's socket from ``AbortAck(E)`` because that socket restarted or
+  its link went down, it sends ``Resume(E)`` no earlier than the ``Grant``'s
+  cycle plus ``link_timeout``, the hold limit, 6 x 2,048 and ``link_timeout``,
+  all as latched for E. A holder that no message reaches any more still
+  commits within its deadline, and its tail ends within that bound. A flush
+  owed by E runs before that ``Resume`` as usual and does not shorten the
+  wait.
+
 Recovery and timers
 -------------------
 
@@ -795,9 +877,10 @@ watchdog (``Grant`` to ``Unlock``), a flush watchdog (``Flush`` to the last
 releases its own agents if no ``Resume`` arrives, and logs it. The executor
 bounds each MMIO access by its access limit (see MMIO lines).
 
-The master latches its stop, hold, flush and abort-ack limits in the cycle in
-which it queues ``StopReq``, and uses the latched values until the next
-``StopReq``. A register write applies to every ``StopReq`` queued after the
+The master latches its stop, hold, flush, abort-ack and link limits in the
+cycle in which it queues ``StopReq``, and uses the latched values until the
+next ``StopReq``. The hold limit latched is the hold limit in use, at most
+16,384 (see Restart of the master). A register write applies to every ``StopReq`` queued after the
 cycle in which the write completes (``pready`` high), so an open epoch keeps
 its limits.
 
@@ -805,7 +888,8 @@ The abort-ack limit in use is the larger of ``abort_ack_timeout`` and the tail
 floor, six times the hardware maximum of the access limit plus
 ``link_timeout``, that is 6 x 2,048 + ``link_timeout`` (12,800 cycles with the
 default ``link_timeout``). The init timeout in use is the larger of
-``init_timeout`` and the same floor. Both take ``abort_ack_timeout``,
+``init_timeout`` and the init floor, 2 x ``link_timeout`` + 16,384 + 6 x 2,048
+(see Restart of the master). Both take ``abort_ack_timeout``,
 ``init_timeout`` and ``link_timeout`` from the master's own registers. The floor
 itself needs no register of any other copy, so it holds whatever the other
 copies' ``TIMER_ACCESS`` say, and in the first cycle after the master's own
@@ -822,14 +906,24 @@ watchdog with the larger of the ``local_limit`` of the last ``StopReq`` it took
 and its own ``local_timeout``. Until its first ``StopReq`` after a reset it uses
 its own.
 
+``StopReq`` also carries in ``link_limit`` the master's ``link_timeout`` as
+latched. Each copy uses on all its links the smaller of its own
+``link_timeout`` and the ``link_limit`` of the last ``StopReq`` it took, from
+the cycle after it takes that ``StopReq``, and its own until its first
+``StopReq`` after a reset. A replay is therefore reported before the master's
+watchdog of the same epoch expires, whatever the peers' registers say.
+
 ================== ================== ========= =========================================================
 timer              register           default   rule
 ================== ================== ========= =========================================================
 ack_interval       TIMER_ACK_INTERVAL 32        Quiet cycles before a flit that carries only an
                                                 acknowledgement.
 link_timeout       TIMER_LINK         512       Above two link latencies plus ``ack_interval``.
+                                                A copy uses at most the ``link_limit`` of the
+                                                last ``StopReq`` it took.
 stop_timeout       TIMER_STOP         4,096     Above ``link_timeout`` plus one link latency.
-hold_timeout       TIMER_HOLD         4,096     As above.
+hold_timeout       TIMER_HOLD         4,096     As above. Used as at most 16,384, and carried
+                                                in ``Grant`` as the commit deadline.
 flush_timeout      TIMER_FLUSH        4,096     As above.
 access_timeout     TIMER_ACCESS       1,024     Above the longest MMIO access, device included.
                                                 Used as at most 2,048.
@@ -840,8 +934,9 @@ local_timeout      TIMER_LOCAL        32,768    Above the sum of the stop and ho
                                                 flush limit and the abort-ack limit in use, plus six
                                                 link latencies.
 init_timeout       TIMER_INIT         4,096     Master waits this long for ``InitAck`` after its reset.
-                                                The master raises the wait in use to the tail
-                                                floor.
+                                                The master raises the wait in use to the init
+                                                floor, 2 x ``link_timeout`` + 16,384 +
+                                                6 x 2,048.
 settle_time        TIMER_SETTLE       1,024     Above the longest completion latency in the fabric.
 link_down_replays  LINK_DOWN_REPLAYS  8         Replays without progress before a link is down.
 ================== ================== ========= =========================================================
@@ -855,9 +950,11 @@ split lock across two MMIO lines has six (two reads, then a write and its
 confirming read per line). With the hardware maximum the tail is 6 x 2,048 + 2
 x 200 = 12,688 cycles, less than the floor of 12,800.
 
-The init timeout has the same floor for the same reason. When the master
-restarts, a peer's executor may be in such a tail, and it answers ``InitAck``
-only once its executor has finished (see Restart of one socket). A ``Resume``
+The init floor adds the hold maximum and a second link timeout to the tail.
+When the master restarts, a peer's executor may be in such a tail, and it
+answers ``InitAck`` only once its executor has finished (see Restart of one
+socket). A peer that hears no ``Init`` still commits within its deadline and
+finishes within the tail. A ``Resume``
 sent to the others before then would let another agent write a locked line
 between the executor's read and its write. The master's own access limit plays
 no part in either floor, so a peer may have a larger ``access_timeout`` than the
@@ -1113,10 +1210,11 @@ flit            bits fields
 ``far_rd_t``    52   ``line`` (46), ``id`` (6)
 ``far_rdata_t`` 519  ``id`` (6), ``data`` (512), ``poison`` (1)
 ``far_wb_t``    559  ``line`` (46), ``data`` (512), ``poison`` (1)
-``lock_msg_t``  59   ``mtype`` (4), ``src`` (2), ``epoch`` (8), ``requester`` (6), ``tenant`` (6),
+``lock_msg_t``  79   ``mtype`` (4), ``src`` (2), ``epoch`` (8), ``requester`` (6), ``tenant`` (6),
                      ``lclass`` (2), ``cause`` (3), ``committed`` (1), ``debt`` (1),
-                     ``stuck_valid`` (1), ``stuck_agent`` (5), ``local_limit`` (20)
-``link_flit_t`` 78   ``msg_valid`` (1), ``replayed`` (1), ``seq`` (8), ``msg`` (59),
+                     ``stuck_valid`` (1), ``stuck_agent`` (5), ``local_limit`` (20),
+                     ``link_limit`` (20)
+``link_flit_t`` 98   ``msg_valid`` (1), ``replayed`` (1), ``seq`` (8), ``msg`` (79),
                      ``ack_valid`` (1), ``ack`` (8)
 =============== ==== ==========================================================================
 

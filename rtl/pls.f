@@ -11,6 +11,7 @@ pls_budget_if.sv
 pls_exec_if.sv
 pls_holder_if.sv
 pls_linkstat_if.sv
+pls_restart_if.sv
 pls_watch_if.sv
 pls_localwd_if.sv
 pls_event_if.sv

@@ -13,6 +13,8 @@ interface pls_holder_if;
   paddr_t torn_addr1;
   logic   expired_valid;  // pulse, an MMIO access expired
   paddr_t expired_addr;  // its line
+  logic   init_committed;  // the operation found by the master's Init passed its commit point
+  logic   init_debt;  // that operation took a completion with debt
   logic   watchdog_release;  // agents released by the local watchdog, no Resume will come
 
   modport rmw(
@@ -27,6 +29,8 @@ interface pls_holder_if;
       output torn_addr1,
       output expired_valid,
       output expired_addr,
+      output init_committed,
+      output init_debt,
       input watchdog_release
   );
   modport local_ctrl(
@@ -36,6 +40,8 @@ interface pls_holder_if;
       input abort_committed,
       input abort_debt,
       input abort_epoch,
+      input init_committed,
+      input init_debt,
       output watchdog_release
   );
   modport mon(

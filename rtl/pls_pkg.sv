@@ -50,6 +50,7 @@ package pls_pkg;
   localparam int unsigned QuiesceCountW = 24;
   localparam int unsigned AccessLimitMax = 2048;  // hardware maximum of the MMIO access limit
   localparam int unsigned TailAccesses = 6;  // timed accesses after the commit of an MMIO pair
+  localparam int unsigned HoldLimitMax = 16384;  // hardware maximum of the hold limit and deadline
 
   typedef logic [SocketW-1:0] socket_t;
   typedef logic [MaxSockets-1:0] socket_mask_t;
@@ -266,7 +267,8 @@ package pls_pkg;
     logic         debt;         // Unlock and AbortAck: a flush is owed before Resume
     logic         stuck_valid;  // AbortAck: an agent never acknowledged
     agent_t       stuck_agent;
-    timer_t       local_limit;  // StopReq: local watchdog limit from the master's limits
+    timer_t       local_limit;  // StopReq: local watchdog limit, Grant: hold limit
+    timer_t       link_limit;   // StopReq: the master's latched link timeout
   } lock_msg_t;
 
   // Fields of the two-level lock master. They ride in bits that their messages
@@ -287,6 +289,10 @@ package pls_pkg;
 
   function automatic socket_t msg_fault_socket(lock_msg_t m);
     return m.requester[RequesterW-1-:SocketW];
+  endfunction
+
+  function automatic timer_t msg_hold_limit(lock_msg_t m);
+    return m.local_limit;
   endfunction
 
   function automatic msg_type_e msg_lost_type(lock_msg_t m);

@@ -6,6 +6,7 @@ pls_grant_if.sv
 pls_budget_if.sv
 pls_holder_if.sv
 pls_linkstat_if.sv
+pls_restart_if.sv
 pls_watch_if.sv
 pls_localwd_if.sv
 pls_event_if.sv
