@@ -11,7 +11,7 @@ module pls_xmsg
     input socket_t      socket_id,
     input socket_t      master_socket,
     input logic         exec_idle,      // the executor has no access outstanding or left to issue
-    // Only the link timers apply here
+    // The link timeout in use comes from the restart port
     /* verilator lint_off UNUSEDSIGNAL */
     input timer_cfg_t   timers,
     // Read above four sockets only
@@ -23,6 +23,7 @@ module pls_xmsg
     pls_chan_if.rx msg_tx[NUM_PRODUCERS],  // msg_tx_t from each producer
     pls_msg_rx_if.xmsg msg_rx,
     pls_linkstat_if.xmsg linkstat,
+    pls_restart_if.xmsg restart,
 
     // LINKS, BY PEER SOCKET UP TO FOUR SOCKETS, BY STRAP ABOVE
     output logic       [NUM_LINKS-1:0] link_tx_valid,
@@ -64,12 +65,14 @@ module pls_xmsg
   // Up to four sockets peer p is the p-th socket after skipping our own, and
   // its link port is that socket's. Above four, peer p is link port p and its
   // far socket is strapped.
-  socket_t                  peer_socket [NumPeers];
-  logic    [LinkIndexW-1:0] peer_link   [NumPeers];
+  socket_t                  peer_socket     [NumPeers];
+  logic    [LinkIndexW-1:0] peer_link       [NumPeers];
   logic    [  NumPeers-1:0] peer_used;
   logic    [  NumPeers-1:0] peer_rst_n;
   logic    [  NumPeers-1:0] peer_room;
+  logic    [  NumPeers-1:0] peer_fence_held;
   logic    [MaxSockets-1:0] socket_room;
+  logic    [MaxSockets-1:0] socket_fenced;
 
   if (Mapped) begin : g_strapped
     if (NUM_LINKS > MaxLinks) begin : g_too_many
@@ -98,15 +101,20 @@ module pls_xmsg
   assign peer_rst_n = rst_n ? peer_used : '0;
 
   always_comb begin
-    socket_room = '1;
+    socket_room   = '1;
+    socket_fenced = '0;
     for (int p = 0; p < NumPeers; p++) begin
-      if (peer_used[p]) socket_room[peer_socket[p]] = peer_room[p];
+      if (peer_used[p]) begin
+        socket_room[peer_socket[p]]   = peer_room[p];
+        socket_fenced[peer_socket[p]] = peer_fence_held[p];
+      end
     end
   end
 
   // PRODUCER ARBITER
   // A message is taken only when every destination link has queue room, so a
-  // broadcast enters all of them in one cycle.
+  // broadcast enters all of them in one cycle. A fenced link drops the
+  // message instead, so it needs no room there.
   logic         [NUM_PRODUCERS-1:0] eligible;
   logic         [    ProducerW-1:0] rr_q;
   logic                             accept_valid;
@@ -117,8 +125,11 @@ module pls_xmsg
   assign system_sockets = socket_mask_t'((1 << NUM_SOCKETS) - 1);
 
   for (genvar p = 0; p < NUM_PRODUCERS; p++) begin : g_eligible
+    socket_mask_t dropped;
+
+    assign dropped = (producer_flit[p].msg.mtype == MsgLockReq) ? '0 : socket_fenced;
     assign eligible[p] = rst_n && producer_valid[p] &&
-        ((producer_flit[p].dst & system_sockets & ~socket_room) == '0);
+        ((producer_flit[p].dst & system_sockets & ~socket_room & ~dropped) == '0);
   end
 
   always_comb begin
@@ -187,11 +198,22 @@ module pls_xmsg
   epoch_t                                      rx_report_epoch    [NumPeers];
   report_t                                     rx_report          [NumPeers];
 
-  // Queue and buffer levels are read only by the bound checker
+  // Link state read only by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
   logic       [NumPeers-1:0][ QueueCountW-1:0] peer_queue_count;
   logic       [NumPeers-1:0][BufferCountW-1:0] peer_buffer_count;
   logic       [NumPeers-1:0][BufferCountW-1:0] peer_sent_count;
+  logic       [NumPeers-1:0]                   peer_master;
+  logic       [NumPeers-1:0]                   peer_push;
+  logic       [NumPeers-1:0]                   peer_fence;
+  logic       [NumPeers-1:0]                   peer_answer_build;
+  logic       [NumPeers-1:0]                   peer_init_in;
+  logic       [NumPeers-1:0]                   peer_link_lost;
+  logic       [NumPeers-1:0]                   peer_rx_up;
+  seq_t       [NumPeers-1:0]                   peer_rx_expected;
+  logic       [NumPeers-1:0]                   peer_ack_in_valid;
+  logic       [NumPeers-1:0]                   peer_round_start;
+  timer_t     [NumPeers-1:0]                   peer_round_age;
   /* verilator lint_on UNUSEDSIGNAL */
 
   for (genvar p = 0; p < NumPeers; p++) begin : g_peer
@@ -207,13 +229,21 @@ module pls_xmsg
     logic init_wait;
     logic init_sent;
     seq_t init_answer;
-    logic restart;
+    logic link_lost;
     logic start_over;
     logic push_valid;
 
     assign peer_rx_valid[p] = link_rx_valid[peer_link[p]];
     assign peer_rx_flit[p] = link_rx_flit[peer_link[p]];
     assign push_valid = accept_valid && accept_flit.dst[peer_socket[p]] && peer_used[p];
+    assign peer_master[p] = peer_used[p] && peer_socket[p] == master_socket;
+
+    assign peer_push[p] = push_valid;
+    assign peer_init_in[p] = peer_init;
+    assign peer_link_lost[p] = link_lost;
+    assign peer_rx_up[p] = up;
+    assign peer_rx_expected[p] = expected;
+    assign peer_ack_in_valid[p] = ack_in_valid;
 
     assign tx_report[p] = '{
             socket: peer_socket[p],
@@ -235,7 +265,7 @@ module pls_xmsg
         .init_wait    (init_wait),
         .init_sent    (init_sent),
         .init_answer  (init_answer),
-        .restart      (restart),
+        .restart      (link_lost),
         .start_over   (start_over),
         .deliver_valid(peer_deliver_valid[p]),
         .deliver_msg  (peer_deliver_msg[p]),
@@ -259,7 +289,7 @@ module pls_xmsg
         .clk              (clk),
         .rst_n            (peer_rst_n[p]),
         .socket_id        (socket_id),
-        .link_timeout     (timers.link_timeout),
+        .link_timeout     (restart.link_limit),
         .ack_interval     (timers.ack_interval),
         .link_down_replays(timers.link_down_replays),
         .now              (now_q),
@@ -275,12 +305,18 @@ module pls_xmsg
         .peer_init_seq    (peer_init_seq),
         .peer_answered    (peer_answered),
         .rx_delivering    (delivering),
-        .answer_hold      (peer_socket[p] == master_socket && (!exec_idle || hold_init_ack)),
+        .answer_hold      (peer_master[p] && (!exec_idle || hold_init_ack)),
         .restart_link     (restart_links[peer_socket[p]]),
+        .master_link      (peer_master[p]),
+        .init_committed   (restart.init_committed),
+        .init_debt        (restart.init_debt),
+        .fence            (peer_fence[p]),
+        .fence_held       (peer_fence_held[p]),
+        .answer_build     (peer_answer_build[p]),
         .init_wait        (init_wait),
         .init_sent        (init_sent),
         .init_answer      (init_answer),
-        .restart          (restart),
+        .restart          (link_lost),
         .start_over       (start_over),
         .link_valid       (peer_tx_valid[p]),
         .link_flit        (peer_tx_flit[p]),
@@ -290,7 +326,9 @@ module pls_xmsg
         .report_epoch     (tx_report_epoch[p]),
         .queue_count      (peer_queue_count[p]),
         .buffer_count     (peer_buffer_count[p]),
-        .sent_count       (peer_sent_count[p])
+        .sent_count       (peer_sent_count[p]),
+        .round_start      (peer_round_start[p]),
+        .round_age        (peer_round_age[p])
     );
   end
 

@@ -34,6 +34,14 @@ module pls_xmsg_tx
     input logic answer_hold,    // the answer to the master's Init waits for an idle executor
     input logic restart_link,   // start over as after link down, without reporting it
 
+    // LINK TO THIS COPY'S MASTER
+    input logic master_link,
+    input logic init_committed,
+    input logic init_debt,
+    output logic fence,  // lock messages toward the master are held or dropped
+    output logic fence_held,
+    output logic answer_build,
+
     // OWN INIT, FOR THE RECEIVE HALF
     output logic init_wait,
     output logic init_sent,
@@ -52,9 +60,11 @@ module pls_xmsg_tx
     output epoch_t    report_epoch,
 
     // STATE FOR THE CHECKER
-    output logic [ QueueCountW-1:0] queue_count,
-    output logic [BufferCountW-1:0] buffer_count,
-    output logic [BufferCountW-1:0] sent_count
+    output logic   [ QueueCountW-1:0] queue_count,
+    output logic   [BufferCountW-1:0] buffer_count,
+    output logic   [BufferCountW-1:0] sent_count,
+    output logic                      round_start,
+    output timer_t                    round_age
 );
 
   localparam int unsigned IndexW = $clog2(ReplayDepth);
@@ -74,6 +84,7 @@ module pls_xmsg_tx
   logic answer_owed_q;
   seq_t answer_of_q;  // sequence number after the Init being answered
   logic answer_open_q;  // an InitAck of ours is not yet acknowledged
+  logic fence_q;  // the master's Init or a drop of its link, until our InitAck has left
 
   lock_msg_t entry_q[ReplayDepth];
   seq_t base_q;  // oldest unacknowledged message
@@ -106,6 +117,7 @@ module pls_xmsg_tx
   logic answer_owed_d;
   seq_t answer_of_d;
   logic answer_open_d;
+  logic fence_d;
   seq_t base_d;
   seq_t next_d;
   buffer_count_t count_d;
@@ -128,6 +140,7 @@ module pls_xmsg_tx
   logic [IndexW-1:0] entry_index;
   lock_msg_t entry_data;
   logic queue_write;
+  queue_ptr_t queue_index;
   queue_ptr_t queue_tail;
   logic stamp_write;
   logic [IndexW-1:0] stamp_index;
@@ -149,6 +162,13 @@ module pls_xmsg_tx
   logic bypass;
   lock_msg_t data_msg;
   logic ack_pending;
+  logic fence_start;
+  logic link_back;
+  logic answer_leaves;
+  logic push_take;
+  logic replay_held;
+  logic pending_held;
+  lock_msg_t answer_msg;
 
   // The low bits of a sequence number select its buffer slot
   /* verilator lint_off UNUSEDSIGNAL */
@@ -164,12 +184,15 @@ module pls_xmsg_tx
   // An InitAck entry keeps the number after the Init it answers in its unused
   // epoch field. The number leaves in the acknowledgement field of the first
   // transmission, and the epoch goes out as 0.
-  function automatic lock_msg_t messenger_msg(msg_type_e mtype, socket_t src, seq_t answers);
+  function automatic lock_msg_t messenger_msg(msg_type_e mtype, socket_t src, seq_t answers,
+                                              logic committed, logic debt);
     lock_msg_t msg;
-    msg       = '0;
-    msg.mtype = mtype;
-    msg.src   = src;
-    msg.epoch = epoch_t'(answers);
+    msg           = '0;
+    msg.mtype     = mtype;
+    msg.src       = src;
+    msg.epoch     = epoch_t'(answers);
+    msg.committed = committed;
+    msg.debt      = debt;
     return msg;
   endfunction
 
@@ -204,22 +227,43 @@ module pls_xmsg_tx
       count_q < buffer_count_t'(ReplayDepth);
   assign ack_pending = !ack_sent_known_q || ack_sent_q != rx_expect;
 
+  // MASTER FENCE
+  // Lock messages produced toward the master between its Init (or the drop of
+  // its link) and our InitAck belong to the master's old incarnation. They are
+  // taken and dropped, except LockReq, which waits in the queue. In the cycle
+  // of the Init the fence also holds back a message already leaving, because
+  // a master whose receiver is still up would take it. A drop owes no
+  // InitAck, so that fence ends once the link is up again. A restart by the
+  // relay is no drop and raises no fence.
+  assign fence_start = master_link && (peer_init || link_lost);
+  assign link_back = mode_q == ModeUp && !answer_owed_q && !answer_open_q;
+  assign fence = fence_start || fence_q;
+  assign push_take = push_valid && !(fence && push_msg.mtype != MsgLockReq);
+  assign replay_held = fence && !from_messenger(entry_q[slot(replay_ptr_q)].mtype);
+  assign pending_held = fence && !from_messenger(entry_q[slot(next_q)].mtype);
+  // Only the answer to the master reports the executor's commit and debt
+  assign answer_msg = messenger_msg(
+      MsgInitAck, socket_id, answer_of_q, master_link && init_committed, master_link && init_debt
+  );
+
   // Priority: replay round, buffered message, new message, acknowledgement
   always_comb begin
     send_replay  = 1'b0;
     send_pending = 1'b0;
     send_data    = 1'b0;
     send_ack     = 1'b0;
-    if (replay_active_q) begin
+    if (replay_active_q && !replay_held) begin
       send_replay = 1'b1;
-    end else if (next_q != seq_t'(base_q + seq_t'(count_q))) begin
+    end else if (next_q != seq_t'(base_q + seq_t'(count_q)) && !pending_held) begin
       send_pending = 1'b1;
-    end else if (data_open && (queue_count_q != '0 || push_valid)) begin
+    end else if (data_open && !fence && (queue_count_q != '0 || push_valid)) begin
       send_data = 1'b1;
     end else if (rx_up && (ack_now_q || (ack_pending && quiet_q >= ack_interval))) begin
       send_ack = 1'b1;
     end
   end
+
+  assign answer_leaves = send_pending && entry_q[slot(next_q)].mtype == MsgInitAck;
 
   assign bypass = send_data && queue_count_q == '0;
   assign data_msg = bypass ? push_msg : queue_q[queue_head_q];
@@ -232,6 +276,7 @@ module pls_xmsg_tx
     answer_owed_d    = answer_owed_q;
     answer_of_d      = answer_of_q;
     answer_open_d    = answer_open_q;
+    fence_d          = fence_q && !answer_leaves && !link_back;
     base_d           = base_q;
     next_d           = next_q;
     count_d          = count_q;
@@ -253,6 +298,7 @@ module pls_xmsg_tx
     entry_index      = slot(next_q);
     entry_data       = data_msg;
     queue_write      = 1'b0;
+    queue_index      = queue_tail;
     stamp_write      = 1'b0;
     stamp_index      = slot(next_q);
 
@@ -329,7 +375,7 @@ module pls_xmsg_tx
     end
 
     // Queued messages
-    if (push_valid && !bypass) begin
+    if (push_take && !bypass) begin
       queue_write   = 1'b1;
       queue_count_d = queue_count_d + 1'b1;
     end
@@ -384,18 +430,29 @@ module pls_xmsg_tx
       rounds_d        = '0;
     end
 
+    // A LockReq taken in the cycle of the master's Init or of the drop waits
+    // behind the InitAck like any later one
+    if (fence_start) begin
+      fence_d = 1'b1;
+      if (push_take) begin
+        queue_write   = 1'b1;
+        queue_index   = queue_head_q;
+        queue_count_d = QueueCountW'(1);
+      end
+    end
+
     // Messenger messages enter the buffer directly, one per cycle
     if (!peer_init && !go_down && count_d < buffer_count_t'(ReplayDepth)) begin
       if (init_owed_q) begin
         entry_write = 1'b1;
         entry_index = slot(base_d + seq_t'(count_d));
-        entry_data  = messenger_msg(MsgInit, socket_id, '0);
+        entry_data  = messenger_msg(MsgInit, socket_id, '0, 1'b0, 1'b0);
         count_d     = count_d + 1'b1;
         init_owed_d = 1'b0;
       end else if (answer_owed_q && !answer_hold) begin
         entry_write   = 1'b1;
         entry_index   = slot(base_d + seq_t'(count_d));
-        entry_data    = messenger_msg(MsgInitAck, socket_id, answer_of_q);
+        entry_data    = answer_msg;
         count_d       = count_d + 1'b1;
         answer_owed_d = 1'b0;
         answer_open_d = 1'b1;
@@ -415,6 +472,7 @@ module pls_xmsg_tx
       answer_owed_q    <= 1'b0;
       answer_of_q      <= '0;
       answer_open_q    <= 1'b0;
+      fence_q          <= 1'b0;
       base_q           <= '0;
       next_q           <= '0;
       count_q          <= '0;
@@ -435,6 +493,7 @@ module pls_xmsg_tx
       answer_owed_q    <= answer_owed_d;
       answer_of_q      <= answer_of_d;
       answer_open_q    <= answer_open_d;
+      fence_q          <= fence_d;
       base_q           <= base_d;
       next_q           <= next_d;
       count_q          <= count_d;
@@ -459,7 +518,7 @@ module pls_xmsg_tx
     report_epoch_q <= report_epoch_d;
     if (entry_write) entry_q[entry_index] <= entry_data;
     if (stamp_write) stamp_q[stamp_index] <= now;
-    if (queue_write) queue_q[queue_tail] <= push_msg;
+    if (queue_write) queue_q[queue_index] <= push_msg;
   end
 
   // OUTPUTS
@@ -477,5 +536,9 @@ module pls_xmsg_tx
   assign queue_count  = queue_count_q;
   assign buffer_count = count_q;
   assign sent_count   = BufferCountW'(sent);
+  assign round_start  = start_round;
+  assign round_age    = oldest_age;
+  assign fence_held   = fence_q;
+  assign answer_build = entry_write && entry_data.mtype == MsgInitAck;
 
 endmodule

@@ -12,6 +12,9 @@ module pls_xmsg8_syn
     input socket_t      master_socket,
     input logic         exec_idle,
     input timer_cfg_t   timers,
+    input timer_t       link_limit,
+    input logic         init_committed,
+    input logic         init_debt,
     input link_peers_t  link_peers,
     input socket_mask_t restart_links,
     input logic         hold_init_ack,
@@ -32,6 +35,12 @@ module pls_xmsg8_syn
   if (MaxSockets != 8) begin : g_bad_size
     $error("pls_xmsg8_syn: build with PLS_MAX_SOCKETS=8");
   end
+
+  pls_restart_if restart ();
+
+  assign restart.link_limit     = link_limit;
+  assign restart.init_committed = init_committed;
+  assign restart.init_debt      = init_debt;
 
   pls_chan_if #(.T(msg_tx_t)) msg_tx[NUM_PRODUCERS] ();
 
@@ -58,6 +67,7 @@ module pls_xmsg8_syn
       .msg_tx       (msg_tx),
       .msg_rx       (msg_rx),
       .linkstat     (linkstat),
+      .restart      (restart),
       .link_tx_valid(link_tx_valid),
       .link_tx_flit (link_tx_flit),
       .link_rx_valid(link_rx_valid),

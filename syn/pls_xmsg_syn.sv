@@ -10,6 +10,9 @@ module pls_xmsg_syn
     input socket_t    master_socket,
     input logic       exec_idle,
     input timer_cfg_t timers,
+    input timer_t     link_limit,
+    input logic       init_committed,
+    input logic       init_debt,
 
     input  logic    [NumMsgProducers-1:0] msg_tx_valid,
     output logic    [NumMsgProducers-1:0] msg_tx_ready,
@@ -23,6 +26,12 @@ module pls_xmsg_syn
     input  logic       [NUM_SOCKETS-1:0] link_rx_valid,
     input  link_flit_t [NUM_SOCKETS-1:0] link_rx_flit
 );
+
+  pls_restart_if restart ();
+
+  assign restart.link_limit     = link_limit;
+  assign restart.init_committed = init_committed;
+  assign restart.init_debt      = init_debt;
 
   pls_chan_if #(.T(msg_tx_t)) msg_tx[NumMsgProducers] ();
 
@@ -47,6 +56,7 @@ module pls_xmsg_syn
       .msg_tx       (msg_tx),
       .msg_rx       (msg_rx),
       .linkstat     (linkstat),
+      .restart      (restart),
       .link_tx_valid(link_tx_valid),
       .link_tx_flit (link_tx_flit),
       .link_rx_valid(link_rx_valid),
