@@ -38,8 +38,34 @@ module pls_xmsg_chk
 
     input logic [NumReportSources-1:0] report_push,
     input logic [NumReportSources-1:0] report_room,
-    input logic                        replay_valid
+    input logic                        replay_valid,
+
+    input timer_t    link_limit,
+    input logic      init_committed,
+    input logic      init_debt,
+    input lock_msg_t accept_msg,
+
+    input logic       [NumPeers-1:0] peer_rx_valid,
+    input link_flit_t                peer_rx_flit      [NumPeers],
+    input logic       [NumPeers-1:0] peer_deliver_valid,
+    input lock_msg_t                 peer_deliver_msg  [NumPeers],
+    input logic       [NumPeers-1:0] peer_master,
+    input logic       [NumPeers-1:0] peer_push,
+    input logic       [NumPeers-1:0] peer_fence,
+    input logic       [NumPeers-1:0] peer_fence_held,
+    input logic       [NumPeers-1:0] peer_answer_build,
+    input logic       [NumPeers-1:0] peer_init_in,
+    input logic       [NumPeers-1:0] peer_link_lost,
+    input logic       [NumPeers-1:0] peer_rx_up,
+    input seq_t       [NumPeers-1:0] peer_rx_expected,
+    input logic       [NumPeers-1:0] peer_ack_in_valid,
+    input logic       [NumPeers-1:0] peer_round_start,
+    input timer_t     [NumPeers-1:0] peer_round_age
 );
+
+  function automatic logic lock_message(link_flit_t flit);
+    return flit.msg_valid && flit.msg.mtype != MsgInit && flit.msg.mtype != MsgInitAck;
+  endfunction
 
   // LINK PORTS
   // The far socket of every port, and the sockets reached through a port or
@@ -134,6 +160,129 @@ module pls_xmsg_chk
     cover property (@(posedge clk) disable iff (!rst_n) $fell(peer_link_up[p]));
   end
 
+  // LINK RESYNCHRONIZATION
+  // A receiver that is not up delivers only Init and InitAck and ignores
+  // acknowledgements. It comes up only on a fresh InitAck that names the last
+  // Init sent on the port, and numbering starts again behind that InitAck.
+  for (genvar p = 0; p < NumPeers; p++) begin : g_resync
+    logic       init_known;
+    seq_t       init_seq;
+    logic       rx_valid_before;
+    link_flit_t rx_flit_before;
+    logic       init_before;
+    seq_t       init_seq_before;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        init_known <= 1'b0;
+      end else if (peer_tx_valid[p] && peer_tx_flit[p].msg_valid && !peer_tx_flit[p].replayed &&
+                   peer_tx_flit[p].msg.mtype == MsgInit) begin
+        init_known <= 1'b1;
+        init_seq   <= peer_tx_flit[p].seq;
+      end
+    end
+
+    // The flit of the previous cycle, kept by hand because $past of an
+    // element of an unpacked struct array reads 0 in Verilator
+    always_ff @(posedge clk) begin
+      rx_valid_before <= peer_rx_valid[p];
+      rx_flit_before  <= peer_rx_flit[p];
+      init_before     <= init_known;
+      init_seq_before <= init_seq;
+    end
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        peer_deliver_valid[p] && peer_deliver_msg[p].mtype != MsgInit &&
+        peer_deliver_msg[p].mtype != MsgInitAck |-> $past(
+        peer_rx_up[p]
+    ))
+    else $error("lock message from peer %0d delivered while its link was not up", p);
+
+    assert property (@(posedge clk) disable iff (!rst_n) !peer_rx_up[p] |-> !peer_ack_in_valid[p])
+    else $error("acknowledgement from peer %0d taken while its link was not up", p);
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !peer_rx_up[p] ##1 peer_rx_up[p] |-> rx_valid_before && rx_flit_before.msg_valid &&
+        !rx_flit_before.replayed && rx_flit_before.msg.mtype == MsgInitAck && init_before &&
+        rx_flit_before.ack == seq_t'(init_seq_before + 1'b1))
+    else $error("link from peer %0d came up without the InitAck of its own Init", p);
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !peer_rx_up[p] ##1 peer_rx_up[p] |->
+        peer_rx_expected[p] == seq_t'(rx_flit_before.seq + 1'b1))
+    else $error("numbering from peer %0d did not restart behind its InitAck", p);
+  end
+
+  // MASTER FENCE
+  // From the master's Init or the drop of its link until our InitAck has left,
+  // no lock message leaves toward the master, and every message other than
+  // LockReq is dropped on arrival.
+  for (genvar p = 0; p < NumPeers; p++) begin : g_fence
+    assert property (@(posedge clk) disable iff (!rst_n)
+        peer_master[p] && (peer_init_in[p] || peer_link_lost[p]) |-> peer_fence[p])
+    else $error("Init or drop of the master link %0d did not raise the fence", p);
+
+    assert property (@(posedge clk) disable iff (!rst_n) !peer_master[p] |-> !peer_fence[p])
+    else $error("fence raised on link %0d, which does not lead to the master", p);
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        peer_fence[p] |=> !(peer_tx_valid[p] && lock_message(
+        peer_tx_flit[p]
+    )))
+    else $error("lock message sent to the master on link %0d inside the fence", p);
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        peer_master[p] && (peer_init_in[p] || peer_link_lost[p]) |=>
+        peer_queue_count[p] <= QueueCountW'(1) && peer_fence_held[p])
+    else $error("messages queued toward the master on link %0d survived its Init", p);
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        peer_fence_held[p] && !peer_init_in[p] && !peer_link_lost[p] && peer_push[p] &&
+        accept_msg.mtype != MsgLockReq |=> peer_queue_count[p] == $past(
+        peer_queue_count[p]
+    ))
+    else $error("message other than LockReq queued toward the master on link %0d", p);
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        peer_fence_held[p] ##1 !peer_fence_held[p] |->
+        (peer_tx_valid[p] && peer_tx_flit[p].msg_valid && !peer_tx_flit[p].replayed &&
+         peer_tx_flit[p].msg.mtype == MsgInitAck) || peer_link_up[p])
+    else $error("fence on link %0d ended before the InitAck left", p);
+
+    cover property (@(posedge clk) disable iff (!rst_n)
+        peer_fence_held[p] && peer_push[p] && accept_msg.mtype != MsgLockReq);
+    cover property (@(posedge clk) disable iff (!rst_n)
+        peer_fence_held[p] && peer_push[p] && accept_msg.mtype == MsgLockReq);
+  end
+
+  // INITACK FIELDS
+  // The answer to the master's Init carries committed and debt as they stood
+  // when it was built. Answers to other sockets carry neither.
+  for (genvar p = 0; p < NumPeers; p++) begin : g_answer
+    logic built_committed;
+    logic built_debt;
+
+    always_ff @(posedge clk) begin
+      if (peer_answer_build[p]) begin
+        built_committed <= peer_master[p] && init_committed;
+        built_debt      <= peer_master[p] && init_debt;
+      end
+    end
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        peer_tx_valid[p] && peer_tx_flit[p].msg_valid && peer_tx_flit[p].msg.mtype == MsgInitAck
+        |-> peer_tx_flit[p].msg.committed == built_committed &&
+        peer_tx_flit[p].msg.debt == built_debt)
+    else $error("InitAck on link %0d does not carry committed and debt as built", p);
+  end
+
+  // LINK TIMEOUT
+  for (genvar p = 0; p < NumPeers; p++) begin : g_timeout
+    assert property (@(posedge clk) disable iff (!rst_n)
+        peer_round_start[p] |-> peer_round_age[p] > link_limit)
+    else $error("replay on link %0d before the link limit in use", p);
+  end
+
   // REPLAY REPORTS
   assert property (@(posedge clk) disable iff (!rst_n) (report_push & ~report_room) == '0)
   else $error("replay report lost");
@@ -148,24 +297,44 @@ bind pls_xmsg pls_xmsg_chk #(
     .NUM_PRODUCERS(NUM_PRODUCERS),
     .QUEUE_DEPTH  (QueueDepth)
 ) u_chk (
-    .clk              (clk),
-    .rst_n            (rst_n),
-    .socket_id        (socket_id),
-    .link_peers       (link_peers),
-    .producer_valid   (producer_valid),
-    .producer_ready   (producer_ready),
-    .producer_flit    (producer_flit),
-    .link_tx_valid    (link_tx_valid),
-    .link_tx_flit     (link_tx_flit),
-    .rx_valid         (rx_valid),
-    .link_up          (link_up),
-    .peer_tx_valid    (peer_tx_valid),
-    .peer_tx_flit     (peer_tx_flit),
-    .peer_link_up     (peer_link_up),
-    .peer_queue_count (peer_queue_count),
-    .peer_buffer_count(peer_buffer_count),
-    .peer_sent_count  (peer_sent_count),
-    .report_push      (report_push),
-    .report_room      (report_room),
-    .replay_valid     (linkstat.replay_valid)
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .socket_id         (socket_id),
+    .link_peers        (link_peers),
+    .producer_valid    (producer_valid),
+    .producer_ready    (producer_ready),
+    .producer_flit     (producer_flit),
+    .link_tx_valid     (link_tx_valid),
+    .link_tx_flit      (link_tx_flit),
+    .rx_valid          (rx_valid),
+    .link_up           (link_up),
+    .peer_tx_valid     (peer_tx_valid),
+    .peer_tx_flit      (peer_tx_flit),
+    .peer_link_up      (peer_link_up),
+    .peer_queue_count  (peer_queue_count),
+    .peer_buffer_count (peer_buffer_count),
+    .peer_sent_count   (peer_sent_count),
+    .report_push       (report_push),
+    .report_room       (report_room),
+    .replay_valid      (linkstat.replay_valid),
+    .link_limit        (restart.link_limit),
+    .init_committed    (restart.init_committed),
+    .init_debt         (restart.init_debt),
+    .accept_msg        (accept_flit.msg),
+    .peer_rx_valid     (peer_rx_valid),
+    .peer_rx_flit      (peer_rx_flit),
+    .peer_deliver_valid(peer_deliver_valid),
+    .peer_deliver_msg  (peer_deliver_msg),
+    .peer_master       (peer_master),
+    .peer_push         (peer_push),
+    .peer_fence        (peer_fence),
+    .peer_fence_held   (peer_fence_held),
+    .peer_answer_build (peer_answer_build),
+    .peer_init_in      (peer_init_in),
+    .peer_link_lost    (peer_link_lost),
+    .peer_rx_up        (peer_rx_up),
+    .peer_rx_expected  (peer_rx_expected),
+    .peer_ack_in_valid (peer_ack_in_valid),
+    .peer_round_start  (peer_round_start),
+    .peer_round_age    (peer_round_age)
 );
