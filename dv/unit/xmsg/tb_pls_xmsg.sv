@@ -44,6 +44,9 @@ module tb_pls_xmsg;
   logic exec_idle[NumSockets];
   logic hold_init_ack[NumSockets];
   socket_mask_t restart_links[NumSockets];
+  timer_t stop_limit[NumSockets];  // link_limit of the last StopReq, 0 before the first
+  logic init_committed[NumSockets];
+  logic init_debt[NumSockets];
 
   // TESTBENCH SIDE OF EVERY COPY
   logic tx_valid[NumSockets][NumProducers];
@@ -100,6 +103,12 @@ module tb_pls_xmsg;
     pls_chan_if #(.T(msg_tx_t)) producer[NumProducers] ();
     pls_msg_rx_if delivery ();
     pls_linkstat_if linkstat ();
+    pls_restart_if restart ();
+
+    assign restart.link_limit = (stop_limit[c] != '0 && stop_limit[c] < timers.link_timeout) ?
+        stop_limit[c] : timers.link_timeout;
+    assign restart.init_committed = init_committed[c];
+    assign restart.init_debt = init_debt[c];
 
     for (genvar p = 0; p < NumProducers; p++) begin : g_producer
       assign producer[p].valid = tx_valid[c][p];
@@ -129,6 +138,7 @@ module tb_pls_xmsg;
         .msg_tx       (producer),
         .msg_rx       (delivery),
         .linkstat     (linkstat),
+        .restart      (restart),
         .link_tx_valid(port_tx_valid[c]),
         .link_tx_flit (port_tx_flit[c]),
         .link_rx_valid(port_rx_valid[c]),
@@ -170,6 +180,7 @@ module tb_pls_xmsg;
   socket_mask_t dropped_first[int];
   longint unsigned accept_cycle[int];
   longint unsigned deliver_cycle[int];
+  longint unsigned delivered_at[int];  // key is id times the socket count plus the receiver
   int next_id = 0;
   msg_tx_t producer_q[NumSockets][NumProducers][$];
   int init_seen[NumSockets][NumSockets];  // Init from a socket delivered at a socket
@@ -204,6 +215,16 @@ module tb_pls_xmsg;
   int reports_seen = 0;
   int init_acks_seen = 0;
   int junk_flits = 0;
+
+  // Fence toward each copy's master, from the master's Init or the drop of
+  // the link until the copy's InitAck leaves or, after a drop, the link is up
+  bit fence_on[NumSockets];
+  bit answer_due[NumSockets];  // an InitAck to the master is owed
+  bit forbidden[int];  // key is id times the socket count plus the receiver
+  int fence_drops = 0;
+  longint unsigned init_ack_rx_cycle[NumSockets][NumSockets];  // InitAck from a delivered at b
+  lock_msg_t init_ack_rx_msg[NumSockets][NumSockets];
+  longint unsigned last_replay_gap[NumSockets][NumSockets];
 
   // Link model
   wire_t wire_q[NumSockets][NumSockets][$];
@@ -246,6 +267,11 @@ module tb_pls_xmsg;
 
   function automatic int unsigned urange(int unsigned low, int unsigned high);
     return low + ($urandom % (high - low + 1));
+  endfunction
+
+  function automatic timer_t limit_of(int c);
+    return (stop_limit[c] != '0 && stop_limit[c] < timers.link_timeout) ? stop_limit[c] :
+        timers.link_timeout;
   endfunction
 
   function automatic bit chance(int unsigned pct);
@@ -404,10 +430,47 @@ module tb_pls_xmsg;
     tx = producer_q[source][producer].pop_front();
     id = id_of(tx.msg);
     accept_cycle[id] = cycle;
-    for (int b = 0; b < int'(NumSockets); b++)
-    if (tx.dst[b])
+    for (int b = 0; b < int'(NumSockets); b++) begin
+      if (!tx.dst[b]) continue;
+      if (fenced(source, b, tx.msg)) begin
+        forbidden[id*NumSockets+b] = 1'b1;
+        fence_drops++;
+        continue;
+      end
       expect_q[source][b][producer].push_back(
           '{id, b != source && (resync_wait[source][b] || cycle < lose_until[source][b])});
+    end
+  endfunction
+
+  function automatic bit fenced(int source, int b, lock_msg_t msg);
+    return fence_on[source] && b == int'(master_of[source]) && b != source &&
+        msg.mtype != MsgLockReq;
+  endfunction
+
+  // The master's Init, or the drop of the link to it, reached the copy in
+  // the cycle before its delivery, and a message taken in that cycle is
+  // already fenced.
+  function automatic void fence_begin(int c, bit dropped);
+    int m;
+    m = int'(master_of[c]);
+    fence_on[c] = 1'b1;
+    answer_due[c] = !dropped;
+    for (int p = 0; p < int'(NumProducers); p++) begin
+      foreach (expect_q[c][m][p][i]) begin
+        int id;
+        id = expect_q[c][m][p][i].id;
+        if (accept_cycle[id] + 1 == cycle && msg_of[id].mtype != MsgLockReq) begin
+          expect_q[c][m][p][i].may_lose = 1'b1;
+          forbidden[id*NumSockets+m] = 1'b1;
+        end
+      end
+    end
+  endfunction
+
+  // After a drop the fence lasts for the first cycle in which the link is up again
+  function automatic void fence_update();
+    for (int c = 0; c < int'(NumSockets); c++)
+    if (fence_on[c] && !answer_due[c] && ls_link_up[c][master_of[c]]) fence_on[c] = 1'b0;
   endfunction
 
   // DELIVERY
@@ -422,10 +485,13 @@ module tb_pls_xmsg;
            "message from socket %0d delivered at %0d with src %0d", source, receiver, msg.src));
     if (from_messenger(msg)) begin
       if (msg.mtype == MsgInit) begin
+        bit dropped;
         // A link that went down reports its peer restarted without any Init arriving
-        if (init_delivered[source][receiver] == init_arrived[source][receiver] &&
-            (cut[receiver][source] || !ls_link_up[receiver][source]))
-          init_arrived[source][receiver]++;
+        dropped = init_delivered[source][receiver] == init_arrived[source][receiver] &&
+            (cut[receiver][source] || !ls_link_up[receiver][source]);
+        if (dropped) init_arrived[source][receiver]++;
+        if (source == int'(master_of[receiver]) && source != receiver)
+          fence_begin(receiver, dropped);
         init_delivered[source][receiver]++;
         if (init_delivered[source][receiver] > init_arrived[source][receiver])
           fail($sformatf(
@@ -437,6 +503,8 @@ module tb_pls_xmsg;
         resync_wait[receiver][source] = 1'b0;
       end else begin
         init_acks_seen++;
+        init_ack_rx_cycle[source][receiver] = cycle;
+        init_ack_rx_msg[source][receiver]   = msg;
       end
       return;
     end
@@ -445,6 +513,24 @@ module tb_pls_xmsg;
       fail($sformatf("unknown message delivered at %0d", receiver));
       return;
     end
+    if (forbidden.exists(id * NumSockets + receiver))
+      fail($sformatf(
+           "message %0d (type %0d) from %0d delivered at its master %0d, taken inside the fence",
+           id,
+           msg.mtype,
+           source,
+           receiver
+           ));
+
+    // Nothing taken before a copy's reset reaches the new copy
+    if (accept_cycle[id] < reset_cycle[receiver])
+      fail($sformatf(
+           "message %0d from %0d, taken at cycle %0d, delivered at %0d after its reset",
+           id,
+           source,
+           accept_cycle[id],
+           receiver
+           ));
     if (msg != msg_of[id]) fail($sformatf("message %0d altered on its way to %0d", id, receiver));
     if (!dst_of[id][receiver])
       fail($sformatf("message %0d delivered at %0d, not a destination", id, receiver));
@@ -475,6 +561,7 @@ module tb_pls_xmsg;
       end
     end
     delivered_mask[id][receiver] = 1'b1;
+    delivered_at[id*NumSockets+receiver] = cycle;
     deliver_cycle[id] = cycle;
     deliveries++;
 
@@ -615,6 +702,10 @@ module tb_pls_xmsg;
         fail($sformatf("socket %0d answered the master's Init while told to hold it", a));
     end
     if (flit.msg.mtype == MsgInitAck) init_ack_cycle[a][b] = cycle;
+    if (flit.msg.mtype == MsgInitAck && !flit.replayed && b == int'(master_of[a])) begin
+      fence_on[a]   = 1'b0;
+      answer_due[a] = 1'b0;
+    end
     if (flit.msg.mtype == MsgInit && !flit.replayed) init_tx_seq[a][b] = flit.seq;
     if (flit.msg.mtype == MsgInitAck && !flit.replayed && flit.ack == init_tx_seq[b][a] + 1'b1)
       init_named_cycle[a][b] = cycle;
@@ -622,6 +713,8 @@ module tb_pls_xmsg;
     id  = from_messenger(flit.msg) ? -1 : id_of(flit.msg);
     if (id >= 0) begin
       if (!msg_of.exists(id)) fail($sformatf("unknown message on link %0d to %0d", a, b));
+      if (forbidden.exists(id * NumSockets + b))
+        fail($sformatf("message %0d sent to the master %0d, taken inside the fence", id, b));
       if (!dst_of[id][b]) fail($sformatf("message %0d sent on link %0d to %0d", id, a, b));
       if (!link_entry.exists(id)) for (int s = 0; s < int'(NumSockets); s++) link_entry[id][s] = 0;
       if (link_entry[id][b] == 0) link_entry[id][b] = cycle;
@@ -685,12 +778,13 @@ module tb_pls_xmsg;
     // A replay starts at the oldest message; later flits of the same run continue it
     if (mon_ack_known[a][b] && seq == mon_acked[a][b] &&
         !(mon_last_replayed[a][b] && mon_last_seq[a][b] == seq - 1'b1)) begin
-      if (cycle - mon_tx_time[a][b][seq] < timers.link_timeout)
+      last_replay_gap[a][b] = cycle - mon_tx_time[a][b][seq];
+      if (last_replay_gap[a][b] <= limit_of(a))
         fail($sformatf(
-             "replay on link %0d to %0d after %0d cycles, below the link timeout",
+             "replay on link %0d to %0d after %0d cycles, within the link limit",
              a,
              b,
-             cycle - mon_tx_time[a][b][seq]
+             last_replay_gap[a][b]
              ));
       replay_events[a][b]++;
       replays_seen++;
@@ -724,10 +818,13 @@ module tb_pls_xmsg;
     end
     if (!flit.msg_valid || from_messenger(flit.msg)) return;
     id = id_of(flit.msg);
+
+    // A duplicate is acknowledged only by the copy that delivered the original
     if (msg_of.exists(
             id
-        ) && delivered_mask[id][b] && !ack_owed[b][a] && mon_tx_time[a][b][flit.seq] >
-            reset_cycle[a] && mon_tx_time[a][b][flit.seq] > reset_cycle[b]) begin
+        ) && delivered_mask[id][b] && !ack_owed[b][a] && delivered_at[id*NumSockets+b] >
+            reset_cycle[b] && mon_tx_time[a][b][flit.seq] > reset_cycle[a] &&
+            mon_tx_time[a][b][flit.seq] > reset_cycle[b]) begin
       ack_owed[b][a] = 1'b1;
       ack_owed_seq[b][a] = flit.seq;
       ack_owed_deadline[b][a] = cycle + timers.ack_interval + AckSlack;
@@ -828,6 +925,8 @@ module tb_pls_xmsg;
   // RESET OF ONE COPY
   function automatic void model_reset(int r);
     reset_cycle[r] = cycle;
+    fence_on[r] = 1'b0;
+    answer_due[r] = 1'b0;
     for (int b = 0; b < int'(NumSockets); b++) begin
       for (int p = 0; p < int'(NumProducers); p++) begin
         foreach (expect_q[r][b][p][i]) expect_q[r][b][p][i].may_lose = 1'b1;
@@ -1006,6 +1105,7 @@ module tb_pls_xmsg;
       for (int p = 0; p < int'(NumProducers); p++)
       if (tx_valid[c][p] && tx_ready[c][p]) accept(c, p);
     end
+    fence_update();
 
     drive_links();
     if (Strapped) drive_junk();
@@ -1633,6 +1733,375 @@ module tb_pls_xmsg;
     check_restarted_link(held, master);
   endtask
 
+  // RESTART OF THE MASTER
+  // A copy and its master, where the copy is not the master itself
+  function automatic int pick_child();
+    int children[$];
+    for (int c = 0; c < int'(NumSockets); c++)
+    if (int'(master_of[c]) != c && linked[c][master_of[c]]) children.push_back(c);
+    return children[$urandom%children.size()];
+  endfunction
+
+  task automatic wait_until_link_up(int a, int b, int unsigned bound, string what);
+    int unsigned waited;
+    waited = 0;
+    while (!(ls_link_up[a][b] && ls_link_up[b][a])) begin
+      cycles(1);
+      if (++waited > bound) begin
+        fail($sformatf("link between %0d and %0d never came up %s", a, b, what));
+        return;
+      end
+    end
+
+    // The monitor sees the delivery that raised the link at the next edge
+    cycles(2);
+  endtask
+
+  // Send from a to b until the next new message on that link takes the target number
+  task automatic advance_stream(int a, int b, seq_t target);
+    int count;
+    wait_idle();
+    if (!mon_known[a][b]) begin
+      queue_message(a, ProducerRmw, socket_mask_t'(1 << b));
+      wait_idle();
+    end
+    count = int'(seq_t'(target - mon_next[a][b]));
+    for (int i = 0; i < count; i++) queue_message(a, ProducerRmw, socket_mask_t'(1 << b));
+    if (count > 0) wait_delivered(next_id - 1, b, DrainBound);
+    wait_idle();
+    if (mon_next[a][b] != target)
+      fail($sformatf("link %0d to %0d stands at %0d, not at %0d", a, b, mon_next[a][b], target));
+  endtask
+
+  // The acknowledgement of one message reached its sender
+  task automatic expect_acked(int a, int b, int id, int unsigned bound);
+    int unsigned waited;
+    seq_t seq;
+    seq = seq_t'(seq_of[id*NumSockets+b]);
+    waited = 0;
+    while (!(mon_ack_known[a][b] && covers(
+        mon_acked[a][b], seq
+    ))) begin
+      cycles(1);
+      if (++waited > bound) begin
+        fail($sformatf("message %0d (seq %0d) from %0d to %0d never acknowledged", id, seq, a, b));
+        return;
+      end
+    end
+  endtask
+
+  // One end restarts while the other end's stream to it stands just before,
+  // at and after the wrap. Old messages are queued, in replay and on the
+  // wire. None of them reaches the new copy, and the InitAck and the message
+  // after it are delivered and acknowledged.
+  task automatic scenario_wrap_restart();
+    seq_t targets[$];
+    seq_t target;
+    int sender;
+    int restarted;
+    int id;
+    int replays;
+    int unsigned waited;
+    int unsigned slow;
+    targets = '{8'd250, 8'd254, 8'd255, 8'd0, 8'd1, 8'd4, 8'd7, seq_t'($urandom)};
+    allow_replay = 1'b1;
+    slow = 30;
+    foreach (targets[round]) begin
+      target = targets[round];
+      sender = pick_child();
+      restarted = int'(master_of[sender]);
+      if (round % 2 == 1) begin
+        restarted = sender;
+        sender = int'(master_of[restarted]);
+      end
+      advance_stream(sender, restarted, target - seq_t'(ReplayDepth));
+      latency[sender][restarted] = slow;
+
+      // A full window whose acknowledgements are lost, four more queued
+      @(negedge clk);
+      cut[restarted][sender] = 1'b1;
+      for (int i = 0; i < int'(ReplayDepth) + 4; i++)
+      queue_message(sender, i % 2 == 0 ? ProducerLocal : ProducerRmw,
+                    socket_mask_t'(1 << restarted));
+      replays = replay_events[sender][restarted];
+      waited  = 0;
+      while (replay_events[sender][restarted] == replays) begin
+        cycles(1);
+        if (++waited > 4 * limit_of(sender) + 4 * slow) begin
+          fail("no replay before the restart");
+          break;
+        end
+      end
+      cycles(urange(0, 12));
+
+      // The restart, with replayed flits still on the wire
+      @(negedge clk);
+      cut[restarted][sender] = 1'b0;
+      reset_copy(restarted, 2);
+      wait_until_link_up(sender, restarted,
+                         4 * timers.link_timeout + 4 * (slow + latency[restarted][sender]) + 200,
+                         "after the restart");
+      if (init_ack_rx_cycle[sender][restarted] <= reset_cycle[restarted])
+        fail($sformatf("InitAck of %0d never delivered at %0d after its reset", sender, restarted));
+      if (init_ack_seq[sender][restarted] != target)
+        fail($sformatf(
+             "InitAck from %0d to %0d numbered %0d, not %0d",
+             sender,
+             restarted,
+             init_ack_seq[sender][restarted],
+             target
+             ));
+
+      // A new message follows the InitAck
+      @(negedge clk);
+      id = next_id;
+      queue_message(sender, restarted == int'(master_of[sender]) ? ProducerIntake : ProducerSeq,
+                    socket_mask_t'(1 << restarted));
+      wait_delivered(id, restarted, 4 * timers.link_timeout + 400);
+      if (seq_of[id*NumSockets+restarted] != int'(seq_t'(target + 1'b1)))
+        fail($sformatf(
+             "message after the InitAck numbered %0d, not %0d",
+             seq_of[id*NumSockets+restarted],
+             target + 1'b1
+             ));
+      if (deliver_cycle[id] <= init_ack_rx_cycle[sender][restarted])
+        fail($sformatf("message %0d delivered before the InitAck", id));
+      expect_acked(sender, restarted, id, timers.ack_interval + 4 * slow + 100);
+      latency[sender][restarted] = urange(2, 12);
+    end
+  endtask
+
+  // The master restarts while the copy's InitAck is held. An Unlock, a
+  // StopAck and the master's copy of a broadcast offered in that time are
+  // taken and never sent, and a LockReq leaves after the InitAck. In the
+  // second variant the link to the master is dropped instead.
+  task automatic scenario_init_fence();
+    int child;
+    int master;
+    int other;
+    int dropped_ids[$];
+    int request;
+    int broadcast;
+    int seen;
+    int unsigned waited;
+    allow_replay = 1'b1;
+    for (int round = 0; round < 4; round++) begin
+      wait_idle();
+      child  = pick_child();
+      master = int'(master_of[child]);
+      other  = -1;
+      for (int b = 0; b < int'(NumSockets); b++) if (b != master && linked[child][b]) other = b;
+      dropped_ids.delete();
+      seen = init_delivered[master][child];
+      @(negedge clk);
+      if (round % 2 == 0) begin
+        exec_idle[child] = 1'b0;
+        reset_copy(master, 2);
+      end else begin
+        check_link_up = 1'b0;
+        cut[child][master] = 1'b1;
+        cut[master][child] = 1'b1;
+        queue_message(child, ProducerRmw, socket_mask_t'(1 << master));
+      end
+      waited = 0;
+      while (init_delivered[master][child] == seen) begin
+        cycles(1);
+        if (++waited > (timers.link_down_replays + 2) * (limit_of(child) + 64)) begin
+          fail($sformatf("socket %0d never took the Init or drop of its master %0d", child, master
+               ));
+          break;
+        end
+      end
+      // The drop discards what the copy held for its master
+      if (round % 2 == 1) begin
+        for (int p = 0; p < int'(NumProducers); p++)
+        foreach (expect_q[child][master][p][i]) expect_q[child][master][p][i].may_lose = 1'b1;
+        init_expected[child][master] = 1'b1;
+        init_deadline[child][master] = 0;
+      end
+      cycles(urange(2, 20));
+
+      // Offers toward the master inside the fence
+      @(negedge clk);
+      dropped_ids.push_back(next_id);
+      queue_message(child, ProducerRmw, socket_mask_t'(1 << master));
+      dropped_ids.push_back(next_id);
+      queue_message(child, ProducerLocal, socket_mask_t'(1 << master));
+      broadcast = -1;
+      if (other >= 0) begin
+        broadcast = next_id;
+        dropped_ids.push_back(next_id);
+        queue_message(child, ProducerSeq, socket_mask_t'((1 << master) | (1 << other)));
+      end
+      request = next_id;
+      queue_message(child, ProducerIntake, socket_mask_t'(1 << master));
+      cycles(12);
+      for (int p = 0; p < int'(NumProducers); p++)
+      if (producer_q[child][p].size() != 0)
+        fail($sformatf(
+             "socket %0d left a message of producer %0d untaken inside the fence", child, p));
+      foreach (dropped_ids[i])
+      if (!forbidden.exists(dropped_ids[i] * NumSockets + master))
+        fail($sformatf("message %0d taken outside the fence", dropped_ids[i]));
+      cycles(urange(60, 150));
+
+      // End of the fence
+      @(negedge clk);
+      if (round % 2 == 0) begin
+        exec_idle[child] = 1'b1;
+      end else begin
+        cut[child][master] = 1'b0;
+        cut[master][child] = 1'b0;
+      end
+      wait_delivered(request, master, 6 * limit_of(child) + 400);
+      if (round % 2 == 0 && deliver_cycle[request] <= init_ack_rx_cycle[child][master])
+        fail($sformatf("LockReq %0d delivered before the InitAck of %0d", request, child));
+      expect_acked(child, master, request, timers.ack_interval + 200);
+      if (broadcast >= 0) wait_delivered(broadcast, other, 400);
+      cycles(4 * timers.ack_interval + 100);
+      foreach (dropped_ids[i])
+      if (delivered_mask[dropped_ids[i]][master])
+        fail($sformatf("message %0d dropped by the fence reached the master", dropped_ids[i]));
+      check_link_up = 1'b1;
+    end
+  endtask
+
+  // The answer to the master's Init carries committed and debt as they stand
+  // when the held InitAck is let go, not as they stood at the Init
+  task automatic scenario_init_ack_fields();
+    int master;
+    int children[$];
+    bit committed[NumSockets];
+    bit debt[NumSockets];
+    int seen[NumSockets];
+    int unsigned waited;
+    allow_replay = 1'b1;
+    init_wait_check = 1'b1;
+    for (int round = 0; round < 4; round++) begin
+      wait_idle();
+      master = int'(master_of[pick_child()]);
+      children.delete();
+      for (int c = 0; c < int'(NumSockets); c++)
+      if (c != master && int'(master_of[c]) == master && linked[c][master]) children.push_back(c);
+      @(negedge clk);
+      foreach (children[i]) begin
+        exec_idle[children[i]] = 1'b0;
+        init_committed[children[i]] = 1'($urandom);
+        init_debt[children[i]] = 1'($urandom);
+        seen[children[i]] = init_delivered[master][children[i]];
+      end
+      reset_copy(master, 2);
+      cycles(2 * latency[master][children[0]] + 40);
+      children.shuffle();
+      foreach (children[i]) begin
+        if (init_delivered[master][children[i]] == seen[children[i]])
+          fail($sformatf("Init of %0d never reached %0d", master, children[i]));
+        @(negedge clk);
+        committed[children[i]] = round < 2 ? 1'b1 : 1'($urandom);
+        debt[children[i]] = round % 2 == 0 ? 1'b1 : 1'($urandom);
+        init_committed[children[i]] = committed[children[i]];
+        init_debt[children[i]] = debt[children[i]];
+        exec_idle[children[i]] = 1'b1;
+        cycles(2);
+        init_committed[children[i]] = !committed[children[i]];
+        init_debt[children[i]] = !debt[children[i]];
+        cycles(urange(3, 20));
+      end
+      foreach (children[i]) begin
+        waited = 0;
+        while (init_ack_rx_cycle[children[i]][master] <= reset_cycle[master]) begin
+          cycles(1);
+          if (++waited > 400) begin
+            fail($sformatf("InitAck of %0d never delivered at %0d", children[i], master));
+            break;
+          end
+        end
+        if (init_ack_rx_msg[children[i]][master].committed != committed[children[i]] ||
+            init_ack_rx_msg[children[i]][master].debt != debt[children[i]])
+          fail($sformatf(
+               "InitAck of %0d carries committed %0b debt %0b, expected %0b and %0b",
+               children[i],
+               init_ack_rx_msg[children[i]][master].committed,
+               init_ack_rx_msg[children[i]][master].debt,
+               committed[children[i]],
+               debt[children[i]]
+               ));
+        init_committed[children[i]] = 1'b0;
+        init_debt[children[i]] = 1'b0;
+      end
+    end
+    init_wait_check = 1'b0;
+  endtask
+
+  // A link limit below the copy's own link timeout brings the replay and the
+  // link down forward
+  task automatic scenario_link_limit();
+    int sender;
+    int receiver;
+    int replays;
+    int unsigned waited;
+    int unsigned limit;
+    longint unsigned start;
+    allow_replay = 1'b1;
+    for (int round = 0; round < 4; round++) begin
+      wait_idle();
+      sender = $urandom % NumSockets;
+      receiver = pick_peer(sender);
+      limit = urange(40, 150);
+      @(negedge clk);
+      stop_limit[sender] = timer_t'(limit);
+      check_link_up = 1'b0;
+      cut[sender][receiver] = 1'b1;
+      replays = replay_events[sender][receiver];
+      start = cycle;
+      queue_message(sender, ProducerSeq, socket_mask_t'(1 << receiver));
+
+      // First replay one limit after the message left
+      waited = 0;
+      while (replay_events[sender][receiver] == replays) begin
+        cycles(1);
+        if (++waited > 2 * limit + 100) begin
+          fail($sformatf("no replay within twice the link limit %0d", limit));
+          break;
+        end
+      end
+      if (last_replay_gap[sender][receiver] > limit + 3)
+        fail($sformatf(
+             "replay %0d cycles after the message left, link limit %0d",
+             last_replay_gap[sender][receiver],
+             limit
+             ));
+
+      // Link down after the programmed replays at the same pace
+      waited = 0;
+      while (ls_link_up[sender][receiver]) begin
+        cycles(1);
+        if (++waited > (timers.link_down_replays + 2) * (limit + 16)) begin
+          fail("link never reported down at the link limit");
+          break;
+        end
+      end
+      if (cycle - start > (timers.link_down_replays + 1) * (limit + 8) + 64)
+        fail($sformatf("link down %0d cycles after the cut, link limit %0d", cycle - start, limit));
+      if (replay_events[sender][receiver] - replays != int'(timers.link_down_replays))
+        fail($sformatf(
+             "link down after %0d replays, programmed %0d",
+             replay_events[sender][receiver] - replays,
+             timers.link_down_replays
+             ));
+      for (int p = 0; p < int'(NumProducers); p++)
+      foreach (expect_q[sender][receiver][p][i]) expect_q[sender][receiver][p][i].may_lose = 1'b1;
+      init_expected[sender][receiver] = 1'b1;
+      init_deadline[sender][receiver] = 0;
+
+      @(negedge clk);
+      cut[sender][receiver] = 1'b0;
+      stop_limit[sender] = '0;
+      check_link_up = 1'b1;
+      check_restarted_link(sender, receiver);
+    end
+  endtask
+
   // MAIN
   initial begin
     int victim;
@@ -1656,6 +2125,11 @@ module tb_pls_xmsg;
     for (int a = 0; a < int'(NumSockets); a++) begin
       hold_init_ack[a] = 1'b0;
       restart_links[a] = '0;
+      stop_limit[a] = '0;
+      init_committed[a] = 1'b0;
+      init_debt[a] = 1'b0;
+      fence_on[a] = 1'b0;
+      answer_due[a] = 1'b0;
       junk_valid[a] = '0;
       junk_flit[a] = '0;
     end
@@ -1685,6 +2159,8 @@ module tb_pls_xmsg;
         init_ack_cycle[a][b] = 0;
         init_tx_seq[a][b] = '0;
         init_named_cycle[a][b] = 0;
+        init_ack_rx_cycle[a][b] = 0;
+        last_replay_gap[a][b] = 0;
         ack_owed[a][b] = 1'b0;
         ack_last_known[a][b] = 1'b0;
         mon_known[a][b] = 1'b0;
@@ -1720,7 +2196,8 @@ module tb_pls_xmsg;
         drop_permille = 10;
         allow_replay = 1'b1;
       end
-      "init_wait", "hold_init_ack": timers.link_timeout = 20'd400;
+      "init_wait", "hold_init_ack", "init_fence", "init_ack_fields": timers.link_timeout = 20'd400;
+      "link_limit": timers.link_timeout = 20'd400;
       default: ;
     endcase
 
@@ -1782,13 +2259,30 @@ module tb_pls_xmsg;
         traffic_on = 1'b0;
         scenario_hold_init_ack();
       end
+      "wrap_restart": begin
+        traffic_on = 1'b0;
+        scenario_wrap_restart();
+      end
+      "init_fence": begin
+        traffic_on = 1'b0;
+        scenario_init_fence();
+      end
+      "init_ack_fields": begin
+        traffic_on = 1'b0;
+        scenario_init_ack_fields();
+      end
+      "link_limit": begin
+        traffic_on = 1'b0;
+        scenario_link_limit();
+      end
       default: fail({"unknown test ", test_name});
     endcase
 
     drain();
     $display(
-        "RESULT PASS: %0d cycles, %0d messages, %0d deliveries, %0d replays, %0d reports, %0d InitAck, %0d repeated Init",
-        cycle, next_id, deliveries, replays_seen, reports_seen, init_acks_seen, resyncs);
+        "RESULT PASS: %0d cycles, %0d messages, %0d deliveries, %0d replays, %0d reports, %0d InitAck, %0d repeated Init, %0d fenced",
+        cycle, next_id, deliveries, replays_seen, reports_seen, init_acks_seen, resyncs,
+        fence_drops);
     $finish;
   end
 
