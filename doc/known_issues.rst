@@ -1,0 +1,474 @@
+Known issues
+============
+
+The release candidate is the four-socket default build of ``pls_top``
+(``GROUP_ENABLE`` at 0). The eight-socket feature is built from the same RTL
+behind ``GROUP_ENABLE`` and is not part of release 1.0. A measured figure
+below names the make target that measured it, and its commit where that was
+recorded.
+
+Targets missed
+--------------
+
+* The whole CI run meets its 30-minute aim on 8 cores but not on 2. On 8 cores
+  ``.ci/run`` took 17.2 minutes (1,033 s) and 5,634 s of processor time on
+  commit ``347b7b1``, from a clean clone with an empty HOME and beside a
+  6-thread layout. Pinned to 2 cores (``taskset -c 0,1 .ci/run``) it took
+  41.8 minutes on commit ``a304bb3`` and was not measured again. The relay's,
+  the eight-socket messenger's and the topology's unit tests and the group
+  lint and elaboration lines were added after that run.
+* The 8-core run used 5,634 s of the 6,000 s processor-time limit, so little
+  room is left for new lines. Its stages took:
+
+  .. list-table::
+     :header-rows: 1
+     :widths: 40 20 20
+
+     * - stage
+       - wall time
+       - processor time
+     * - lint
+       - 54 s
+       - 37 s
+     * - elaboration
+       - 67 s
+       - 52 s
+     * - proofs (beside the test stage)
+       - 131 s
+       - 94 s
+     * - test
+       - 740 s
+       - 3,561 s
+     * - mutants
+       - 547 s
+       - 1,888 s
+
+Layouts
+-------
+
+Eight of the eleven units are laid out alone (``make pnr``) with positive setup
+and hold slack and no DRC violation: the cluster shim, the stop controller, the
+recovery unit, the arbiter, the register file, the messenger, the executor and
+the regulator. The regulator needed a second attempt with its pins on every
+second track. The root-port shim, the far-atomics engine and the intake have no
+routed layout.
+
+* Root-port shim (``make pnr DESIGN=pls_ioshim``). The first attempt, on commit
+  ``0443b19``, stopped in clock tree synthesis. Its port delays were then taken
+  from the ideal clock edge, and 5,656 endpoints, all reached from input ports,
+  had hold violations (worst -288 ps at the write data of the hold buffer's
+  ``fakeregfile_32x46`` macros). Hold repair reached the flow's buffer limit.
+  The second attempt, on commit ``4896679`` with the port delays taken from the
+  clock tree, passed clock tree synthesis with 345 hold buffers and stopped in
+  global routing with 633 overflowing edges. The overflow lies along the die's
+  edges, where its 7,388 port bits sit on every track of a 132.57 um die. Its
+  best figures are those after clock tree synthesis: +139 ps setup and
+  +0.03 ps hold slack. We have not tried a larger die with pins on every second
+  track.
+* Far-atomics engine (``make pnr DESIGN=pls_far``, commit ``3f10338``). The
+  first attempt, with 6 threads, was killed by the machine's memory in
+  detailed routing, with the router at 20.9 GB of the 24 GB. The second
+  continued from the same global route with 2 threads, which held the router
+  near 19 GB. It was stopped after an hour in the first repair iteration of
+  detailed routing (15,907 violations after the first pass), because it could
+  not end within the session. Its best figures are those after global
+  routing: 60,309 cells, +1,034 ps setup and +0.5 ps hold slack, no overflow.
+* Intake (``make pnr DESIGN=pls_intake``). Its 19,684 port bits set the die,
+  and its cells fill about 1% of the core.
+
+  - The first attempt (commit ``3f10338``, every pin on every track, a
+    271.89 um die, 6 threads) stopped in global placement after 35 minutes.
+    Routability-driven placement inflated the cells by 129% against the
+    congestion of the pin nets at the die's edges. The overflow stayed near
+    0.13 for about 4,000 iterations, and the placer ended with "RePlAce
+    diverged".
+  - The second (commit ``40e2994``, a pin on every second track, a 543.51 um
+    die) stalled the same way at an overflow of 0.17 and was stopped after 55
+    minutes.
+  - The third (commit ``932a92b``, routability-driven placement off) placed in
+    26 minutes and passed clock tree synthesis about 2 hours in, with 5,184
+    hold buffers on 506 endpoints. It was in the flow's stage reports before
+    global routing when the release was stated. The flow's reports take 20 to
+    40 minutes a stage on these ports. Its best figures are those after clock
+    tree synthesis, the worst over both corners: +230 ps setup slack, TNS 0,
+    and +0.01 ps hold slack.
+
+* The layouts before commit ``4896679`` took their port delays from the ideal
+  clock edge. That credits each input path with the clock tree's latency for
+  setup and charges it to hold. Their rows were not taken again with the
+  present constraint. The layouts before commit ``40e2994`` put the pins on
+  every track where the ports set the die, among them the cluster shim and
+  the messenger.
+* ``make pnr`` stops detailed routing after 16 iterations. A unit whose last
+  violations take longer ends with them in its DRC column.
+* The reset check's proof (``make pnr_gate``) is bounded. The messenger's
+  ``msg_tx_ready``, ``msg_rx.valid`` and ``linkstat.replay_valid`` stay unknown
+  in the cell models' simulation (X pessimism on bit 1 of its two round-robin
+  pointers). The proof shows them independent of the initial state for 8 cycles
+  after reset, not for ever. A bound of 16 did not finish in 10 minutes,
+  because the unreset queue and replay storage must be shown not to reach the
+  outputs.
+* The regulator's 20 macros hold 16 to 32 bits of their 64 per entry, and the
+  register file's eight macros of 32-bit tallies use half of theirs, so at
+  least 40% of the 30 macros' bits are unused. The platform's other shapes are
+  32 x 46 and 128 x 64. Pairs of 32 x 46 macros were not tried.
+
+Whole-block synthesis
+---------------------
+
+* The whole-block netlist (``make synth`` and ``make sta``) is of commit
+  ``3f10338``, which has the tail floor, the executor's registered
+  ``access_idle`` and the arbiter's two-bank path (not built at four sockets).
+  The default build on main differs from it by the group wiring of
+  ``pls_top``, which is not built with ``GROUP_ENABLE`` at 0. ``make equiv``
+  proves the messenger, the quiesce unit, the recovery unit and the register
+  file at their defaults equivalent to their RTL before the groups, and the
+  flattened default netlist has the same cells by type and count.
+* The regulator's charge read addresses its level and flag tables straight
+  from the grant and tenure tenants of the sequencer, without a register of
+  its own. In the whole-block netlist of commit ``4200e8c`` its worst path kept
+  +968 ps (design notes, section Synthesis and timing). It was not timed apart
+  in the netlist of commit ``3f10338``, whose worst register-to-register slack
+  is +774 ps.
+* The straps ``socket_id_i`` and ``master_socket_i`` are timed as data inputs,
+  and they are among the worst paths of the whole-block timing.
+
+Tests not run or not yet passing
+--------------------------------
+
+* ``dv/tests/cases/known_failures.txt`` is empty, and no test of ``make test``
+  is listed as a known failure.
+* ``make seeds`` has not run on the release RTL. Its last round, on commit
+  ``9eaa3eb``, predates the MMIO access limit's bound, the tail floor and the
+  group wiring. Each round ran the fixed list and 240 fresh lines (20 seeds
+  each of ``traffic_quiesce``, ``contention``, ``reset_other``,
+  ``reset_holder``, ``link_fault`` and ``lock_mid_quiesce`` at 2 and 4
+  sockets), and no fresh seed ran in two rounds.
+
+  .. list-table::
+     :header-rows: 1
+     :widths: 10 14 14 10 10 18 18
+
+     * - round
+       - commit
+       - fixed lines
+       - passed
+       - failed
+       - wall time
+       - processor time
+     * - 1
+       - ``ca5680e``
+       - 16
+       - 255
+       - 1
+       - 2 hours
+       - 12,381 s
+     * - 2
+       - ``501a51c``
+       - 16
+       - 252
+       - 4
+       - 2 hours
+       - 11,574 s
+     * - 3
+       - ``9eaa3eb``
+       - 21
+       - 261
+       - 0
+       - 2 hours 5 minutes
+       - 12,001 s
+
+* The five seeds that failed in rounds 1 and 2 failed on testbench checks,
+  which were fixed with no RTL change. They are in the fixed list and pass.
+  ``traffic_quiesce 4`` failed with seed 421630 in round 1 and seeds 209433 and
+  896084 in round 2, because its check of DMA writes after a ``StopAck``
+  missed the older writes that a waiting completion pushes into the fabric,
+  which the interface specification allows. ``reset_other 4`` failed with
+  seeds 346091 and 682381 in round 2, because the model checked a socket's
+  ports at a ``StopAck`` that had waited past its ``Resume`` and left after
+  the next ``StopReq`` reached the socket.
+* The group lines and the eight-socket lines of ``make long`` are not in CI
+  (see Eight sockets).
+
+Weaknesses found by probes and reasoning
+----------------------------------------
+
+Master restart and the init phase
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+* A peer holds its ``InitAck`` to the restarted master until its executor has
+  no further access to issue, which can take up to six access limits (12,288
+  cycles). Meanwhile the master replays its ``Init`` every link timeout. After
+  ``LINK_DOWN_REPLAYS`` replays (about 4,100 cycles with the defaults) it takes
+  the link down and sends ``Init`` again. ``init_floor`` shows this and passes,
+  because a link going down during the init phase is no answer. No test checks
+  the link-down counts and replay reports that this adds. A design in which the
+  peer answers at once and the master always waits for the floor was tried on
+  a branch and not landed. It delays every power-on by 12,800 cycles, and two
+  reset tests failed on it in the time available.
+* An ``Unlock`` of an epoch granted before the master's restart, sent by a peer
+  whose executor finishes its committed tail, reaches the restarted master,
+  whose epochs start again. In ``init_floor`` it is dropped, because it arrives
+  in the init phase or is cleared by a replayed ``Init``. By reasoning, if link
+  loss delays it until the restarted master holds an epoch of the same number
+  with its holder on that socket, the master would take it as that epoch's
+  commit. No test reaches this.
+* The init floor assumes that the master's ``Init`` reaches each peer without
+  loss. A lost and replayed ``Init`` lets a peer's executor commit up to one
+  link timeout later, which the floor does not cover.
+* ``init_floor`` was run once on a copy of the RTL whose init limit was
+  ``TIMER_INIT`` alone (no floor), with the floor assertion of the stop
+  controller's checker taken out. It failed: a cluster of the master's socket
+  wrote the second MMIO line between the lock's read and its write at cycle
+  7,798.
+* The low-severity fault H5 of the design review holds in the four-socket
+  build too. A peer whose ``TIMER_LINK`` is above the master's reports a lost
+  ``StopReq``, ``Grant`` or ``Flush`` after the master's watchdog has fired, so
+  the log names a timeout, not link loss. Its fix (``StopReq`` carrying the
+  master's link timeout) is part of the eight-socket work and is not built.
+* A socket released by a ``Resume`` taken while it accepts any epoch (after a
+  reset or the master's ``Init``) keeps the epoch of its last ``StopReq``. A
+  later message of the releasing epoch then counts as stale, not unexpected.
+  The specification leaves this open, and no test aims at it.
+
+Recovery and flush
+~~~~~~~~~~~~~~~~~~
+
+* A locked MMIO read to a device with strict posted ordering that has more than
+  16 posted writes queued ahead of the completion expires with ``RspError``,
+  because the stopped root port takes no more posted writes. This is the
+  specified behaviour, and ``traffic_quiesce`` at 4 sockets, seed 41, shows it
+  (``make test``).
+* A flush run again after an abort whose flush watchdog expires ends in
+  ``Resume`` with the stalled writes not yet visible, as after the abort-ack
+  timeout (``flush_stuck``).
+* An MMIO write that had reached the device before a reset of its target copy
+  is still answered ``RspError``, although it took effect, because the
+  specification makes no exception for it.
+
+Testbench and reference model
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+* The testbench's fabric answers an MMIO request dropped by a reset of its
+  target copy at the latest allowed time (8,192 cycles), unless
+  ``+owed_random`` draws the cycle from the seed or a test moves it.
+  ``reset_mmio_in_stop`` lands the answer inside the next stop, before the stop
+  limit, and the stop then completes without an abort. Two ``reset_other``
+  lines at 2 sockets run with ``+owed_random``.
+* ``offer_link_back`` covers a locked request offered at a cluster port before
+  a link-down stop and taken by the intake once the link is back, which is
+  served. It reaches that by 15 offers in one cycle that the intake takes one
+  per cycle, with a link of one cycle each way, not by a cluster entry still
+  busy with an earlier request. The reference model accepts either answer for
+  a request taken in the 4 cycles after the master's ``InitAck`` is sampled,
+  because the specification gives no delay from the link's return to the
+  intake.
+* ``STALE_LOCAL`` is moved by two tests. In ``status_stale_resume`` a
+  ``Resume`` of another epoch reaches a socket that its local watchdog released
+  during a link drop. In ``status_stale_flush`` a ``Flush`` and a ``Resume``
+  reach a socket that was reset during the epoch and released by its local
+  watchdog before its cut link came back. The second ``Resume`` after a
+  doubled ``Init`` is not tested, because the specification does not say
+  whether the first of those ``Resume`` messages makes its epoch the socket's
+  own. A ``Resume`` of the socket's own epoch that reaches it after its local
+  watchdog release counts in ``UNEXPECTED_LOCAL``.
+* The reference model excuses a missing ``AbortAck`` only from a peer
+  restarted during the abort, or from a peer whose link to the master a test
+  cut. The second excuse holds only once the abort-ack limit in use has
+  passed, and only while the cut lasts or for less than both link timeouts,
+  two link latencies and 128 cycles after it ends. The 128 cycles assume that a
+  peer's executor settles at once after the ``Abort``, which holds for every
+  model in the testbench. Of the link-fault, link-down and reset lines of the
+  three lists, only ``status_stale_resume`` reaches that excuse.
+* The reference model does not check a peer's ports at a ``StopAck`` that
+  leaves after its ``Resume`` reached the socket, also when the next
+  ``StopReq`` has reached the socket since. Such ``StopAck`` messages are
+  counted and printed.
+* The 32-bit counter wrap, the saturation of ``ERR_COUNT`` and the
+  ``TENANT_QUIESCED_HI`` latch with a non-zero high half are not checked,
+  because no simulation reaches 2^32 events. ``TENANT_QUIESCED`` is compared
+  within 8 cycles per tenure, not exactly.
+* ``posted_behind_np 4 10`` (``make test``) does not reach its own corner, because the posted
+  writes have completed when the stop reaches the device's socket. The
+  functional coverage bin of that corner is hit by ``traffic_quiesce`` and the
+  reset tests. ``Init`` and ``InitAck`` faults have no system coverage bin. The
+  messenger unit tests cover them.
+
+Mutants
+~~~~~~~
+
+* M67 (the master's init counter standing still) is killed only by
+  ``init_timeout``, through ``a_init_bounded`` of the stop controller's
+  checker. M68 (the tail floor read as its maximum) is killed only by
+  ``status_stale_resume``, through the recovery checker. ``abort_tail`` passes
+  with M68.
+* The mutants M13 and M51 are waived, each with its reason in the table.
+  Neither was proved equivalent. Only 2 of the 6 rows of the regulator's draw
+  are on control lines, because only the regulator's changed lines had control
+  candidates.
+* M56 only clears one tally copy's ``FORCE_MACRO``. eqy proved it equivalent
+  with the macros off but cannot with them on, because it pairs nets by name
+  and the mutant's array names its rows unlike the macro model. A SymbiYosys
+  proof of the whole tally did not finish in 45 minutes. With the macros on we
+  proved that the RAM wrapper returns the same data on the macro model as on
+  its array for every row written since reset. That the tally reads no other
+  row is argued from its code.
+* ``pls_top`` has two rows for 115 candidate lines, most of them port wiring,
+  and the interfaces and two packages hold no candidate line. Package
+  enumeration values are not candidates, because their mutants do not build.
+  With every cluster port's fabric read data blocked (M64), 15 of the 18 short
+  two-socket tests of the mutant and register lists still pass, because only
+  tests with cluster read traffic check that data.
+* The messenger's planted fault P04 was run against the new acknowledgement
+  check only, so that the old check would have missed it rests on reasoning.
+
+Far atomics
+~~~~~~~~~~~
+
+* A chain head of the far-atomics engine that has waited 8 cycles behind other
+  chains' forwards holds the slice's new arrivals until it is selected, so two
+  busy lines can briefly stop a slice's intake.
+* The engine's checker asserts that every accepted atomic is answered within
+  the response bound of the design notes, but no test reaches the worst case
+  of that bound (the largest count seen in the unit tests is 128 of 145). An
+  atomic's wait in the arrival stage before it takes a tracker entry is not
+  bounded.
+
+Models
+~~~~~~
+
+* Two restarts of one copy combined with a duplicated ``InitAck`` are not
+  model-checked.
+* The flat lock model (``pls_lock.m``) never fires the init timeout after a
+  restart, and never fires the abort-ack timeout, because each run allows one
+  watchdog expiry and the abort uses it up. Its init-timeout guard can expire
+  before the ``Init`` has arrived. It also does not run a cut flush again,
+  which the interface specification's Abort section requires.
+* The models leave out the arbitration order, tenants and classes, timing other
+  than the order of the timers, two restarts combined with link faults, and the
+  composition of the models, which is argued rather than checked (lock
+  protocol models, section What the models leave out).
+
+Eight sockets
+-------------
+
+The eight-socket feature is on main and is not part of release 1.0.
+``pls_top`` with ``GROUP_ENABLE`` at 1 carries the group straps, the relay
+(``pls_topology``, ``pls_group``), the messenger's strapped link ports above
+four sockets, the two-level sequencer rules with the system master's handling
+of ``Fault``, and the two-level timer floors. It passes lint and Yosys
+elaboration in CI at four sockets and with ``PLS_MAX_SOCKETS=8`` at eight. The
+default test list also passes on a build with ``GROUP_ENABLE`` at 1 and the
+straps naming one group, which runs the one-level rules.
+
+* ``make group`` runs 22 lines on the four-socket build strapped as two groups
+  of two, with a two-level reference model written from the specification and
+  the invariant checkers on. The lines cover a lock from each group,
+  contention, a stuck agent in the relayed group, lost messages on a member
+  link and between the group masters, restarts of a member, of the relay's
+  copy and of the system master, exhausted credits, the relay's link timeout,
+  and the system tests of the two-level model's counterexamples G1 to G5 and
+  of the design review's H1 to H3. On commit ``133f8c4`` 21 passed and
+  ``group_link_timeout`` failed, in 9 minutes and 1,079 s of processor time
+  with the build.
+* ``group_link_timeout`` fails, as it must until the fix of the design review's
+  H5 is built. A relay whose ``TIMER_LINK`` is above the system master's
+  replays a lost ``StopReq`` after its own link timeout (8,194 cycles after the
+  loss) and sends no ``Fault``, and the epoch aborts with
+  ``CauseStopTimeout``. The fix (``StopReq`` carrying the master's link
+  timeout) changes the four-socket build too, so it waits for the release to be
+  stated.
+* The group lines are not in CI. CI's four-socket testbench is built with
+  ``GROUP_ENABLE`` at 0, the release's build, so the group straps cannot be set
+  on it. A grouped build of its own with these lines would add about 1,079 s of
+  processor time to a run that used 5,634 s of its 6,000 s.
+* ``make long`` runs eight lines at eight sockets strapped as two groups of
+  four. All eight passed once on commit ``fcaa0e1`` (27 minutes, 3,092 s of
+  processor time), each figure from one seed. The reference model's window for
+  the relay's own socket (Decision 26) changed after that run, and the eight
+  lines were not run again.
+
+  .. list-table::
+     :header-rows: 1
+     :widths: 40 40 20
+
+     * - figure
+       - value
+       - target
+     * - use case 1 from socket 5, a relayed member, every link at 100 cycles
+       - 1,315 cycles single-line, 1,339 split-line
+       - 1,400 cycles (12 link latencies plus 200)
+     * - use case 2, worst wait with all 128 requesters saturating
+       - 127 tenures (512 grants, 110.0 requests waiting at a grant on average)
+       - 128 tenures
+     * - use case 2, weighted shares over 200,000 cycles
+       - worst error -2.63%
+       - within 5%
+     * - use case 3, victim beside split locks on a 1% budget
+       - 97.92% of its throughput alone (26.65% with no budget)
+       - within 3%
+     * - use case 3, the same locks under trap policy
+       - 98.20% of alone, no tenure
+       - no quiesce
+     * - use case 6, stuck agent, lost ``StopReq`` on a member link, lost
+         ``StopAck`` between the group masters
+       - ``CauseStopTimeout`` naming socket 5 and agent 21, ``CauseLinkLoss``
+         on the relay's ``Fault``, ``CauseLinkLoss``, each followed by a lock
+         answered ``RspOk``
+       - as specified
+     * - use case 6, restart of socket 5
+       - one abort, the relay's ``Fault`` of its ``Init``, every stop ended in
+         ``Resume``, 193 locks ``RspOk``
+       - as specified
+
+* The two-level model fails two configurations of ``make model``:
+  ``group_report_down`` and ``group_report_cut`` end in the open
+  counterexamples G6 and G7 of the model notes. G6 is a member's link-down
+  ``Init`` taken as its answer to the relay's ``Init``, and G7 a commit from
+  before the system master's restart. ``make model`` fails with them until the
+  specification settles them. The earlier runs found G1 to G5, whose fixes are
+  in the specification's Eight sockets section.
+* The two-level model checks link down at either end of each link and at both
+  ends of one, and five more pairs of events, two of which are G6 and G7. It
+  leaves out other pairs of events, the replays before a link goes down, the
+  member queue's size and the stuck agent's number, and its runs with an
+  abort have fewer than three requesters. Its timer figures for two levels are
+  derived, not checked.
+* Mutant rows M70 to M75 are drawn on the relay, the group topology, the
+  messenger's strapped ports and the two-bank arbiter, and each is killed by
+  its unit testbench (``group``, ``topology``, ``xmsg8`` and ``arb_banks``). No
+  row is drawn yet on the group lines of ``pls_top``, the sequencer, the stop
+  controller and the recovery unit, because their rows need a grouped system
+  build, which CI does not have.
+* The flat-port wrappers of the equivalence proofs (``dv/mutants/eqy/``)
+  repeat the port flattening of the synthesis shells in ``syn/`` for the
+  register file, the quiesce unit and the messenger (``duplicates`` lists
+  them), and the topology unit testbench connects ``pls_topology`` with the
+  same port list as ``pls_top`` does. The eight-socket arbiter's synthesis
+  shell repeats the four-socket one but for its socket count and a check of
+  the define, and the eight-socket messenger's repeats the four-socket one's
+  producer flattening. They were left as they are.
+* The relay alone synthesizes to 69,982 cells at eight sockets (commit
+  ``8eb30b9``, ``make synth DESIGN=pls_group``), more than the far-atomics
+  engine, because its 4 member queues of 24, its 64-entry ``LockReq`` queue
+  and its 16-entry answer queue are flops. RAM macros for the member queues
+  were not tried.
+* The topology register is not built. A new register would answer at an
+  address that the default build refuses with ``PSLVERR``, so the default
+  build would change.
+* The relay's event pulses have no counters in the register file.
+* ``pls_top`` itself was not proved equivalent to its earlier RTL. Its units
+  were (``make equiv``), and the default build's flattened netlist has the same
+  cells, by type and count, as that of commit ``962c391``.
+* The two-bank arbiter's grant bound is proved with two requesters per bank.
+  With four per bank abc pdr had not finished after 400 s. At 128 slots the
+  bound rests on the order proof and the unit test (longest wait 128 tenures
+  with all 128 requesters saturating). Its ``Deny`` scan and tenant mux over
+  128 slots were synthesized and timed only in the arbiter alone (commit
+  ``21c5286``, ``make synth DESIGN=pls_arb8``), where the scan is the worst
+  register-to-register path at +1,753 ps. They have not been laid out, nor
+  timed inside an eight-socket ``pls_top``.
+* The two-bank branch of the arbiter repeats the one-bank branch's deny and
+  arrival logic, which stays as it is until the release is stated.
+* The interface specification's Arbitration section still gives the
+  four-socket rules only.
