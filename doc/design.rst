@@ -1025,7 +1025,8 @@ Synthesis
 
 ``make synth DESIGN=pls_group`` synthesizes the relay alone at eight sockets
 through ``pls_group_syn``, which flattens ``msg_tx``, with
-``+define+PLS_MAX_SOCKETS=8`` passed to the flow. Yosys took 4 min 55 s of
+``+define+PLS_MAX_SOCKETS=8`` passed to the flow. The figures below are of
+commit ``8eb30b9``. Yosys took 4 min 55 s of
 wall time and 196 s of processor time on the shared machine.
 
 ABC in the flow's Yosys build aborted on an internal assertion
@@ -1286,8 +1287,18 @@ Each unit was synthesized with ``make synth DESIGN=<shell> PLS_FILES=$PWD/syn/<s
 (``make synth DESIGN=pls_ras`` for the recovery unit, which needs no shell),
 which also prints the register-to-register figure. The eight-socket shells are
 built with ``make synth DESIGN=pls_arb8`` and ``DESIGN=pls_xmsg8``, which add
-``PLS_MAX_SOCKETS=8``. The eight-socket arbiter's worst register-to-register
-path is its ``Deny`` scan and tenant mux over 128 slots. Trimming the root-port shim's queues removed no
+``PLS_MAX_SOCKETS=8``. The eight-socket messenger is built with its four
+strapped link ports and six producers, the relay being the sixth as in
+``pls_top`` with groups. Its link-port straps, ``restart_links`` and
+``hold_init_ack`` are ports of the shell and carry the port budget. The
+eight-socket arbiter's worst path runs from the tenant of a ``LockReq`` from
+socket 7 (``msg_rx.msg``) through the deny lookup into the age pairs
+(``older_q``) of bank 1, and its worst register-to-register path from
+``deny_next_q`` through the ``Deny`` scan and the tenant mux over 128 slots
+into the ``Deny`` flit. The eight-socket messenger's worst path runs from
+``socket_id`` into the send queue of link port 3, and its worst
+register-to-register path from ``queue_count`` of link port 1 into the same
+queue. Trimming the root-port shim's queues removed no
 synthesized flop (6,135 before and after), because Yosys had already removed
 the flops of the constant fields. The worst port paths of the intake, the
 messenger and the stop controller start at the straps. The register file's
@@ -1310,8 +1321,10 @@ The root-port shim, stop controller, recovery, intake, executor and register
 file rows were taken again on the RTL of commit ``4dc0e46``, after the changes
 to the root-port target's count widths, the stop controller's local half, the
 recovery unit and the event interface it shares with the register file, the
-register file's error log, the intake front and the executor split. The other
-rows are of earlier RTL and were not run again.
+register file's error log, the intake front and the executor split. The
+regulator's row is of commit ``ca5680e`` and the eight-socket rows of commit
+``21c5286``. The cluster shim, messenger, arbiter and far-atomics rows are of
+earlier RTL and were not run again.
 
 The far-atomics engine alone keeps more than half the period as slack on its
 internal paths, so the engine has no extra pipeline stage:
@@ -1353,16 +1366,16 @@ square die whose side is the larger of:
 
 - the side that holds the cells at 40% utilisation, plus a core margin of
   2.16 um (eight rows) on each edge,
-- the side whose perimeter holds every port bit at one pin per M4 or M5 track
-  (0.048 um), with 15% spare for the corners.
+- the side whose perimeter holds every port bit at one pin on every second M4
+  or M5 track (0.048 um pitch), with 15% spare for the corners.
 
-The pin placer's default spacing is two tracks. Where the pins set the die
-(the cluster shim and the intake), we place them on every track, which halves
-the perimeter the ports need. Where the cells set it, the pins keep the
-default spacing, so the router has a free track beside every pin. The units
-laid out before this rule (the table below) had every pin on every track. The port bits
-of the shells, counted by Yosys after elaboration (``stat``), are listed
-below.
+Every pin has a free track beside it, also where the pins set the die, so the
+router can jog beside each pin. Pins on every track left the router no room at
+the regulator's ``clk`` pin, and overflowed the die's edges of the root-port
+shim in global routing and of the intake in global placement. The layouts
+before commit ``40e2994`` put the pins on every track where the ports set the
+die, among them the cluster shim and the messenger. The port bits of the
+shells, counted by Yosys after elaboration (``stat``), are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -1393,8 +1406,8 @@ below.
    * - ``pls_reg``
      - 356
 
-The cluster shim has 8,134 port bits and 480 um² of cells, so its die is
-112.32 um square at about 4% utilisation.
+The cluster shim has 8,134 port bits and 480 um² of cells, so its die, with a
+pin on every track, is 112.32 um square at about 4% utilisation.
 
 The constraint file is the one described above: one 3,000 ps clock, and on
 every input and output a maximum delay of 20% and a minimum delay of 2% of the
@@ -1640,36 +1653,39 @@ the tool's default switching activity. Cells exclude tap and filler cells.
 
 Each row was measured with ``make pnr DESIGN=pls_<unit>``, which ends in
 ``make pnr_report``. The cluster shim took 87 minutes, 67 of them in detailed
-routing, because its 8,134 pins spread its wires over the die (201 mm of wire
+routing with a peak of 9.4 GB, because its 8,134 pins spread its wires over the die (201 mm of wire
 for 1,934 cells). Synthesis counts 5,650 cells because 4,378 of them are
 buffers between ports, which the floorplan step removes. Its worst hold slack over both corners is +19 ps, at the slow
 corner. The stop controller took 20 minutes on a 32.13 um die and was routed
 without violations by the 3rd iteration. Its worst hold slack over both
 corners is +9 ps, also at the slow corner. The arbiter took 2 hours 59 minutes
-on a machine shared with other runs, 2 hours 7 minutes of them in detailed
-routing, which went from 10,953 violations after its first pass to none.
+and 20,093 s of processor time on a machine shared with other runs, with a
+peak of 12.0 GB, 2 hours 7 minutes of them in detailed routing, which went from
+10,953 violations after its first pass to none.
 The regulator took 2 hours 11 minutes with 8 threads, 1 hour 49 minutes of
 them in detailed routing. Its violations fell from 4,322 after the first pass
 to one by the 6th iteration, a metal spacing on M5 between the ``clk`` pin and
-the ``write_data[0]`` pin on the next track, which stayed to the 16th. Pins
+the ``write_data[0]`` pin on the next track, which stayed to the 16th
+(+1,069 ps setup and +12 ps hold slack). Pins
 on every track leave the router no room to jog beside a pin. The second
 attempt (commit ``0443b19``, the same regulator RTL) put the pins on every
 second track, which leaves a free track beside each, and took 21 minutes with
-6 threads. Its violations fell from 4,259 after the first pass to none by the
+6 threads, 13 of them in detailed routing, with a peak of 8.5 GB. Its violations fell from 4,259 after the first pass to none by the
 7th iteration, and the table gives its row. Its worst setup slack over
 both corners is at the slow corner and its worst hold slack, +12 ps, at the
 fast one. The 20 macros take 38.5 mW of its 40.0 mW in the platform's
 placeholder register-file models, so that figure says little about a real
-array.
-The register file took 57 minutes with 8 threads, 39 of them in detailed
-routing, which cleared its 4,650 violations by the 7th iteration. Its worst
+array. Its reset check passed after both attempts.
+The register file took 57 minutes and 11,707 s of processor time with 8
+threads, with a peak of 8.8 GB, 39 minutes of them in detailed routing, which cleared its 4,650 violations by the 7th iteration. Its worst
 hold slack, +5 ps, is at the fast corner, and its 10 macros take 19.2 mW of
 its 21.1 mW.
 The messenger (commit ``60ad1d2``, whose messenger RTL is that of ``4200e8c``)
 took 46 minutes with 4 threads, 30 of them in detailed routing, with a peak of
 9.5 GB, and had every pin on every track. The recovery unit was laid out again
 on commit ``4200e8c``, after the tail floor changed it, in 15 minutes with 6
-threads and with the pins on every second track. Its worst hold slack over
+threads, 7 of them in detailed routing, with a peak of 3.2 GB and with the pins
+on every second track. Its worst hold slack over
 both corners is +9 ps, at the slow corner. The earlier recovery row (+745 ps
 setup, 4,802 cells) was of an older RTL. The executor (commit ``c83264d``) took
 39 minutes with 4 threads, 25 of them in detailed routing, with a peak of
