@@ -1653,45 +1653,45 @@ the tool's default switching activity. Cells exclude tap and filler cells.
 
 Each row was measured with ``make pnr DESIGN=pls_<unit>``, which ends in
 ``make pnr_report``. The cluster shim took 87 minutes, 67 of them in detailed
-routing with a peak of 9.4 GB, because its 8,134 pins spread its wires over the die (201 mm of wire
-for 1,934 cells). Synthesis counts 5,650 cells because 4,378 of them are
-buffers between ports, which the floorplan step removes. Its worst hold slack over both corners is +19 ps, at the slow
-corner. The stop controller took 20 minutes on a 32.13 um die and was routed
-without violations by the 3rd iteration. Its worst hold slack over both
-corners is +9 ps, also at the slow corner. The arbiter took 2 hours 59 minutes
-and 20,093 s of processor time on a machine shared with other runs, with a
-peak of 12.0 GB, 2 hours 7 minutes of them in detailed routing, which went from
-10,953 violations after its first pass to none.
-The regulator took 2 hours 11 minutes with 8 threads, 1 hour 49 minutes of
-them in detailed routing. Its violations fell from 4,322 after the first pass
-to one by the 6th iteration, a metal spacing on M5 between the ``clk`` pin and
-the ``write_data[0]`` pin on the next track, which stayed to the 16th
-(+1,069 ps setup and +12 ps hold slack). Pins
-on every track leave the router no room to jog beside a pin. The second
-attempt (commit ``0443b19``, the same regulator RTL) put the pins on every
-second track, which leaves a free track beside each, and took 21 minutes with
-6 threads, 13 of them in detailed routing, with a peak of 8.5 GB. Its violations fell from 4,259 after the first pass to none by the
-7th iteration, and the table gives its row. Its worst setup slack over
-both corners is at the slow corner and its worst hold slack, +12 ps, at the
-fast one. The 20 macros take 38.5 mW of its 40.0 mW in the platform's
+routing, because its 8,134 pins spread its wires over the die (201 mm of wire
+for 1,934 cells). Its peak was 9.4 GB. Synthesis counts 5,650 cells because
+4,378 of them are buffers between ports, which the floorplan step removes. Its
+worst hold slack over both corners is +19 ps, at the slow corner. The stop
+controller took 20 minutes on a 32.13 um die and was routed without violations
+by the 3rd iteration. Its worst hold slack over both corners is +9 ps, also at
+the slow corner. The arbiter took 2 hours 59 minutes and 20,093 s of processor
+time on a machine shared with other runs, with a peak of 12.0 GB. Detailed
+routing took 2 hours 7 minutes of it and went from 10,953 violations after its
+first pass to none. The regulator took 2 hours 11 minutes with 8 threads, 1
+hour 49 minutes of them in detailed routing. Its violations fell from 4,322
+after the first pass to one by the 6th iteration, a metal spacing on M5 between
+the ``clk`` pin and the ``write_data[0]`` pin on the next track, which stayed
+to the 16th (+1,069 ps setup and +12 ps hold slack). Pins on every track leave
+the router no room to jog beside a pin. The second attempt (commit ``0443b19``,
+the same regulator RTL) put the pins on every second track, which leaves a free
+track beside each, and took 21 minutes with 6 threads, 13 of them in detailed
+routing, with a peak of 8.5 GB. Its violations fell from 4,259 after the first
+pass to none by the 7th iteration, and the table gives its row. Its worst setup
+slack over both corners is at the slow corner and its worst hold slack, +12 ps,
+at the fast one. The 20 macros take 38.5 mW of its 40.0 mW in the platform's
 placeholder register-file models, so that figure says little about a real
-array. Its reset check passed after both attempts.
-The register file took 57 minutes and 11,707 s of processor time with 8
-threads, with a peak of 8.8 GB, 39 minutes of them in detailed routing, which cleared its 4,650 violations by the 7th iteration. Its worst
-hold slack, +5 ps, is at the fast corner, and its 10 macros take 19.2 mW of
-its 21.1 mW.
-The messenger (commit ``60ad1d2``, whose messenger RTL is that of ``4200e8c``)
-took 46 minutes with 4 threads, 30 of them in detailed routing, with a peak of
-9.5 GB, and had every pin on every track. The recovery unit was laid out again
-on commit ``4200e8c``, after the tail floor changed it, in 15 minutes with 6
-threads, 7 of them in detailed routing, with a peak of 3.2 GB and with the pins
-on every second track. Its worst hold slack over
-both corners is +9 ps, at the slow corner. The earlier recovery row (+745 ps
-setup, 4,802 cells) was of an older RTL. The executor (commit ``c83264d``) took
-39 minutes with 4 threads, 25 of them in detailed routing, with a peak of
-7.2 GB and its pins on every second track. The stop controller was laid out
-again on commit ``0443b19``, because its RTL had changed since its first layout
-(+1,263 ps setup, 2,652 cells), in 4 minutes with 4 threads.
+array. Its reset check passed after both attempts. The register file took 57
+minutes and 11,707 s of processor time with 8 threads, with a peak of 8.8 GB.
+Detailed routing took 39 minutes of it and cleared its 4,650 violations by the
+7th iteration. Its worst hold slack, +5 ps, is at the fast corner, and its 10
+macros take 19.2 mW of its 21.1 mW. The messenger (commit ``60ad1d2``, whose
+messenger RTL is that of ``4200e8c``) took 46 minutes with 4 threads, 30 of
+them in detailed routing, with a peak of 9.5 GB, and had every pin on every
+track. The recovery unit was laid out again on commit ``4200e8c``, after the
+tail floor changed it, in 15 minutes with 6 threads, 7 of them in detailed
+routing, with a peak of 3.2 GB and with the pins on every second track. Its
+worst hold slack over both corners is +9 ps, at the slow corner. The earlier
+recovery row (+745 ps setup, 4,802 cells) was of an older RTL. The executor
+(commit ``c83264d``) took 39 minutes with 4 threads, 25 of them in detailed
+routing, with a peak of 7.2 GB and its pins on every second track. The stop
+controller was laid out again on commit ``0443b19``, because its RTL had
+changed since its first layout (+1,263 ps setup, 2,652 cells), in 4 minutes
+with 4 threads.
 
 The root-port shim was attempted twice and has no layout. The first attempt
 (commit ``0443b19``, 6 threads, a 132.57 um die set by its 7,388 port bits

@@ -288,11 +288,11 @@ Testbench and reference model
   ``TENANT_QUIESCED_HI`` latch with a non-zero high half are not checked,
   because no simulation reaches 2^32 events. ``TENANT_QUIESCED`` is compared
   within 8 cycles per tenure, not exactly.
-* ``posted_behind_np 4 10`` (``make test``) does not reach its own corner, because the posted
-  writes have completed when the stop reaches the device's socket. The
-  functional coverage bin of that corner is hit by ``traffic_quiesce`` and the
-  reset tests. ``Init`` and ``InitAck`` faults have no system coverage bin. The
-  messenger unit tests cover them.
+* ``posted_behind_np 4 10`` (``make test``) does not reach its own corner,
+  because the posted writes have completed when the stop reaches the device's
+  socket. The functional coverage bin of that corner is hit by
+  ``traffic_quiesce`` and the reset tests. ``Init`` and ``InitAck`` faults have
+  no system coverage bin. The messenger unit tests cover them.
 
 Mutants
 ~~~~~~~
