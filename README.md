@@ -30,9 +30,10 @@ incarnation into the new one and a lost `Init` defeats the init floor. Release
 
 Every other feature below is in the RTL, wired into `pls_top` and tested at the
 top level, and the whole block is synthesized and timed. Eight of its eleven
-units are laid out alone with positive slack and no DRC violation. The
-eight-socket feature is in the same RTL behind `GROUP_ENABLE`. Its state, the
-missed targets and the known weaknesses are in `doc/known_issues.rst`.
+units are laid out alone with positive slack and no DRC violation. The measured
+results name the make target that measured each figure. The eight-socket
+feature is in the same RTL behind `GROUP_ENABLE`. Its state is given at the end
+of `doc/known_issues.rst`.
 
 ```
              cluster ports (16)        root ports (4)        home slices (4)
@@ -84,8 +85,8 @@ missed targets and the known weaknesses are in `doc/known_issues.rst`.
   `scripts/regmap.py` generates `include/pls_regs.h`, `doc/registers.rst` and
   the RTL and testbench register tables.
 
-The specification is `doc/interface.rst`. The design notes, design review,
-test plan, proofs and protocol models are the other files of `doc/`.
+The specification is `doc/interface.rst`, and `doc/` also holds the design
+notes, design review, test plan, proofs, protocol models and known issues.
 
 ## Building and testing
 
@@ -108,11 +109,6 @@ runs queue instead of filling the memory.
 | `make equiv` | no | eqy proofs that the group wiring leaves the messenger, the quiesce unit, the recovery unit and the register file unchanged at their defaults. It reads its reference RTL from git history. |
 | `make synth`, `make sta` | no | Synthesis of `pls_top` at four sockets in the OpenROAD flow's ASAP7 platform, and OpenSTA timing of the netlist. `DESIGN` and `PLS_FILES` select one unit and its shell in `syn/`. |
 | `make pnr`, `make pnr_gate` | no | Layout of one unit alone (`DESIGN=pls_<unit>`, `PNR_CORES` threads, 4 by default), and a check that the routed netlist leaves reset with every control output known. |
-
-The block is laid out unit by unit. The whole `pls_top` is synthesized and
-timed but not laid out, because at 576,225 cells it is about ten times the
-largest unit that fits the machine (60,000 cells take 18 GB of its 24 GB), and
-on a chip its units sit beside the agents they serve.
 
 Tools: Verilator 5.052, slang, Verible, Yosys 0.69 with `read_slang`,
 SymbiYosys, rumur, the OpenROAD flow scripts, Icarus Verilog, Python 3
@@ -146,9 +142,12 @@ system testbench (`TB_CXX` names another compiler).
 | two-level lock protocol model (eight sockets) | 25 configurations: 23 pass with 72,756 to 1,538,024 states and 4 to 112 s each, `group_report_down` and `group_report_cut` fail (G6 and G7 of the model notes) | pass, each under 5 minutes | `make model` | not recorded |
 | whole `pls_top` in ASAP7, 4 sockets, 3.0 ns, slow corner | 576,225 cells, 79,711 flops, 91,668 um2, 65 fakeregfile_32x46 and 50 fakeregfile_64x64 macros. +205 ps worst slack, TNS 0 (input to register +205 ps, input to output +275 ps, register to output +900 ps, register to register +774 ps) | positive slack | `make synth`, then `make sta` | `3f10338` |
 
-Units laid out alone at 3.0 ns with `make pnr DESIGN=pls_<unit>`, with setup at
-the slow corner and hold at the fast corner after routing, and power at the
-slow corner:
+The block is laid out unit by unit. The whole `pls_top` is synthesized and
+timed but not laid out, because at 576,225 cells it is about ten times the
+largest unit that fits the machine (60,000 cells take 18 GB of its 24 GB), and
+on a chip its units sit beside the agents they serve. Each unit is laid out
+alone at 3.0 ns (`make pnr DESIGN=pls_<unit>`). Setup is at the slow corner
+and hold at the fast corner after routing, and power at the slow corner:
 
 | unit | commit | setup WNS | setup TNS | hold WNS | core area (um2) | utilisation | cells | flops | macros | DRC | power |
 |---|---|---|---|---|---|---|---|---|---|---|---|
