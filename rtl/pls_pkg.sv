@@ -198,8 +198,13 @@ package pls_pkg;
   } pcie_tlp_t;
 
   // FAR ATOMIC HOME CHANNELS
+  // A layout alone may build the engine with fewer trackers
+`ifdef PLS_FAR_TRACKERS
+  localparam int unsigned FarTrackers = `PLS_FAR_TRACKERS;
+`else
   localparam int unsigned FarTrackers = 64;
-  localparam int unsigned FarIdW = 6;
+`endif
+  localparam int unsigned FarIdW = $clog2(FarTrackers);
   typedef logic [FarIdW-1:0] far_id_t;
 
   typedef struct packed {
