@@ -64,6 +64,6 @@ while IFS= read -r line; do
       ;;
   esac
 done < "$log"
-echo "$known_failed known failures (README, known issues)"
+echo "$known_failed known failures (doc/known_issues.rst)"
 echo "$passed passed, $failed failed"
 [ "$failed" -eq 0 ]
