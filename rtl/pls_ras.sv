@@ -71,18 +71,23 @@ module pls_ras
   typedef logic [SumW-1:0] sum_t;
 
   localparam int unsigned TailBase = TailAccesses * AccessLimitMax;
-  localparam timer_t FloorDefault = timer_t'(TailBase + int'(TimerCfgDefault.link_timeout));
+  localparam int unsigned LinkDefault = int'(TimerCfgDefault.link_timeout);
+  localparam timer_t FloorDefault = timer_t'(TailBase + LinkDefault);
   localparam timer_t AbortDefault = FloorDefault > TimerCfgDefault.abort_ack_timeout ?
       FloorDefault : TimerCfgDefault.abort_ack_timeout;
-  localparam timer_t InitDefault = FloorDefault > TimerCfgDefault.init_timeout ?
-      FloorDefault : TimerCfgDefault.init_timeout;
+  localparam timer_t InitFloorDefault = timer_t'(HoldLimitMax + TailBase + 2 * LinkDefault);
+  localparam timer_t InitDefault = InitFloorDefault > TimerCfgDefault.init_timeout ?
+      InitFloorDefault : TimerCfgDefault.init_timeout;
+  localparam timer_t HoldDefault = TimerCfgDefault.hold_timeout > timer_t'(HoldLimitMax) ?
+      timer_t'(HoldLimitMax) : TimerCfgDefault.hold_timeout;
 
   // Every path from a relayed member to the system master crosses two links
-  localparam timer_t FloorGroups = timer_t'(TailBase + 3 * int'(TimerCfgDefault.link_timeout));
+  localparam timer_t FloorGroups = timer_t'(TailBase + 3 * LinkDefault);
   localparam timer_t AbortGroups = FloorGroups > TimerCfgDefault.abort_ack_timeout ?
       FloorGroups : TimerCfgDefault.abort_ack_timeout;
-  localparam timer_t InitGroups = FloorGroups > TimerCfgDefault.init_timeout ?
-      FloorGroups : TimerCfgDefault.init_timeout;
+  localparam timer_t InitFloorGroups = timer_t'(HoldLimitMax + TailBase + 4 * LinkDefault);
+  localparam timer_t InitGroups = InitFloorGroups > TimerCfgDefault.init_timeout ?
+      InitFloorGroups : TimerCfgDefault.init_timeout;
 
   logic groups;
 
@@ -93,64 +98,80 @@ module pls_ras
   timer_t copy_flush_q;
   timer_t copy_abort_q;
   timer_t copy_init_q;
+  timer_t copy_link_q;
   timer_t copy_floor_q;
+  timer_t copy_init_floor_q;
   timer_t copy_local_q;
   timer_t epoch_stop_q;
   timer_t epoch_hold_q;
   timer_t epoch_flush_q;
   timer_t epoch_abort_q;
+  timer_t epoch_link_q;
   timer_t init_limit_q;
+  timer_t hold_in_use;
   sum_t   floor_sum;
+  sum_t   init_floor_sum;
   sum_t   derived_sum;
   sum_t   link_terms;  // four link timeouts, or nine with groups
+  sum_t   group_links;  // the two further link timeouts of a relayed path
 
   // A committed pair of MMIO lines has six timed accesses after its commit
-  // point, each bounded by the hardware maximum, so the floor needs no
+  // point, each bounded by the hardware maximum, so the floors need no
   // register of another copy. The local limit adds the floor to the
   // programmed abort-ack limit instead of taking the larger of the two, to
   // keep the sum in one cycle, and counts the flush twice for a flush run
   // again after an abort.
   if (GROUP_ENABLE) begin : g_floor_groups
-    assign floor_sum = sum_t'(TailBase) + sum_t'(timers.link_timeout) +
-        (groups ? sum_t'({timers.link_timeout, 1'b0}) : '0);
+    assign group_links = groups ? sum_t'({timers.link_timeout, 1'b0}) : '0;
     assign link_terms = groups ?
         sum_t'({timers.link_timeout, 3'b000}) + sum_t'(timers.link_timeout) :
         sum_t'({timers.link_timeout, 2'b00});
   end else begin : g_floor
-    assign floor_sum  = sum_t'(TailBase) + sum_t'(timers.link_timeout);
-    assign link_terms = sum_t'({timers.link_timeout, 2'b00});
+    assign group_links = '0;
+    assign link_terms  = sum_t'({timers.link_timeout, 2'b00});
   end
 
-  assign derived_sum = sum_t'(timers.stop_timeout) + sum_t'(timers.hold_timeout) +
+  assign hold_in_use = timers.hold_timeout > timer_t'(HoldLimitMax) ?
+      timer_t'(HoldLimitMax) : timers.hold_timeout;
+  assign floor_sum = sum_t'(TailBase) + sum_t'(timers.link_timeout) + group_links;
+  assign init_floor_sum = sum_t'(HoldLimitMax + TailBase) + sum_t'({timers.link_timeout, 1'b0}) +
+      group_links;
+  assign derived_sum = sum_t'(timers.stop_timeout) + sum_t'(hold_in_use) +
       sum_t'({timers.flush_timeout, 1'b0}) + sum_t'(timers.abort_ack_timeout) +
       sum_t'(TailBase) + link_terms;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      copy_stop_q   <= TimerCfgDefault.stop_timeout;
-      copy_hold_q   <= TimerCfgDefault.hold_timeout;
-      copy_flush_q  <= TimerCfgDefault.flush_timeout;
-      copy_abort_q  <= TimerCfgDefault.abort_ack_timeout;
-      copy_init_q   <= TimerCfgDefault.init_timeout;
-      copy_floor_q  <= groups ? FloorGroups : FloorDefault;
-      copy_local_q  <= TimerCfgDefault.local_timeout;
-      epoch_stop_q  <= TimerCfgDefault.stop_timeout;
-      epoch_hold_q  <= TimerCfgDefault.hold_timeout;
-      epoch_flush_q <= TimerCfgDefault.flush_timeout;
-      epoch_abort_q <= groups ? AbortGroups : AbortDefault;
+      copy_stop_q       <= TimerCfgDefault.stop_timeout;
+      copy_hold_q       <= HoldDefault;
+      copy_flush_q      <= TimerCfgDefault.flush_timeout;
+      copy_abort_q      <= TimerCfgDefault.abort_ack_timeout;
+      copy_init_q       <= TimerCfgDefault.init_timeout;
+      copy_link_q       <= TimerCfgDefault.link_timeout;
+      copy_floor_q      <= groups ? FloorGroups : FloorDefault;
+      copy_init_floor_q <= groups ? InitFloorGroups : InitFloorDefault;
+      copy_local_q      <= TimerCfgDefault.local_timeout;
+      epoch_stop_q      <= TimerCfgDefault.stop_timeout;
+      epoch_hold_q      <= HoldDefault;
+      epoch_flush_q     <= TimerCfgDefault.flush_timeout;
+      epoch_abort_q     <= groups ? AbortGroups : AbortDefault;
+      epoch_link_q      <= TimerCfgDefault.link_timeout;
     end else begin
-      copy_stop_q  <= timers.stop_timeout;
-      copy_hold_q  <= timers.hold_timeout;
+      copy_stop_q <= timers.stop_timeout;
+      copy_hold_q <= hold_in_use;
       copy_flush_q <= timers.flush_timeout;
       copy_abort_q <= timers.abort_ack_timeout;
-      copy_init_q  <= timers.init_timeout;
+      copy_init_q <= timers.init_timeout;
+      copy_link_q <= timers.link_timeout;
       copy_floor_q <= floor_sum[SumW-1:TimerW] != '0 ? '1 : floor_sum[TimerW-1:0];
+      copy_init_floor_q <= init_floor_sum[SumW-1:TimerW] != '0 ? '1 : init_floor_sum[TimerW-1:0];
       copy_local_q <= derived_sum[SumW-1:TimerW] != '0 ? '1 : derived_sum[TimerW-1:0];
       if (watch.stop_latch) begin
         epoch_stop_q  <= copy_stop_q;
         epoch_hold_q  <= copy_hold_q;
         epoch_flush_q <= copy_flush_q;
         epoch_abort_q <= copy_floor_q > copy_abort_q ? copy_floor_q : copy_abort_q;
+        epoch_link_q  <= copy_link_q;
       end
     end
   end
@@ -161,12 +182,48 @@ module pls_ras
     if (!rst_n) begin
       init_limit_q <= groups ? InitGroups : InitDefault;
     end else begin
-      init_limit_q <= copy_floor_q > copy_init_q ? copy_floor_q : copy_init_q;
+      init_limit_q <= copy_init_floor_q > copy_init_q ? copy_init_floor_q : copy_init_q;
     end
   end
 
   assign watch.init_limit  = init_limit_q;
   assign watch.local_limit = copy_local_q;
+  assign watch.link_limit  = copy_link_q;
+  assign watch.hold_limit  = epoch_hold_q;
+
+  // UNREACHABLE HOLDER
+  // A holder that no message reaches still commits within the hold limit of
+  // its Grant and ends its tail within six access maxima. The bound counts
+  // one link timeout for the Grant and one for the answer, each doubled over
+  // a relayed path, and is not saturated to the timer width.
+  sum_t holder_bound_q;
+  sum_t holder_elapsed_q;
+  logic holder_granted_q;  // Grant of the open epoch has left
+  logic holder_clear_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      holder_bound_q   <= '1;
+      holder_elapsed_q <= '0;
+      holder_granted_q <= 1'b0;
+      holder_clear_q   <= 1'b0;
+    end else begin
+      holder_bound_q <= sum_t'(TailBase) + sum_t'(epoch_hold_q) +
+          sum_t'({epoch_link_q, 1'b0}) + (groups ? sum_t'({epoch_link_q, 1'b0}) : '0);
+      if (watch.stop_latch || watch.grant_sent) begin
+        holder_elapsed_q <= '0;
+        holder_granted_q <= watch.grant_sent;
+        holder_clear_q   <= 1'b0;
+      end else begin
+        if (holder_elapsed_q != '1) begin
+          holder_elapsed_q <= holder_elapsed_q + sum_t'(1);
+        end
+        holder_clear_q <= holder_granted_q && holder_elapsed_q >= holder_bound_q;
+      end
+    end
+  end
+
+  assign watch.holder_clear = holder_clear_q;
 
   // RELAYED REPLAY REPORTS
   // A relay's Fault reports a replay on one of its member links. A Fault for

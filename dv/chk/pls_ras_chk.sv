@@ -15,7 +15,11 @@ module pls_ras_chk
     input logic         abort_req,
     input abort_cause_e abort_cause,
     input logic         stop_latch,
+    input logic         grant_sent,
     input timer_t       local_limit,
+    input timer_t       link_limit,
+    input timer_t       hold_limit,
+    input logic         holder_clear,
 
     input logic stopped,
     input logic release_agents,
@@ -63,6 +67,11 @@ module pls_ras_chk
 
   // Six MMIO accesses at their maximum of 2,048 cycles
   localparam int unsigned TailCycles = 6 * 2048;
+  localparam int unsigned HoldMax = 16384;
+
+  function automatic timer_t hold_in_use(timer_t hold);
+    return int'(hold) > HoldMax ? timer_t'(HoldMax) : hold;
+  endfunction
 
   // The abort-ack limit in use is the larger of abort_ack_timeout and the tail
   // floor, which has two more link timeouts with groups
@@ -83,7 +92,7 @@ module pls_ras_chk
   always_comb begin
     unique case (phase)
       PhaseStop: phase_limit = epoch_timers_q.stop_timeout;
-      PhaseHold: phase_limit = epoch_timers_q.hold_timeout;
+      PhaseHold: phase_limit = hold_in_use(epoch_timers_q.hold_timeout);
       PhaseFlush: phase_limit = epoch_timers_q.flush_timeout;
       default: phase_limit = abort_limit;
     endcase
@@ -139,14 +148,53 @@ module pls_ras_chk
   int unsigned carried_cycles;
 
   always_comb begin
-    carried_cycles = int'(timers_q.stop_timeout) + int'(timers_q.hold_timeout) +
-        2 * int'(timers_q.flush_timeout) + int'(timers_q.abort_ack_timeout) +
-        TailCycles + local_links * int'(timers_q.link_timeout);
+    carried_cycles = int'(timers_q.stop_timeout) + int'(hold_in_use(timers_q.hold_timeout)) +
+        2 * int'(timers_q.flush_timeout) + int'(timers_q.abort_ack_timeout) + TailCycles +
+        local_links * int'(timers_q.link_timeout);
     if (carried_cycles > int'(timer_t'('1))) carried_cycles = int'(timer_t'('1));
   end
 
   a_local_limit_carried :
   assert property (stop_latch |-> local_limit == timer_t'(carried_cycles));
+
+  // LIMITS FOR STOPREQ AND GRANT
+  a_link_limit_carried :
+  assert property (stop_latch |-> link_limit == timers_q.link_timeout);
+
+  a_hold_limit_latched :
+  assert property (phase inside {PhaseStop, PhaseHold} |-> hold_limit == hold_in_use(
+      epoch_timers_q.hold_timeout
+  ));
+
+  // CUT-OFF HOLDER WAIT
+  // Counted from the Grant of the open epoch, two link timeouts, the hold
+  // limit and the tail as latched, with two more link timeouts over a relay
+  logic        granted_q;
+  int unsigned since_grant_q;
+  int unsigned holder_bound;
+
+  assign holder_bound = (groups ? 4 : 2) * int'(epoch_timers_q.link_timeout) + int'(hold_in_use(
+      epoch_timers_q.hold_timeout
+  )) + TailCycles;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || stop_latch) begin
+      granted_q     <= 1'b0;
+      since_grant_q <= 0;
+    end else if (grant_sent) begin
+      granted_q     <= 1'b1;
+      since_grant_q <= 0;
+    end else if (since_grant_q < 32'h7fff_ffff) begin
+      since_grant_q <= since_grant_q + 1;
+    end
+  end
+
+  a_holder_clear_late :
+  assert property (holder_clear |-> granted_q && since_grant_q > holder_bound);
+
+  a_holder_clear_bounded :
+  assert property (granted_q && !grant_sent && !stop_latch && since_grant_q > holder_bound + 1 |->
+                   holder_clear);
 
   a_release_pulse :
   assert property (release_agents |=> !release_agents);
@@ -219,7 +267,11 @@ bind pls_ras pls_ras_chk u_chk (
     .abort_req     (watch.abort_req),
     .abort_cause   (watch.abort_cause),
     .stop_latch    (watch.stop_latch),
+    .grant_sent    (watch.grant_sent),
     .local_limit   (watch.local_limit),
+    .link_limit    (watch.link_limit),
+    .hold_limit    (watch.hold_limit),
+    .holder_clear  (watch.holder_clear),
     .stopped       (localwd.stopped),
     .release_agents(localwd.release_agents),
     .err_valid     (err_valid),
