@@ -17,7 +17,8 @@ module pls_seq_fv
     input logic                          abort_req,
     input abort_cause_e                  abort_cause,
     input socket_mask_t                  link_up,
-    input timer_t                        init_limit
+    input timer_t                        init_limit,
+    input logic                          holder_clear
 );
   // RESET
   logic rst_n = 1'b0;
@@ -40,6 +41,7 @@ module pls_seq_fv
   logic         [2:0] stale;
   logic         [2:0] unexpected;
   logic               stop_latch;
+  logic               grant_sent;
   logic               abort_sent;
   abort_cause_e       abort_sent_cause;
   logic               rx_illegal;
@@ -76,7 +78,11 @@ module pls_seq_fv
       .abort_cause     (abort_cause),
       .link_up         (link_up),
       .local_limit     ('0),
+      .link_limit      ('0),
+      .hold_limit      ('0),
+      .holder_clear    (holder_clear),
       .stop_latch      (stop_latch),
+      .grant_sent      (grant_sent),
       .stale           (stale),
       .unexpected      (unexpected),
       .abort_sent      (abort_sent),
@@ -126,6 +132,8 @@ module pls_seq_fv
   typedef logic [InitCountW-1:0] init_count_t;
 
   logic        init_acked;
+  logic        init_debt;
+  logic        was_debt;
   init_count_t init_cycles;
   logic        was_init;
   logic        was_acked;
@@ -135,16 +143,73 @@ module pls_seq_fv
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       init_acked  <= 1'b0;
+      init_debt   <= 1'b0;
       init_cycles <= '0;
       was_init    <= 1'b0;
     end else begin
       init_cycles <= init_cycles + init_count_t'(init_cycles != '1);
-      if (rx_valid[1] && rx_msg[1].mtype == MsgInitAck && phase == PhaseInit) init_acked <= 1'b1;
+      if (rx_valid[1] && rx_msg[1].mtype == MsgInitAck && phase == PhaseInit) begin
+        init_acked <= 1'b1;
+        if (rx_msg[1].debt) init_debt <= 1'b1;
+      end
       was_init <= phase == PhaseInit;
     end
     was_acked  <= init_acked;
+    was_debt   <= init_debt;
     was_cycles <= init_cycles;
     was_limit  <= init_limit;
+  end
+
+  // RELEASE AFTER THE INIT PHASE
+  localparam socket_mask_t AllSockets = socket_mask_t'((1 << NUM_SOCKETS) - 1);
+
+  logic released;  // the init phase's broadcast Resume has left
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) released <= 1'b0;
+    else if (sent_resume && tx_flit.dst == AllSockets) released <= 1'b1;
+  end
+
+  // CUT-OFF HOLDER
+  // Flags of the open tenure as the sequencer sees them, then one cycle later
+  // when its phase shows the action taken.
+  socket_t      holder_socket;
+  logic         holder_restart;
+  logic         holder_unlock;
+  logic         tenure_granted;
+  logic         tenure_lost;
+  logic         tenure_unlocked;
+  logic         was_granted;
+  logic         was_lost;
+  logic         was_unlocked;
+  logic         was_clear;
+  seq_phase_e   was_phase;
+  socket_mask_t link_up_q;
+
+  assign holder_socket = holder[RequesterW-1-:SocketW];
+  assign holder_restart = holder_socket != '0 && int'(holder_socket) < NUM_SOCKETS &&
+      phase inside {PhaseStop, PhaseHold, PhaseFlush, PhaseAbort} &&
+      ((rx_valid[holder_socket] && rx_msg[holder_socket].mtype == MsgInit) ||
+       (link_up_q[holder_socket] && !link_up[holder_socket]));
+  assign holder_unlock = rx_valid[holder_socket] && rx_msg[holder_socket].mtype == MsgUnlock &&
+      rx_msg[holder_socket].epoch == epoch && phase inside {PhaseHold, PhaseAbort};
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || phase == PhaseIdle) begin
+      tenure_granted  <= 1'b0;
+      tenure_lost     <= 1'b0;
+      tenure_unlocked <= 1'b0;
+    end else begin
+      if (phase == PhaseHold) tenure_granted <= 1'b1;
+      if (holder_restart) tenure_lost <= 1'b1;
+      if (holder_unlock) tenure_unlocked <= 1'b1;
+    end
+    link_up_q    <= rst_n ? link_up : '0;
+    was_granted  <= tenure_granted;
+    was_lost     <= tenure_lost;
+    was_unlocked <= tenure_unlocked;
+    was_clear    <= holder_clear;
+    was_phase    <= phase;
   end
 
   // PROPERTIES
@@ -155,6 +220,14 @@ module pls_seq_fv
       if (take) assert (!taken);
       if (sent_stop) assert (!open);
       if (was_init && phase != PhaseInit && !was_acked) assert (timer_t'(was_cycles) >= was_limit);
+      if (was_init && phase != PhaseInit)
+        assert (phase == (!was_acked || was_debt ? PhaseFlush : PhaseIdle));
+      if (sent_stop) assert (released);
+      if (sent_resume && !released) assert (tx_flit.dst == AllSockets);
+      if (tx_valid && tx_flit.msg.mtype inside {MsgGrant, MsgAbort}) assert (released);
+      if (phase == PhaseIdle && was_phase inside {PhaseAbort, PhaseFlush} && was_granted &&
+          was_lost && !was_unlocked)
+        assert (was_clear);
     end
   end
 endmodule

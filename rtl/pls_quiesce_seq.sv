@@ -45,12 +45,16 @@ module pls_quiesce_seq
     output seq_phase_e   phase,
     output epoch_t       epoch,
     output requester_t   holder,
-    output logic         flush_again,  // the flush phase runs again after an abort
+    output logic         flush_again,   // the flush phase is never aborted
     input  logic         abort_req,
     input  abort_cause_e abort_cause,
     input  socket_mask_t link_up,
-    input  timer_t       local_limit,  // carried by StopReq
-    output logic         stop_latch,   // StopReq queued, the recovery unit latches its limits
+    input  timer_t       local_limit,   // carried by StopReq
+    input  timer_t       link_limit,    // carried by StopReq
+    input  timer_t       hold_limit,    // carried by Grant
+    input  logic         holder_clear,  // the wait for a cut-off holder has passed
+    output logic         stop_latch,    // StopReq queued, the recovery unit latches its limits
+    output logic         grant_sent,    // Grant left for the holder's socket
 
     // EVENTS
     output logic         [2:0] stale,             // dropped, epoch not open
@@ -91,7 +95,10 @@ module pls_quiesce_seq
   logic         unlock_q;  // Unlock of the open epoch seen, the commit
   logic         debt_q;
   logic         abort_debt_q;  // an AbortAck of the open epoch reported order debt
-  logic         again_q;  // a flush was sent after an abort of the open epoch
+  logic         again_q;  // the flush runs after an abort or in the init phase, never aborted
+  logic         init_debt_q;  // an InitAck reported a debt or a committed tail with debt
+  logic         granted_q;  // Grant of the open epoch queued
+  logic         holder_lost_q;  // the holder's socket restarted or its link fell in this epoch
   logic         abort_owed_q;
   abort_cause_e cause_q;
   logic         expired_q;  // abort-ack timeout, or the flush watchdog after an abort
@@ -117,6 +124,7 @@ module pls_quiesce_seq
   socket_mask_t rx_flush_ack;
   socket_mask_t rx_abort_ack;
   socket_mask_t rx_init_ack;
+  socket_mask_t rx_init_report;  // every InitAck of the init phase, a second one included
   socket_mask_t rx_unlock;
   socket_mask_t rx_init;
   socket_mask_t rx_stale;
@@ -157,8 +165,8 @@ module pls_quiesce_seq
         phase_q == PhaseAbort && !got_q[s];
     assign rx_unlock[s] = valid && msg.mtype == MsgUnlock && current &&
         phase_q inside {PhaseHold, PhaseAbort} && !unlock_q && socket_t'(s) == holder_link;
-    assign rx_init_ack[s] = valid && msg.mtype == MsgInitAck && phase_q == PhaseInit &&
-        peers[s] && !got_q[s];
+    assign rx_init_report[s] = valid && msg.mtype == MsgInitAck && phase_q == PhaseInit && peers[s];
+    assign rx_init_ack[s] = rx_init_report[s] && !got_q[s];
     assign rx_init[s] = valid && msg.mtype == MsgInit && peers[s];
     assign lost_init = msg_lost_type(msg) == MsgInit;
     assign rx_fault_init[s] = GROUP_ENABLE && valid && relays[s] && msg.mtype == MsgFault &&
@@ -216,19 +224,32 @@ module pls_quiesce_seq
   logic    peers_got;
   logic    init_done;
   logic    flush_owed;
+  logic    init_flush;
+  logic    holder_wait;
+  logic    resume_ok;
   action_e action;
 
   assign all_got = (got_q & answering) == answering;
   assign peers_got = (got_q & peers) == peers;
   assign init_done = peers_got || init_count_q >= init_limit;
   assign flush_owed = ((unlock_q && debt_q) || abort_debt_q) && !again_q;
+  assign init_flush = init_debt_q || !peers_got;
+
+  // A holder that was granted and then cut off may still commit, so the
+  // Resume of its epoch waits out its deadline and tail unless its Unlock
+  // came in. A flush owed by the epoch still runs in that time.
+  assign holder_wait = granted_q && holder_lost_q && !unlock_q && !holder_clear;
+  assign resume_ok = !holder_wait;
 
   always_comb begin
     action = ActNone;
     if (is_master && queue_ready) begin
       case (phase_q)
+        // A debt reported in InitAck, or a peer that never answered, may
+        // leave posted writes behind a completion, so every socket flushes
+        // before the init phase's Resume.
         PhaseInit: begin
-          if (init_done) action = ActResumeAll;
+          if (init_done) action = init_flush ? ActFlush : ActResumeAll;
         end
         PhaseIdle: begin
           if (restart_q != '0) action = ActResumeRestart;
@@ -243,15 +264,16 @@ module pls_quiesce_seq
           else if (abort_owed_q) action = ActAbortAll;
         end
         PhaseFlush: begin
-          if (all_got || expired_q) action = ActResumeAll;
+          if (all_got || expired_q) action = resume_ok ? ActResumeAll : ActNone;
           else if (abort_owed_q) action = ActAbortAll;
         end
         // An abort may have cut a flush short while its writes were still in
         // flight, so every flush owed is run again in full after the last
         // AbortAck. The abort-ack timeout resumes at once, without a flush.
         PhaseAbort: begin
-          if (expired_q) action = ActResumeAll;
-          else if (all_got) action = flush_owed ? ActFlush : ActResumeAll;
+          if (expired_q && resume_ok) action = ActResumeAll;
+          else if (all_got && !expired_q && flush_owed) action = ActFlush;
+          else if (all_got && !expired_q && resume_ok) action = ActResumeAll;
           else if (restart_q != '0) action = ActAbortRestart;
         end
         default: action = ActNone;
@@ -292,10 +314,12 @@ module pls_quiesce_seq
         queue_in.msg.tenant = pick_tenant;
         queue_in.msg.lclass = pick_class;
         queue_in.msg.local_limit = local_limit;
+        queue_in.msg.link_limit = link_limit;
       end
       ActGrant: begin
         queue_in.dst = socket_mask_t'(1) << holder_socket;
         queue_in.msg.mtype = MsgGrant;
+        queue_in.msg.local_limit = hold_limit;
       end
       ActFlush: queue_in.msg.mtype = MsgFlush;
       ActAbortAll: begin
@@ -337,6 +361,7 @@ module pls_quiesce_seq
 
   assign leave_open  = action inside {ActResumeAll, ActAbortAll};
   assign leave_abort = phase_q == PhaseAbort && action inside {ActResumeAll, ActFlush};
+  assign grant_sent  = tx_valid && tx_ready && tx_flit.msg.mtype == MsgGrant;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -384,12 +409,17 @@ module pls_quiesce_seq
       debt_q       <= 1'b0;
       abort_debt_q <= 1'b0;
       again_q      <= 1'b0;
+      init_debt_q  <= 1'b0;
     end else if (action == ActStopReq || action == ActResumeAll) begin
       unlock_q     <= 1'b0;
       debt_q       <= 1'b0;
       abort_debt_q <= 1'b0;
       again_q      <= 1'b0;
+      init_debt_q  <= 1'b0;
     end else begin
+      if (|(rx_init_report & rx_debt)) begin
+        init_debt_q <= 1'b1;
+      end
       if (|rx_unlock) begin
         unlock_q <= 1'b1;
         debt_q   <= |(rx_unlock & rx_debt);
@@ -397,7 +427,7 @@ module pls_quiesce_seq
       if (|(rx_abort_ack & rx_debt)) begin
         abort_debt_q <= 1'b1;
       end
-      if (action == ActFlush && phase_q == PhaseAbort) begin
+      if (action == ActFlush && phase_q inside {PhaseAbort, PhaseInit}) begin
         again_q <= 1'b1;
       end
     end
@@ -470,6 +500,42 @@ module pls_quiesce_seq
       end else if (phase_q == PhaseAbort && !leave_abort) begin
         asked_again_q <= asked_again_q | restart_in;
       end
+    end
+  end
+
+  // CUT-OFF HOLDER
+  // A restart in the cycle of a StopReq counts against the new holder,
+  // whose socket is not yet known here.
+  logic holder_restart;
+  logic holder_fault;
+
+  if (GROUP_ENABLE) begin : g_holder_fault
+    always_comb begin
+      holder_fault = 1'b0;
+      for (int unsigned s = 0; s < MaxSockets; s++) begin
+        if (rx_fault_init[s] && rx_fault_socket[s] == holder_socket) holder_fault = 1'b1;
+      end
+    end
+  end else begin : g_holder
+    assign holder_fault = 1'b0;
+  end
+
+  assign holder_restart = (epoch_open && (restart_in[holder_link] || holder_fault)) ||
+      (action == ActStopReq && restart_now);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      granted_q     <= 1'b0;
+      holder_lost_q <= 1'b0;
+    end else if (action == ActStopReq) begin
+      granted_q     <= 1'b0;
+      holder_lost_q <= holder_restart;
+    end else if (action == ActResumeAll) begin
+      granted_q     <= 1'b0;
+      holder_lost_q <= 1'b0;
+    end else begin
+      granted_q     <= granted_q || action == ActGrant;
+      holder_lost_q <= holder_lost_q || holder_restart;
     end
   end
 
