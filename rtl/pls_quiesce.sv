@@ -30,6 +30,7 @@ module pls_quiesce
     pls_stop_if.ctrl agent_stop[NumStopAgents],
     pls_holder_if.local_ctrl holder,
     pls_localwd_if.local_ctrl localwd,
+    pls_restart_if.local_ctrl restart,
     pls_event_if.seq seq_events,
     pls_event_if.local_ctrl local_events
 );
@@ -79,7 +80,11 @@ module pls_quiesce
       .abort_cause     (watch.abort_cause),
       .link_up         (linkstat.link_up),
       .local_limit     (watch.local_limit),
+      .link_limit      (watch.link_limit),
+      .hold_limit      (watch.hold_limit),
+      .holder_clear    (watch.holder_clear),
       .stop_latch      (watch.stop_latch),
+      .grant_sent      (watch.grant_sent),
       .stale           (seq_events.seq_stale),
       .unexpected      (seq_events.seq_unexpected),
       .abort_sent      (seq_events.abort_valid),
@@ -111,6 +116,7 @@ module pls_quiesce
       .rst_n           (rst_n),
       .socket_id       (socket_id),
       .master_socket   (GROUP_ENABLE ? local_master : master_socket),
+      .link_timeout    (timers.link_timeout),
       .relay_active    (relay_active),
       .rx_valid        (msg_rx.valid),
       .rx_msg          (msg_rx.msg),
@@ -129,12 +135,18 @@ module pls_quiesce
       .release_agents  (localwd.release_agents),
       .stopped         (localwd.stopped),
       .agent_ack       (localwd.agent_ack),
+      .link_limit      (restart.link_limit),
       .stale_event     (local_events.local_stale),
       .unexpected_event(local_events.local_unexpected),
       .rx_illegal      (local_illegal)
   );
 
   assign local_msg_tx.flit = local_tx_flit;
+
+  // INITACK FIELDS
+  // Order debt of a root port counts as for AbortAck
+  assign restart.init_committed = holder.init_committed;
+  assign restart.init_debt = holder.init_debt || (|agent_debt);
 
   // The flags and the timers are read by the bound checker. The timers
   // themselves run in the recovery unit.

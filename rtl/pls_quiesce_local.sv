@@ -8,6 +8,7 @@ module pls_quiesce_local
     input logic    rst_n,
     input socket_t socket_id,
     input socket_t master_socket,
+    input timer_t  link_timeout,   // this copy's own
     // Read only with GROUP_ENABLE
     /* verilator lint_off UNUSEDSIGNAL */
     input logic    relay_active,   // this copy is a relay and its own socket the master
@@ -37,6 +38,9 @@ module pls_quiesce_local
     input  logic                     release_agents,
     output logic                     stopped,
     output logic [NumStopAgents-1:0] agent_ack,
+
+    // LINK TIMEOUT IN USE
+    output timer_t link_limit,
 
     // DROPPED MESSAGES
     output logic stale_event,       // epoch of another stop
@@ -142,6 +146,24 @@ module pls_quiesce_local
       end
     end
   end
+
+  // LINK LIMIT
+  // The master's link timeout from the last StopReq taken caps this copy's
+  // own, so a replay is reported before the master's watchdog fires.
+  logic   link_capped_q;
+  timer_t link_carried_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      link_capped_q  <= 1'b0;
+      link_carried_q <= '0;
+    end else if (stop_take) begin
+      link_capped_q  <= 1'b1;
+      link_carried_q <= msg.link_limit;
+    end
+  end
+
+  assign link_limit = link_capped_q && link_carried_q < link_timeout ? link_carried_q : link_timeout;
 
   // Agents see stop through reset, before the first edge sets the flop
   assign stop = {NumStopAgents{stop_q || !rst_n}};

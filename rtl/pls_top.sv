@@ -171,6 +171,7 @@ module pls_top
   pls_holder_if holder ();
   pls_watch_if watch ();
   pls_localwd_if localwd ();
+  pls_restart_if restart ();
   pls_event_if events ();
   pls_stop_if agent_stop[NumStopAgents] ();
   pls_chan_if #(.T(fab_req_t)) lock_req[NumClusters] ();
@@ -552,6 +553,7 @@ module pls_top
       .agent_stop   (agent_stop),
       .holder       (holder),
       .localwd      (localwd),
+      .restart      (restart),
       .seq_events   (events),
       .local_events (events)
   );

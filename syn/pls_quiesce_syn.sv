@@ -25,6 +25,7 @@ module pls_quiesce_syn
     pls_stop_if.ctrl          agent_stop  [NumStopAgents],
     pls_holder_if.local_ctrl  holder,
     pls_localwd_if.local_ctrl localwd,
+    pls_restart_if.local_ctrl restart,
     pls_event_if.seq          seq_events,
     pls_event_if.local_ctrl   local_events
 );
@@ -57,6 +58,7 @@ module pls_quiesce_syn
       .agent_stop   (agent_stop),
       .holder       (holder),
       .localwd      (localwd),
+      .restart      (restart),
       .seq_events   (seq_events),
       .local_events (local_events)
   );

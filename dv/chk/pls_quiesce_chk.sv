@@ -29,21 +29,31 @@ module pls_quiesce_chk
     input seq_phase_e phase,
     input logic       tenure_valid,
 
-    input logic [NumStopAgents-1:0] stop,
-    input logic [NumStopAgents-1:0] flush,
-    input logic                     holder_idle,
-    input logic                     release_agents,
+    input logic         [NumStopAgents-1:0] stop,
+    input logic         [NumStopAgents-1:0] flush,
+    input logic         [NumStopAgents-1:0] agent_debt,
+    input logic                             holder_idle,
+    input logic                             holder_committed,
+    input logic                             holder_debt,
+    input logic                             release_agents,
+    input socket_mask_t                     link_up,
+
+    input timer_t link_limit,
+    input logic   init_committed,
+    input logic   init_debt,
 
     // Internal state
     input logic       queue_push,
     input logic       queue_ready,
     input logic [1:0] queue_count,
     input logic       seq_illegal,
-    input logic       local_illegal
+    input logic       local_illegal,
+    input logic       stop_take
 );
 
   localparam socket_mask_t AllSockets = socket_mask_t'((1 << NUM_SOCKETS) - 1);
   localparam int unsigned TailCycles = 6 * 2048;  // six MMIO accesses at their maximum
+  localparam int unsigned HoldMax = 16384;  // hardware maximum of the hold limit
 
   default clocking cb @(posedge clk);
   endclocking
@@ -81,12 +91,16 @@ module pls_quiesce_chk
   end
 
   // INIT PHASE
-  // The init timeout in use is the larger of init_timeout and the tail floor,
-  // 6 x 2,048 + link_timeout. A register written during the phase reaches the
-  // sequencer a few cycles later, so the lower bound takes the smallest and
-  // the upper bound the largest setting seen since reset.
+  // The init timeout in use is the larger of init_timeout and the init floor,
+  // 2 x link_timeout + 16,384 + 6 x 2,048, with two more link timeouts when
+  // the system has two groups. A register written during the phase reaches
+  // the sequencer a few cycles later, so the lower bound takes the smallest
+  // and the upper bound the largest setting seen since reset. The group terms
+  // only widen the upper bound.
   socket_mask_t peers;
   socket_mask_t init_acked_q;
+  logic         init_debt_q;  // an InitAck of the init phase carried debt
+  logic         released_q;  // the init phase's Resume has left
   logic         peers_acked;
   timer_t       init_cycles_q;
   timer_t       init_low_q;
@@ -105,6 +119,8 @@ module pls_quiesce_chk
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       init_acked_q  <= '0;
+      init_debt_q   <= 1'b0;
+      released_q    <= 1'b0;
       init_cycles_q <= '0;
       init_low_q    <= TimerCfgDefault.init_timeout;
       init_high_q   <= TimerCfgDefault.init_timeout;
@@ -112,6 +128,7 @@ module pls_quiesce_chk
       link_high_q   <= TimerCfgDefault.link_timeout;
     end else begin
       init_cycles_q <= init_cycles_q + timer_t'(init_cycles_q != '1);
+      if (resume_all) released_q <= 1'b1;
       if (timers.init_timeout < init_low_q) init_low_q <= timers.init_timeout;
       if (timers.init_timeout > init_high_q) init_high_q <= timers.init_timeout;
       if (timers.link_timeout < link_low_q) link_low_q <= timers.link_timeout;
@@ -119,14 +136,15 @@ module pls_quiesce_chk
       for (int s = 0; s < MaxSockets; s++) begin
         if (rx_valid[s] && rx_msg[s].mtype == MsgInitAck && phase == PhaseInit) begin
           init_acked_q[s] <= 1'b1;
+          if (peers[s] && rx_msg[s].debt) init_debt_q <= 1'b1;
         end
       end
     end
   end
 
   always_comb begin
-    floor_low  = TailCycles + int'(link_low_q);
-    floor_high = TailCycles + int'(link_high_q);
+    floor_low  = HoldMax + TailCycles + 2 * int'(link_low_q);
+    floor_high = HoldMax + TailCycles + (GROUP_ENABLE ? 4 : 2) * int'(link_high_q);
     if (floor_low > int'(timer_t'('1))) floor_low = int'(timer_t'('1));
     if (floor_high > int'(timer_t'('1))) floor_high = int'(timer_t'('1));
     wait_low  = int'(init_low_q) > floor_low ? int'(init_low_q) : floor_low;
@@ -141,11 +159,147 @@ module pls_quiesce_chk
   ) |-> $past(
       int'(init_cycles_q) >= wait_low
   ))
-  else $error("init phase ended by timeout before the tail floor elapsed");
+  else $error("init phase ended by timeout before the init floor elapsed");
 
   a_init_bounded :
   assert property (is_master && phase == PhaseInit |-> int'(init_cycles_q) <= wait_high)
   else $error("init phase outlasted its timeout");
+
+  // A peer that never answered, or an answer with debt, leaves posted writes
+  // that every socket flushes before the release
+  a_init_flush :
+  assert property (is_master && $past(
+      phase
+  ) == PhaseInit && phase != PhaseInit |-> phase == ($past(
+      !peers_acked || init_debt_q
+  ) ? PhaseFlush : PhaseIdle))
+  else $error("init phase ended without the flush it owes, or with one it does not owe");
+
+  a_init_release :
+  assert property (seq_fire && !released_q |-> seq_tx_flit.msg.mtype == MsgFlush || resume_all)
+  else $error("a socket was released, stopped or aborted before the init phase's Resume");
+
+  // LIMITS CARRIED
+  // StopReq carries the link timeout and Grant the hold limit in use, both as
+  // set one cycle before the StopReq was queued
+  timer_cfg_t timers_q;
+  timer_t     epoch_link_q;
+  timer_t     epoch_hold_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      timers_q     <= TimerCfgDefault;
+      epoch_link_q <= TimerCfgDefault.link_timeout;
+      epoch_hold_q <= TimerCfgDefault.hold_timeout;
+    end else begin
+      timers_q <= timers;
+      if (take) begin
+        epoch_link_q <= timers_q.link_timeout;
+        epoch_hold_q <= int'(timers_q.hold_timeout) > HoldMax ? timer_t'(HoldMax) :
+            timers_q.hold_timeout;
+      end
+    end
+  end
+
+  a_stop_link_limit :
+  assert property (seq_fire && seq_tx_flit.msg.mtype == MsgStopReq |->
+                   seq_tx_flit.msg.link_limit == epoch_link_q)
+  else $error("StopReq does not carry the link timeout latched for its epoch");
+
+  a_grant_hold_limit :
+  assert property (seq_fire && seq_tx_flit.msg.mtype == MsgGrant |-> msg_hold_limit(
+      seq_tx_flit.msg
+  ) == epoch_hold_q)
+  else $error("Grant does not carry the hold limit in use for its epoch");
+
+  // LINK TIMEOUT IN USE
+  logic   stop_seen_q;
+  timer_t stop_link_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stop_seen_q <= 1'b0;
+      stop_link_q <= '0;
+    end else if (stop_take) begin
+      stop_seen_q <= 1'b1;
+      stop_link_q <= rx_msg[local_master].link_limit;
+    end
+  end
+
+  a_stop_take_is_stopreq :
+  assert property (stop_take |-> rx_valid[local_master] && rx_msg[local_master].mtype == MsgStopReq)
+  else $error("StopReq taken from no message");
+
+  a_link_own :
+  assert property (!stop_seen_q |-> link_limit == timers.link_timeout)
+  else $error("link timeout in use is not the own one before the first StopReq");
+
+  a_link_capped :
+  assert property (stop_seen_q |-> link_limit == (stop_link_q < timers.link_timeout ?
+                                                  stop_link_q : timers.link_timeout))
+  else $error("link timeout in use is not the smaller of the own one and the last StopReq's");
+
+  // INITACK FIELDS
+  a_init_fields :
+  assert property (init_committed == holder_committed &&
+                   init_debt == (holder_debt || agent_debt != '0))
+  else $error("InitAck fields differ from the executor's and the root ports' state");
+
+  // CUT-OFF HOLDER
+  // A Resume of an epoch whose holder was granted and then restarted or lost
+  // its link waits two link timeouts, the hold limit and the tail, as latched,
+  // unless the holder's Unlock came in. Only a holder on a direct link of the
+  // master is followed.
+  socket_t      holder_socket_q;
+  logic         granted_q;
+  logic         lost_q;
+  logic         unlocked_q;
+  socket_mask_t link_up_q;
+  int unsigned  since_grant_q;
+  int unsigned  holder_bound_q;
+  logic         holder_restart;
+  logic         holder_unlock;
+
+  assign holder_restart = tenure_open_q && holder_socket_q != master_socket &&
+      (!GROUP_ENABLE || children[holder_socket_q]) &&
+      ((rx_valid[holder_socket_q] && rx_msg[holder_socket_q].mtype == MsgInit) ||
+       (link_up_q[holder_socket_q] && !link_up[holder_socket_q]));
+  assign holder_unlock = tenure_open_q && rx_valid[holder_socket_q] &&
+      rx_msg[holder_socket_q].mtype == MsgUnlock && rx_msg[holder_socket_q].epoch == open_epoch_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      holder_socket_q <= '0;
+      granted_q       <= 1'b0;
+      lost_q          <= 1'b0;
+      unlocked_q      <= 1'b0;
+      link_up_q       <= '0;
+      since_grant_q   <= 0;
+      holder_bound_q  <= 0;
+    end else begin
+      link_up_q <= link_up;
+      if (since_grant_q < 32'h7fff_ffff) since_grant_q <= since_grant_q + 1;
+      if (seq_fire && seq_tx_flit.msg.mtype == MsgStopReq) begin
+        holder_socket_q <= seq_tx_flit.msg.requester[RequesterW-1-:SocketW];
+        granted_q       <= 1'b0;
+        lost_q          <= 1'b0;
+        unlocked_q      <= 1'b0;
+        holder_bound_q  <= 2 * int'(epoch_link_q) + int'(epoch_hold_q) + TailCycles;
+      end else begin
+        if (seq_fire && seq_tx_flit.msg.mtype == MsgGrant) begin
+          granted_q     <= 1'b1;
+          since_grant_q <= 0;
+        end
+        if (granted_q && holder_restart) lost_q <= 1'b1;
+        if (holder_unlock) unlocked_q <= 1'b1;
+      end
+    end
+  end
+
+  a_holder_wait :
+  assert property (resume_all && tenure_open_q && granted_q && lost_q && !unlocked_q |->
+                   since_grant_q >= holder_bound_q)
+  else $error("Resume before a cut-off holder could have ended its operation");
 
   // HANDSHAKES
   a_seq_hold :
@@ -225,7 +379,8 @@ module pls_quiesce_chk
 
   a_epoch_messages :
   assert property (seq_tx_valid && seq_tx_flit.msg.mtype inside {MsgGrant, MsgFlush, MsgAbort} |->
-                   tenure_open_q && seq_tx_flit.msg.epoch == open_epoch_q)
+                   tenure_open_q && seq_tx_flit.msg.epoch == open_epoch_q ||
+                   seq_tx_flit.msg.mtype == MsgFlush && !released_q)
   else $error("message of a closed epoch");
 
   // AGENTS
@@ -294,6 +449,15 @@ module pls_quiesce_chk
   c_watchdog_release :
   cover property (release_agents && stop == '1);
 
+  c_init_flush :
+  cover property (is_master && $past(phase) == PhaseInit && phase == PhaseFlush);
+
+  c_holder_wait :
+  cover property (resume_all && tenure_open_q && granted_q && lost_q && !unlocked_q);
+
+  c_link_capped :
+  cover property (stop_seen_q && stop_link_q < timers.link_timeout);
+
   c_init_timeout :
   cover property (is_master && $past(
       phase
@@ -307,33 +471,41 @@ bind pls_quiesce pls_quiesce_chk #(
     .NUM_SOCKETS (NUM_SOCKETS),
     .GROUP_ENABLE(GROUP_ENABLE)
 ) u_chk (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .socket_id     (socket_id),
-    .master_socket (master_socket),
-    .local_master  (GROUP_ENABLE ? local_master : master_socket),
-    .children      (children),
-    .timers        (timers),
-    .rx_valid      (msg_rx.valid),
-    .rx_msg        (msg_rx.msg),
-    .seq_tx_valid  (seq_msg_tx.valid),
-    .seq_tx_ready  (seq_msg_tx.ready),
-    .seq_tx_flit   (seq_tx_flit),
-    .local_tx_valid(local_msg_tx.valid),
-    .local_tx_ready(local_msg_tx.ready),
-    .local_tx_flit (local_tx_flit),
-    .pick_valid    (grant.pick_valid),
-    .take          (grant.take),
-    .drop_valid    (grant.drop_valid),
-    .phase         (watch.phase),
-    .tenure_valid  (budget.tenure_valid),
-    .stop          (stop),
-    .flush         (flush),
-    .holder_idle   (holder.idle),
-    .release_agents(localwd.release_agents),
-    .queue_push    (u_seq.queue_push),
-    .queue_ready   (u_seq.queue_ready),
-    .queue_count   (u_seq.queue_count),
-    .seq_illegal   (seq_illegal),
-    .local_illegal (local_illegal)
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .socket_id       (socket_id),
+    .master_socket   (master_socket),
+    .local_master    (GROUP_ENABLE ? local_master : master_socket),
+    .children        (children),
+    .timers          (timers),
+    .rx_valid        (msg_rx.valid),
+    .rx_msg          (msg_rx.msg),
+    .seq_tx_valid    (seq_msg_tx.valid),
+    .seq_tx_ready    (seq_msg_tx.ready),
+    .seq_tx_flit     (seq_tx_flit),
+    .local_tx_valid  (local_msg_tx.valid),
+    .local_tx_ready  (local_msg_tx.ready),
+    .local_tx_flit   (local_tx_flit),
+    .pick_valid      (grant.pick_valid),
+    .take            (grant.take),
+    .drop_valid      (grant.drop_valid),
+    .phase           (watch.phase),
+    .tenure_valid    (budget.tenure_valid),
+    .stop            (stop),
+    .flush           (flush),
+    .agent_debt      (agent_debt),
+    .holder_idle     (holder.idle),
+    .holder_committed(holder.init_committed),
+    .holder_debt     (holder.init_debt),
+    .release_agents  (localwd.release_agents),
+    .link_up         (linkstat.link_up),
+    .link_limit      (restart.link_limit),
+    .init_committed  (restart.init_committed),
+    .init_debt       (restart.init_debt),
+    .queue_push      (u_seq.queue_push),
+    .queue_ready     (u_seq.queue_ready),
+    .queue_count     (u_seq.queue_count),
+    .seq_illegal     (seq_illegal),
+    .local_illegal   (local_illegal),
+    .stop_take       (u_local.stop_take)
 );
