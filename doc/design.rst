@@ -507,6 +507,30 @@ The stop controller of an active relay's copy takes the relay's ``Init`` on
 the loopback as its master's restart, and with groups every ``AbortAck``
 carries its sender in ``stuck_socket``.
 
+The init phase ends on the last peer's ``InitAck`` or on ``init_limit``. If a
+peer never answered, or any ``InitAck`` of the phase carried ``debt``, the
+sequencer sends ``Flush`` of its current epoch instead of ``Resume`` and sets
+``flush_again``, so this flush is never aborted and ends on the last
+``FlushAck`` or the flush watchdog like the flush after an abort. No socket
+gets a ``Resume`` of its own while the init phase or its flush runs. A peer
+that restarts meanwhile has its requests dropped and is released by the
+phase's broadcast ``Resume``, and an ``InitAck`` it sent earlier still counts.
+
+When the holder's socket restarts or its link falls in an epoch whose
+``Grant`` was queued, and no ``Unlock`` has come in, the ``Resume`` of that
+epoch waits for ``holder_clear`` from the recovery unit. The gate holds back
+only ``Resume``, so a flush owed after the abort still runs during the wait.
+A restart seen in the cycle of a ``StopReq`` is counted against the new
+holder, because its socket is not decoded in that cycle.
+
+``StopReq`` carries ``link_limit`` and ``Grant`` carries the hold limit in
+``local_limit``, both taken from the recovery unit. The local stop controller
+keeps the ``link_limit`` of the last ``StopReq`` it took and drives the smaller
+of it and its own ``link_timeout`` on ``pls_restart_if`` to the messenger. It
+also passes the executor's ``init_committed`` and ``init_debt`` to the
+messenger for ``InitAck``, with the root ports' order debt added to
+``init_debt`` as for ``AbortAck``.
+
 Recovery
 --------
 
@@ -546,11 +570,28 @@ goes through the same path as the messenger's replay reports, with
 order right after the replay. The socket of a stuck agent in an ``AbortAck``
 from a relay is taken from ``stuck_socket``.
 
-The init timeout in use, the larger of ``init_timeout`` and the same floor, is
-built in ``pls_ras`` as well and reaches the sequencer as ``init_limit`` on
-``pls_watch_if``. It takes two register stages after a write to the timers. Its
-reset value is the floor of the default registers (12,800 cycles), because the
-sequencer counts the init phase from the first cycle after reset.
+The hold limit latched for an epoch is the smaller of ``hold_timeout`` and
+``HoldLimitMax`` (16,384). The hold watchdog and the local limit use it, and
+``Grant`` carries it as the holder's commit deadline. The link timeout is
+latched with the other limits and carried by ``StopReq``.
+
+The init timeout in use is the larger of ``init_timeout`` and the init floor,
+two link timeouts plus ``HoldLimitMax`` plus the tail of six times
+``AccessLimitMax``. With sockets in both groups the floor has two more link
+timeouts. It is built in ``pls_ras`` and reaches the sequencer as
+``init_limit`` on ``pls_watch_if``. It takes two register stages after a write
+to the timers. Its reset value is the floor of the default registers (29,696
+cycles, or 30,720 with groups), because the sequencer counts the init phase
+from the first cycle after reset.
+
+For a holder that no message reaches, ``pls_ras`` counts from the cycle its
+``Grant`` leaves the sequencer (``grant_sent``) and raises ``holder_clear``
+once two link timeouts, the hold limit and the tail have passed, all as
+latched for the epoch. With groups it counts four link timeouts. The count and
+the bound are 24 bits wide and the bound is not saturated, because four link
+timeouts at the register maximum exceed the timer width. A ``StopReq``
+clears the count, so a ``Grant`` still waiting in the queue never finds the
+flag of the previous epoch.
 
 Regulator
 ---------

@@ -32,32 +32,6 @@ a wait count saturates at three takes. The input restrictions are as follows.
 Results
 -------
 
-proof        unit                property
-============ =================== =========================================================
-arb_bound    ``pls_arb``         With every tenant eligible, a queued request is taken
-                                 within four takes of its arrival, and ``pick_valid`` is
-                                 raised within two cycles while a request is queued and
-                                 none is taken.
-arb_bound    ``pls_arb``         ``pick_valid`` names a queued requester with the tenant
-                                 and class of its ``LockReq``, never the requester taken
-                                 in the previous cycle.
-arb_pick     ``pls_arb``         The same pick properties with free eligibility. The
-                                 picked tenant was eligible two cycles earlier.
-seq_holder   ``pls_quiesce_seq`` ``take`` is raised only while ``pick_valid`` is high and
-                                 the phase is ``PhaseIdle``, and never twice before the
-                                 ``StopReq`` of the first.
-seq_holder   ``pls_quiesce_seq`` Every ``StopReq`` sent follows the ``Resume`` of the
-                                 previous one.
-seq_holder   ``pls_quiesce_seq`` Without the peer's ``InitAck``, the init phase ends only
-                                 once it has lasted ``init_limit`` cycles from the first
-                                 cycle after reset, taking the limit shown in the phase's
-                                 last cycle. Proved for ``init_limit`` below 16 only.
-============ =================== =========================================================
-
-As a check on the harness, the grant bound tightened to three takes fails in
-ten cycles. A copy of the sequencer whose init phase ends one cycle early
-(``init_count_q + 1 >= init_limit``) fails the init property at step 5.
-=======
 ================ =================== =========================================================
 proof            unit                property
 ================ =================== =========================================================
@@ -97,11 +71,22 @@ seq_holder       ``pls_quiesce_seq`` Without the peer's ``InitAck``, the init ph
                                      once it has lasted ``init_limit`` cycles from the first
                                      cycle after reset, taking the limit shown in the phase's
                                      last cycle. Proved for ``init_limit`` below 16 only.
+seq_holder       ``pls_quiesce_seq`` The init phase is followed by ``Flush`` if the peer's
+                                     ``InitAck`` did not come or one carried ``debt``, and by
+                                     ``Resume`` otherwise. Before the init phase's broadcast
+                                     ``Resume`` no ``StopReq``, ``Grant``, ``Abort`` or
+                                     ``Resume`` to a single socket is sent.
+seq_holder       ``pls_quiesce_seq`` An epoch whose ``Grant`` was queued and whose holder's
+                                     socket then restarted or lost its link, with no
+                                     ``Unlock`` taken, ends in ``Resume`` only in a cycle
+                                     after ``holder_clear`` was high.
 ================ =================== =========================================================
 
 As a check on the harness, the grant bound tightened to three takes fails in
 ten cycles. A copy of the sequencer whose init phase ends one cycle early
-(``init_count_q + 1 >= init_limit``) fails the init property at step 5. The
+(``init_count_q + 1 >= init_limit``) fails the init property at step 5. A copy
+that never flushes after the init phase fails at step 3, and one that ignores
+``holder_clear`` fails at step 13. The
 two-bank harness was checked the same way on altered copies:
 
 * the grant bound of ``arb_banks_bound`` tightened to three takes fails at step 15,
@@ -195,5 +180,10 @@ Not proved
   peer has answered. No property bounds the phase once the peer's ``InitAck``
   has come.
 * The value of ``init_limit`` itself. The larger of ``init_timeout`` and the
-  tail floor is built in ``pls_ras``, outside the harness, and is checked only
+  init floor is built in ``pls_ras``, outside the harness, and is checked only
   in simulation by the sequencer's bound checker.
+* The timing of ``holder_clear``. It is a free input of the harness, and the
+  count behind it is checked in simulation by the recovery unit's bound
+  checker.
+* The end of the flush that follows the init phase, which rests on the flush
+  watchdog outside the harness.
