@@ -96,7 +96,7 @@ module pls_quiesce_seq
   logic         debt_q;
   logic         abort_debt_q;  // an AbortAck of the open epoch reported order debt
   logic         again_q;  // the flush runs after an abort or in the init phase, never aborted
-  logic         init_debt_q;  // an InitAck reported a debt or a committed tail with debt
+  logic         init_debt_q;  // an InitAck of the init phase carried debt
   logic         granted_q;  // Grant of the open epoch queued
   logic         holder_lost_q;  // the holder's socket restarted or its link fell in this epoch
   logic         abort_owed_q;
