@@ -60,6 +60,7 @@ module pls_rmw
   logic todo_line_q;
   logic todo_gated_q;  // an MMIO read, issued only after the other line's read returned clean
   logic committed_q;  // an MMIO read was issued, so an Abort no longer cancels
+  logic commit_passed_q;  // the commit access, MMIO read or first write, was loaded
   logic expired_q;  // an MMIO access expired
   logic [1:0] read_wait_q;
   logic [1:0] read_wait_d;
@@ -98,6 +99,8 @@ module pls_rmw
   logic resume_seen_q;
   logic early_abort_q;  // Abort answered before its operation arrived
   logic orphan_q;  // master restarted since the last Resume
+  logic init_committed_q;
+  logic init_debt_q;
   epoch_t early_epoch_q;
   logic imm_owed_q;  // Abort answered at once, waiting for the pulse slot
   epoch_t imm_epoch_q;
@@ -116,6 +119,7 @@ module pls_rmw
   logic abort_in;
   logic resume_in;
   logic init_in;
+  logic grant_in;
   logic active;
   logic abort_hits_op;
   logic abort_now;
@@ -124,6 +128,8 @@ module pls_rmw
   assign abort_in = msg_rx.valid[master_socket] && master_msg.mtype == MsgAbort;
   assign resume_in = msg_rx.valid[master_socket] && master_msg.mtype == MsgResume;
   assign init_in = msg_rx.valid[master_socket] && master_msg.mtype == MsgInit;
+  assign grant_in = msg_rx.valid[master_socket] && master_msg.mtype == MsgGrant &&
+      master_msg.requester[RequesterW-1-:SocketW] == socket_id;
   assign active = state_q != StIdle;
   assign abort_hits_op = abort_in && active && master_msg.epoch == epoch_q;
   assign abort_now = abort_in && !abort_hits_op;
@@ -135,6 +141,7 @@ module pls_rmw
   /* verilator lint_on UNUSEDSIGNAL */
   logic start_fire;
   logic start_aborted;
+  logic start_timed;  // the start falls in the deadline window of its own Grant
   logic [OperandBytes-1:0] start_bytes;
   logic [LineBytes+OperandBytes-1:0] start_be;
   logic start_two_lines;
@@ -149,8 +156,10 @@ module pls_rmw
   // operation arrived turns the start into an abort fault.
   // A start offered after the master's Init belongs to a Grant of the master
   // that was lost, so it is refused the same way until the next Resume.
+  // A start whose deadline has already passed ends the same way.
   assign start_aborted = (early_abort_q && early_epoch_q == exec.start_op.epoch) ||
-      (abort_in && master_msg.epoch == exec.start_op.epoch) || orphan_q || init_in;
+      (abort_in && master_msg.epoch == exec.start_op.epoch) || orphan_q || init_in ||
+      !start_timed;
 
   assign start_bytes = size_bytes(start_req.size);
   assign start_be = {{LineBytes{1'b0}}, start_bytes} << start_req.addr[LineOffsetW-1:0];
@@ -230,12 +239,40 @@ module pls_rmw
   assign access.start_be = start_first ? line_be_t'(start_be[LineBytes+:OperandBytes]) :
       start_be[LineBytes-1:0];
   assign access.start_tenant = start_req.tenant;
+  assign access.grant_load = grant_in;
+  assign access.grant_limit = msg_hold_limit(master_msg);
 
   assign access.line_addr = line_addr;
   assign access.attr = attr_q;
   assign access.byte_en = be_q;
   assign access.tenant = tenant_q;
   assign access.new_value = new_q;
+
+  // COMMIT DEADLINE
+  // The window belongs to the latest Grant. An operation of another epoch, or
+  // one running when a later Grant arrives, never finds it open.
+  epoch_t grant_epoch_q;
+  logic   deadline_own_q;
+  logic   commit_ok;
+
+  always_ff @(posedge clk) begin
+    if (grant_in) begin
+      grant_epoch_q <= master_msg.epoch;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      deadline_own_q <= 1'b0;
+    end else if (grant_in) begin
+      deadline_own_q <= 1'b0;
+    end else if (start_fire) begin
+      deadline_own_q <= start_timed;
+    end
+  end
+
+  assign start_timed = access.commit_open && grant_epoch_q == exec.start_op.epoch;
+  assign commit_ok   = access.commit_open && deadline_own_q;
 
   // ALU STAGE
   operand_t alu_new;
@@ -266,6 +303,8 @@ module pls_rmw
   logic line_done;
   logic read_todo_d;
   logic abort_stop;
+  logic deadline_stop;
+  logic halt;
   logic first_clean;
   logic skip_read;
   logic issue_read;
@@ -285,11 +324,15 @@ module pls_rmw
       access.confirm_done[cur_line];
   assign abort_stop = abort_pending_q && !committed_q;
 
+  // A missed deadline ends the operation as an Abort would at that point
+  assign deadline_stop = !commit_passed_q && !commit_ok;
+  assign halt = abort_stop || deadline_stop;
+
   // A gated read is dropped when the first read came back poisoned or expired
   assign first_clean = !read_wait_q[!todo_line_q];
-  assign skip_read = state_q == StRead && read_todo_q && todo_gated_q && !abort_stop &&
+  assign skip_read = state_q == StRead && read_todo_q && todo_gated_q && !halt &&
       first_clean && (poison_q || expired_q);
-  assign issue_read = state_q == StRead && read_todo_q && access.req_free && !abort_stop &&
+  assign issue_read = state_q == StRead && read_todo_q && access.req_free && !halt &&
       (!todo_gated_q || first_clean) && !skip_read;
 
   always_comb begin
@@ -301,7 +344,7 @@ module pls_rmw
 
   assign read_wait_d = read_wait_q & ~read_cleared;
   assign unlock_fire = msg_tx.valid && msg_tx.ready;
-  assign release_ok  = !debt_q || resume_seen_q;
+  assign release_ok  = (!debt_q && !(init_seen_q && commit_passed_q)) || resume_seen_q;
   assign done_fire   = exec.done_valid && exec.done_ready;
 
   always_comb begin
@@ -338,7 +381,7 @@ module pls_rmw
         if (skip_read) begin
           read_todo_d = 1'b0;
         end
-        if (abort_stop) begin
+        if (halt) begin
           if (access.quiet) begin
             go_result = 1'b1;
             result_status = RspFaultAbort;
@@ -351,7 +394,7 @@ module pls_rmw
       StAlu: state_d = StIssue;
 
       StIssue: begin
-        if (abort_stop) begin
+        if (halt) begin
           go_result = 1'b1;
           result_status = RspFaultAbort;
         end else if (expired_q) begin
@@ -414,7 +457,7 @@ module pls_rmw
       end
 
       StUnlock: begin
-        if (unlock_fire) begin
+        if (unlock_fire || init_seen_q) begin
           state_d = StResult;
         end
       end
@@ -446,6 +489,7 @@ module pls_rmw
       todo_line_q <= 1'b0;
       todo_gated_q <= 1'b0;
       committed_q <= 1'b0;
+      commit_passed_q <= 1'b0;
       expired_q <= 1'b0;
       read_wait_q <= '0;
       second_q <= 1'b0;
@@ -471,6 +515,7 @@ module pls_rmw
         todo_line_q <= !start_first;
         todo_gated_q <= start_gated;
         committed_q <= start_commit && !start_aborted;
+        commit_passed_q <= start_commit && !start_aborted;
         expired_q <= 1'b0;
       end else begin
         read_wait_q <= read_wait_d;
@@ -486,6 +531,9 @@ module pls_rmw
         end
         if (load && load_kind == AccRead && mmio[load_line]) begin
           committed_q <= 1'b1;
+        end
+        if (load && (load_kind == AccWrite || (load_kind == AccRead && mmio[load_line]))) begin
+          commit_passed_q <= 1'b1;
         end
         if (access.expire) begin
           expired_q <= 1'b1;
@@ -513,12 +561,17 @@ module pls_rmw
     unlock_msg.msg.debt = debt_q;
   end
 
-  assign msg_tx.valid = state_q == StUnlock;
+  // The Unlock of an operation that the master's Init found would reach the
+  // master's new incarnation as a commit of one of its epochs. InitAck carries
+  // the commit instead.
+  assign msg_tx.valid = state_q == StUnlock && !init_seen_q;
   assign msg_tx.flit  = unlock_msg;
 
   // OUTCOME
   // With a debt the core must not see its result before the flush that
-  // precedes Resume, so the outcome waits for Resume of the epoch.
+  // precedes Resume, so the outcome waits for Resume of the epoch. A commit
+  // that the master's Init found waits for the next Resume, debt or not,
+  // because the init phase may still flush.
   lock_done_t outcome;
 
   always_comb begin
@@ -559,6 +612,9 @@ module pls_rmw
       if (resume_in && active && (master_msg.epoch == epoch_q || init_seen_q)) begin
         resume_seen_q <= 1'b1;
       end
+      if (init_in) begin
+        resume_seen_q <= 1'b0;
+      end
       if (holder.watchdog_release && active) begin
         resume_seen_q <= 1'b1;
       end
@@ -586,6 +642,31 @@ module pls_rmw
   always_ff @(posedge clk) begin
     if (abort_in && !active) begin
       early_epoch_q <= master_msg.epoch;
+    end
+  end
+
+  // INIT ANSWER
+  // Valid from the Init's delivery and held until the next Resume. The
+  // operation found by the Init is the only one that can run before that
+  // Resume, because every later start is refused.
+  logic init_found;
+  logic init_committed;
+  logic init_debt;
+
+  assign init_found = active && (init_in || (init_seen_q && orphan_q));
+  assign init_committed = init_committed_q || (init_found && commit_passed_q);
+  assign init_debt = init_debt_q || (init_found && debt_q);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      init_committed_q <= 1'b0;
+      init_debt_q <= 1'b0;
+    end else if (resume_in) begin
+      init_committed_q <= 1'b0;
+      init_debt_q <= 1'b0;
+    end else begin
+      init_committed_q <= init_committed;
+      init_debt_q <= init_debt;
     end
   end
 
@@ -647,7 +728,7 @@ module pls_rmw
   logic access_busy_q;
 
   assign accesses_left = state_q == StWrite || state_q == StPoison ||
-      ((state_q == StRead || state_q == StAlu || state_q == StIssue) && !abort_stop);
+      ((state_q == StRead || state_q == StAlu || state_q == StIssue) && !halt);
 
   // Registered for timing. A start is the only step from idle to busy, and it
   // sets the flop directly, so the flop never reports idle early.
@@ -670,5 +751,7 @@ module pls_rmw
   assign holder.torn_valid = torn_valid_q;
   assign holder.torn_addr0 = line_addr[0];
   assign holder.torn_addr1 = line_addr[1];
+  assign holder.init_committed = init_committed;
+  assign holder.init_debt = init_debt;
 
 endmodule

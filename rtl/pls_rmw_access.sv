@@ -310,4 +310,57 @@ module pls_rmw_access
   assign access.expired_valid = expired_pulse_q;
   assign access.expired_addr  = expired_addr_q;
 
+  // COMMIT DEADLINE
+  // An access loaded in cycle c is offered in c + 1, so commit_open in c
+  // means c + 1 lies fewer than the hold limit of cycles after the Grant's
+  // delivery. The limit is registered and clamped before the countdown
+  // starts, two cycles after the delivery. No operation can start that early.
+  localparam int unsigned DeadlineW = $clog2(HoldLimitMax + 1);
+  localparam int unsigned DeadlineLead = 3;  // delivery to the first offer the countdown covers
+
+  typedef logic [DeadlineW-1:0] deadline_t;
+
+  logic      grant_q;
+  timer_t    grant_limit_q;
+  deadline_t hold_limit;
+  deadline_t deadline_left_q;
+  logic      commit_open_q;
+
+  assign hold_limit = grant_limit_q > timer_t'(HoldLimitMax) ?
+      deadline_t'(HoldLimitMax) : deadline_t'(grant_limit_q);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      grant_q <= 1'b0;
+    end else begin
+      grant_q <= access.grant_load;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (access.grant_load) begin
+      grant_limit_q <= access.grant_limit;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      deadline_left_q <= '0;
+      commit_open_q   <= 1'b0;
+    end else if (access.grant_load) begin
+      commit_open_q <= 1'b0;
+    end else if (grant_q) begin
+      deadline_left_q <= hold_limit > deadline_t'(DeadlineLead) ?
+          hold_limit - deadline_t'(DeadlineLead) : '0;
+      commit_open_q <= hold_limit > deadline_t'(DeadlineLead);
+    end else if (deadline_left_q != '0) begin
+      deadline_left_q <= deadline_left_q - deadline_t'(1);
+      commit_open_q   <= deadline_left_q > deadline_t'(1);
+    end else begin
+      commit_open_q <= 1'b0;
+    end
+  end
+
+  assign access.commit_open = commit_open_q;
+
 endmodule

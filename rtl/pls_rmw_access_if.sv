@@ -36,6 +36,11 @@ interface pls_rmw_access_if;
   logic            expire;  // the timed MMIO access expired
   operand_t        old_value;
 
+  // COMMIT DEADLINE
+  logic            grant_load;  // a Grant naming this socket was delivered
+  timer_t          grant_limit;  // its hold limit
+  logic            commit_open;  // an access loaded now is offered before the deadline
+
   // REPORTS
   logic      [1:0] stray;
   logic            expired_valid;
@@ -57,6 +62,8 @@ interface pls_rmw_access_if;
       output load,
       output load_kind,
       output load_line,
+      output grant_load,
+      output grant_limit,
       input req_free,
       input quiet,
       input read_done,
@@ -67,6 +74,7 @@ interface pls_rmw_access_if;
       input debt,
       input expire,
       input old_value,
+      input commit_open,
       input stray,
       input expired_valid,
       input expired_addr
@@ -87,6 +95,8 @@ interface pls_rmw_access_if;
       input load,
       input load_kind,
       input load_line,
+      input grant_load,
+      input grant_limit,
       output req_free,
       output quiet,
       output read_done,
@@ -97,6 +107,7 @@ interface pls_rmw_access_if;
       output debt,
       output expire,
       output old_value,
+      output commit_open,
       output stray,
       output expired_valid,
       output expired_addr

@@ -13,10 +13,13 @@ module pls_rmw_chk
     input logic       master_link_valid,
     input link_flit_t master_link_flit,
     input logic       watchdog_release,
+    input logic       master_msg_valid,
+    input lock_msg_t  master_msg,
 
     input logic        start_valid,
     input logic        start_ready,
     input lock_class_e start_class,
+    input epoch_t      start_epoch,
     input logic        done_valid,
     input logic        done_ready,
     input lock_done_t  done,
@@ -26,8 +29,11 @@ module pls_rmw_chk
     input msg_tx_t tx_flit,
 
     input logic idle,
+    input logic access_idle,
     input logic abort_done,
     input logic torn_valid,
+    input logic init_committed,
+    input logic init_debt,
 
     input logic           req_valid,
     input logic           req_ready,
@@ -40,6 +46,7 @@ module pls_rmw_chk
     input logic     [1:0] stray,
 
     // Internal state
+    input logic                 unlock_step,  // Unlock due, sent or dropped after the master's Init
     input logic [NUM_SLOTS-1:0] outstanding,
     input logic                 expire
 );
@@ -62,6 +69,12 @@ module pls_rmw_chk
   logic wrote_q;
   logic mmio_read_q;  // the operation issued an MMIO read, its commit point
   logic mmio_read;
+  logic req_wait_q;  // the request offered in the cycle before was not taken
+  logic commit_offer;  // first offer of the operation's commit access
+  logic op_commit_q;
+  logic op_debt_q;
+  logic unlock_offered_q;
+  epoch_t op_epoch_q;
   line_addr_t last_write_q;
 
   assign start_fire = start_valid && start_ready;
@@ -74,7 +87,43 @@ module pls_rmw_chk
   assign mmio_read = req_flit.op == OpReadNoSnoop && req_flit.attr == AttrMmio &&
       req_flit.byte_en != '0;
 
+  // The commit access is the MMIO read of an operation with an MMIO line, and
+  // the first write of any other. A write never precedes the MMIO read.
+  assign commit_offer = req_valid && !req_wait_q && !op_commit_q && (mmio_read || data_write);
+
   // OPERATION BOOKKEEPING
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      req_wait_q <= 1'b0;
+      op_commit_q <= 1'b0;
+      op_debt_q <= 1'b0;
+      unlock_offered_q <= 1'b0;
+    end else begin
+      req_wait_q <= req_valid && !req_ready;
+      if (start_fire) begin
+        op_commit_q <= 1'b0;
+        op_debt_q <= 1'b0;
+        unlock_offered_q <= 1'b0;
+      end else begin
+        if (commit_offer) begin
+          op_commit_q <= 1'b1;
+        end
+        if (din_valid && din_ready && din_hit && din_debt) begin
+          op_debt_q <= 1'b1;
+        end
+        if (tx_valid) begin
+          unlock_offered_q <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (start_fire) begin
+      op_epoch_q <= start_epoch;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       busy_q <= 1'b0;
@@ -108,19 +157,172 @@ module pls_rmw_chk
     end
   end
 
-  // COMMITTED TAIL
-  // From the cycle the MMIO read is offered until Unlock is offered, the
-  // operation cannot be stopped and will still access the fabric.
-  logic tail_q;
+  // MASTER MESSAGES
+  logic grant_in;
+  logic init_in;
+  logic resume_in;
   logic init_ack_out;  // first transmission of an InitAck to the master
+  logic init_found_q;  // the open operation was found by the master's Init
 
   assign init_ack_out = master_link_valid && master_link_flit.msg_valid &&
       !master_link_flit.replayed && master_link_flit.msg.mtype == MsgInitAck;
 
+  assign grant_in = master_msg_valid && master_msg.mtype == MsgGrant &&
+      master_msg.requester[RequesterW-1-:SocketW] == socket_id;
+  assign init_in = master_msg_valid && master_msg.mtype == MsgInit;
+  assign resume_in = master_msg_valid && master_msg.mtype == MsgResume;
+
+  // COMMIT DEADLINE
+  // The commit access is offered fewer than the Grant's hold limit of cycles
+  // after the cycle in which the Grant was delivered, the limit taken as at
+  // most 16,384.
+  logic        grant_seen_q;
+  timer_t      grant_age_q;
+  int unsigned grant_limit_q;
+  epoch_t      grant_epoch_q;
+  logic        deadline_own;
+  logic        late_now;
+  logic        op_late_q;  // the deadline passed before the commit access and any Unlock
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      grant_seen_q <= 1'b0;
+      grant_age_q  <= '0;
+    end else if (grant_in) begin
+      grant_seen_q <= 1'b1;
+      grant_age_q  <= timer_t'(1);
+    end else if (grant_age_q != '1) begin
+      grant_age_q <= grant_age_q + timer_t'(1);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (grant_in) begin
+      grant_epoch_q <= master_msg.epoch;
+      grant_limit_q <= int'(master_msg.local_limit) < HoldLimitMax ?
+          int'(master_msg.local_limit) : HoldLimitMax;
+    end
+  end
+
+  assign deadline_own = grant_seen_q && grant_epoch_q == op_epoch_q;
+  assign late_now = busy_q && !op_commit_q && !unlock_offered_q && !tx_valid && !init_found_q &&
+      !(deadline_own && int'(grant_age_q) < grant_limit_q);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      op_late_q <= 1'b0;
+    end else if (start_fire) begin
+      op_late_q <= 1'b0;
+    end else if (late_now) begin
+      op_late_q <= 1'b1;
+    end
+  end
+
+  a_commit_deadline :
+  assert property (commit_offer |-> busy_q && deadline_own && int'(grant_age_q) < grant_limit_q)
+  else $error("commit access offered at or past the deadline of its Grant");
+
+  a_late_no_unlock :
+  assert property (op_late_q |-> !tx_valid)
+  else $error("Unlock offered by an operation that missed its deadline");
+
+  a_late_abort_fault :
+  assert property (done_fire && (op_late_q || late_now) |-> done.status == RspFaultAbort)
+  else $error("an operation that missed its deadline ended without RspFaultAbort");
+
+  // MASTER'S INIT
+  // The window runs from the Init's delivery to the next Resume. The
+  // operation found by the Init reports in init_committed whether it reached
+  // its commit access, and in init_debt whether it took a debt completion,
+  // from the cycle the executor settles.
+  logic init_window_q;
+  logic init_acked_q;  // the socket's InitAck has left since the latest Init
+  logic released_q;  // the local watchdog released the agents since the latest Init
+  logic window_now;
+  logic found_now;
+  logic expect_committed;
+  logic expect_debt;
+  logic expect_committed_q;
+  logic expect_debt_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      init_window_q <= 1'b0;
+      init_found_q  <= 1'b0;
+      init_acked_q  <= 1'b0;
+      released_q    <= 1'b0;
+    end else begin
+      if (init_in) begin
+        init_window_q <= 1'b1;
+      end else if (resume_in) begin
+        init_window_q <= 1'b0;
+      end
+      if (init_in && busy_q) begin
+        init_found_q <= 1'b1;
+      end else if (start_fire) begin
+        init_found_q <= 1'b0;
+      end
+      if (init_in) begin
+        init_acked_q <= 1'b0;
+      end else if (init_ack_out) begin
+        init_acked_q <= 1'b1;
+      end
+      if (init_in) begin
+        released_q <= 1'b0;
+      end else if (watchdog_release) begin
+        released_q <= 1'b1;
+      end
+    end
+  end
+
+  assign window_now = init_in || init_window_q;
+  assign found_now = (init_in && busy_q) || init_found_q;
+  assign expect_committed = expect_committed_q || (window_now && found_now && op_commit_q);
+  assign expect_debt = expect_debt_q || (window_now && found_now && op_debt_q);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      expect_committed_q <= 1'b0;
+      expect_debt_q <= 1'b0;
+    end else if (resume_in) begin
+      expect_committed_q <= 1'b0;
+      expect_debt_q <= 1'b0;
+    end else begin
+      expect_committed_q <= expect_committed;
+      expect_debt_q <= expect_debt;
+    end
+  end
+
+  a_init_committed :
+  assert property (init_window_q && access_idle |-> init_committed == expect_committed)
+  else $error("init_committed does not match the operation found by the master's Init");
+
+  a_init_debt :
+  assert property (init_window_q && access_idle |-> init_debt == expect_debt)
+  else $error("init_debt does not match the operation found by the master's Init");
+
+  a_init_clear :
+  assert property (!init_window_q && !init_in |-> !init_committed && !init_debt)
+  else $error("init_committed or init_debt set outside the master's init phase");
+
+  // The local watchdog stands in for a Resume that never came
+  a_init_result_held :
+  assert property (done_valid && init_window_q && init_found_q && op_commit_q |-> released_q)
+  else $error("result of a committed operation given to the core before the Resume after Init");
+
+  a_init_no_old_unlock :
+  assert property (tx_valid && tx_ready && init_found_q |-> !init_acked_q)
+  else $error("Unlock of an epoch opened before the master's Init sent after InitAck");
+
+  // COMMITTED TAIL
+  // From the cycle the MMIO read is offered until the Unlock step, the
+  // operation cannot be stopped and will still access the fabric.
+  logic tail_q;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       tail_q <= 1'b0;
-    end else if (tx_valid || start_fire || done_fire) begin
+    end else if (unlock_step || start_fire || done_fire) begin
       tail_q <= 1'b0;
     end else if (req_valid && mmio_read) begin
       tail_q <= 1'b1;
@@ -188,8 +390,9 @@ module pls_rmw_chk
   assert property (req_valid && !req_ready |=> req_valid && $stable(req_flit))
   else $error("fabric request dropped or changed before ready");
 
+  // The master's Init withdraws an Unlock that waits for the messenger
   a_tx_hold :
-  assert property (tx_valid && !tx_ready |=> tx_valid && $stable(tx_flit))
+  assert property (tx_valid && !tx_ready && !init_in |=> tx_valid && $stable(tx_flit))
   else $error("Unlock dropped or changed before ready");
 
   a_done_hold :
@@ -261,7 +464,7 @@ module pls_rmw_chk
   else $error("MMIO read issued beside another read or after a write");
 
   a_committed_unlock :
-  assert property (done_fire && mmio_read_q |-> unlock_sent_q)
+  assert property (done_fire && mmio_read_q |-> unlock_sent_q || init_found_q)
   else $error("operation past its commit point ended without Unlock");
 
   a_stray_taken :
@@ -313,6 +516,15 @@ module pls_rmw_chk
   c_mmio_expire_max :
   cover property (expire && int'(mmio_age_q) == AccessMax);
 
+  c_deadline_missed :
+  cover property (done_fire && op_late_q);
+
+  c_init_committed :
+  cover property (init_window_q && access_idle && init_committed);
+
+  c_init_debt :
+  cover property (init_window_q && access_idle && init_debt);
+
 endmodule
 
 // The messenger is a sibling of the executor in pls_top and is reached upward
@@ -325,9 +537,12 @@ bind pls_rmw pls_rmw_chk u_chk (
     .master_link_valid(u_xmsg.link_tx_valid[master_socket]),
     .master_link_flit (u_xmsg.link_tx_flit[master_socket]),
     .watchdog_release (holder.watchdog_release),
+    .master_msg_valid (msg_rx.valid[master_socket]),
+    .master_msg       (msg_rx.msg[master_socket]),
     .start_valid      (exec.start_valid),
     .start_ready      (exec.start_ready),
     .start_class      (exec.start_op.lclass),
+    .start_epoch      (exec.start_op.epoch),
     .done_valid       (exec.done_valid),
     .done_ready       (exec.done_ready),
     .done             (exec.done),
@@ -335,8 +550,11 @@ bind pls_rmw pls_rmw_chk u_chk (
     .tx_ready         (msg_tx.ready),
     .tx_flit          (msg_tx.flit),
     .idle             (holder.idle),
+    .access_idle      (holder.access_idle),
     .abort_done       (holder.abort_done),
     .torn_valid       (holder.torn_valid),
+    .init_committed   (holder.init_committed),
+    .init_debt        (holder.init_debt),
     .req_valid        (fb_req.valid),
     .req_ready        (fb_req.ready),
     .req_flit         (fb_req.flit),
@@ -346,6 +564,7 @@ bind pls_rmw pls_rmw_chk u_chk (
     .din_debt         (fb_din.flit.debt),
     .din_hit          (u_access.din_hit),
     .stray            (events.rmw_stray),
+    .unlock_step      (state_q == StUnlock),
     .outstanding      (u_access.outstanding_q),
     .expire           (u_access.expire_now)
 );
