@@ -191,6 +191,16 @@ module pls_intake
   // link state of its own.
   assign master_up = link_up_q || master_socket == socket_id;
 
+  // Restart is a level while the master link is down, so an entry whose
+  // LockReq left during the outage is faulted as well. The master's Init is
+  // taken from the delivery port rather than rx_valid_q. The messenger drops
+  // its queued LockReqs in the cycle before that delivery and keeps one handed
+  // over in the delivery cycle, so that entry must stay waiting.
+  logic restart;
+
+  assign restart = (msg_rx.valid[master_socket] && msg_rx.msg[master_socket].mtype == MsgInit) ||
+      !master_up;
+
   // LOCKREQ SENDER
   // The output register also carries the Unlock that answers a Grant with no
   // selected entry, ahead of any LockReq.
@@ -210,7 +220,7 @@ module pls_intake
   requester_t unlock_requester_q;
 
   assign tx_free = !tx_valid_q || msg_tx.ready;
-  assign unlock_load = unlock_owed_q && tx_free;
+  assign unlock_load = unlock_owed_q && tx_free && !restart;
   assign tx_fire = tx_valid_q && msg_tx.ready;
   assign lockreq_fire = tx_fire && !tx_unlock_q;
   assign tx_lockreq = tx_valid_q && !tx_unlock_q;
@@ -249,7 +259,7 @@ module pls_intake
     end else if (unlock_load || send_load) begin
       tx_valid_q  <= 1'b1;
       tx_unlock_q <= unlock_load;
-    end else if (msg_tx.ready) begin
+    end else if (msg_tx.ready || (restart && tx_unlock_q)) begin
       tx_valid_q <= 1'b0;
     end
   end
@@ -273,7 +283,6 @@ module pls_intake
   logic          rx_stop;
   logic          rx_grant;
   logic          rx_abort;
-  logic          restart;
   cluster_mask_t deny_hit;
   cluster_mask_t select_hit;
   cluster_mask_t grant_hit;
@@ -286,14 +295,6 @@ module pls_intake
   assign rx_stop = rx_valid_q && rx_type_q == MsgStopReq && rx_ours;
   assign rx_grant = rx_valid_q && rx_type_q == MsgGrant && rx_ours;
   assign rx_abort = rx_valid_q && rx_type_q == MsgAbort;
-
-  // Restart is a level while the master link is down, so an entry whose
-  // LockReq left during the outage is faulted as well. The master's Init is
-  // taken from the delivery port rather than rx_valid_q. The messenger drops
-  // its queued LockReqs in the cycle before that delivery and keeps one handed
-  // over in the delivery cycle, so that entry must stay waiting.
-  assign restart    = (msg_rx.valid[master_socket] && msg_rx.msg[master_socket].mtype == MsgInit) ||
-      !master_up;
 
   // Abort matches by epoch alone, because only one entry of the socket can be
   // selected or granted in an epoch. While the master link is down an entry
@@ -334,13 +335,16 @@ module pls_intake
   // EMPTY UNLOCK
   // A Grant whose request was already answered, after a link loss, still
   // holds the master in its epoch. The Unlock ends the epoch without any
-  // access.
+  // access. The master's Init drops an Unlock still owed or waiting in the
+  // output register, because its epoch belongs to the master's old incarnation.
   logic grant_orphan;
 
   assign grant_orphan = rx_grant && !grant_hit[rx_cluster];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
+      unlock_owed_q <= 1'b0;
+    end else if (restart) begin
       unlock_owed_q <= 1'b0;
     end else if (grant_orphan) begin
       unlock_owed_q <= 1'b1;

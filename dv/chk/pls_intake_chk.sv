@@ -18,6 +18,11 @@ module pls_intake_chk
     input logic    msg_tx_ready,
     input msg_tx_t msg_tx_flit,
 
+    input logic       master_msg_valid,
+    input lock_msg_t  master_msg,
+    input logic       master_link_valid,
+    input link_flit_t master_link_flit,
+
     input logic     exec_start_valid,
     input logic     exec_start_ready,
     input lock_op_t exec_start_op,
@@ -115,14 +120,58 @@ module pls_intake_chk
       !msg_tx_valid && !exec_start_valid);
 
   // LOCKREQ AND EMPTY UNLOCK
+  logic init_in;
+  logic grant_in;
+  logic init_ack_out;
+
+  assign init_in = master_msg_valid && master_msg.mtype == MsgInit;
+  assign grant_in = master_msg_valid && master_msg.mtype == MsgGrant &&
+      master_msg.requester[RequesterW-1-:SocketW] == socket_id;
+  assign init_ack_out = master_link_valid && master_link_flit.msg_valid &&
+      master_link_flit.msg.mtype == MsgInitAck;
+
+  // The master's Init, or the loss of its link, withdraws a waiting Unlock
   a_tx_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      msg_tx_valid && !msg_tx_ready |=> msg_tx_valid);
+      msg_tx_valid && !msg_tx_ready && !((init_in || !master_up) &&
+      msg_tx_flit.msg.mtype == MsgUnlock) |=> msg_tx_valid);
 
   a_tx_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) msg_tx_valid && !msg_tx_ready |=> $stable(
+  assert property (@(posedge clk) disable iff (!rst_n)
+      msg_tx_valid && !msg_tx_ready |=> !msg_tx_valid || $stable(
       msg_tx_flit
   ));
+
+  // After the socket's InitAck an Unlock answers only a Grant delivered since
+  // the master's Init. Epoch numbers start again at the master's reset, so the
+  // record is by epoch number and cleared at every Init.
+  localparam int unsigned NumEpochs = 1 << EpochW;
+
+  logic [NumEpochs-1:0] grant_since_init_q;
+  logic                 init_acked_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      grant_since_init_q <= '0;
+      init_acked_q <= 1'b0;
+    end else if (init_in) begin
+      grant_since_init_q <= '0;
+      init_acked_q <= 1'b0;
+    end else begin
+      if (grant_in) begin
+        grant_since_init_q[master_msg.epoch] <= 1'b1;
+      end
+      if (init_ack_out) begin
+        init_acked_q <= 1'b1;
+      end
+    end
+  end
+
+  a_no_old_unlock :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      msg_tx_valid && msg_tx_ready && msg_tx_flit.msg.mtype == MsgUnlock && init_acked_q |->
+      grant_since_init_q[msg_tx_flit.msg.epoch])
+  else $error("Unlock of an epoch opened before the master's Init sent after InitAck");
 
   a_tx_shape :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -208,6 +257,10 @@ bind pls_intake pls_intake_chk u_chk (
     .msg_tx_valid     (msg_tx.valid),
     .msg_tx_ready     (msg_tx.ready),
     .msg_tx_flit      (msg_tx.flit),
+    .master_msg_valid (msg_rx.valid[master_socket]),
+    .master_msg       (msg_rx.msg[master_socket]),
+    .master_link_valid(u_xmsg.link_tx_valid[master_socket]),
+    .master_link_flit (u_xmsg.link_tx_flit[master_socket]),
     .exec_start_valid (exec.start_valid),
     .exec_start_ready (exec.start_ready),
     .exec_start_op    (exec.start_op),
