@@ -504,6 +504,7 @@ module pls_top
       .link_peers   (link_peers),
       .restart_links(restart_links),
       .hold_init_ack(hold_init_ack),
+      .restart      (restart),
       .msg_tx       (msg_tx),
       .msg_rx       (msg_rx),
       .linkstat     (linkstat),
