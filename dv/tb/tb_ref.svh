@@ -25,6 +25,11 @@ localparam int unsigned DropSeenSlack = 6;
 // The init timer starts in the first cycle after the master's reset, and its
 // Resume is queued a few cycles before the link carries it.
 localparam int unsigned InitSlack = 8;
+// The messenger's delivery of Grant is not seen at the ports. The deadline is
+// taken from Grant's arrival on link_rx, or from the executor's first access
+// when that comes sooner, and this slack covers the messenger's delivery and
+// the executor's request waiting for the fabric's ready.
+localparam int unsigned DeadlineSlack = 16;
 
 // ACCESS LIMIT AND TAIL FLOOR
 localparam int unsigned AccessLimitMax = 2048;  // hardware maximum of the access limit
@@ -72,7 +77,12 @@ class tb_lock;
   int unsigned writes_seen = 0;
   int unsigned writes_issued = 0;  // data writes, poison left out
   bit write_issued = 1'b0;
-  bit mmio_read_issued = 1'b0;  // commit point passed
+  bit mmio_read_issued = 1'b0;  // commit point of a lock with an MMIO line passed
+  longint first_access = -1;  // at the executor port
+  longint grant_arrival = -1;  // Grant on the holder's link input, -1 through the loopback
+  bit deadline_fault = 1'b0;  // ended at its commit deadline without committing
+  int unsigned hold_smallest = HoldLimitMax;  // hold limit in use for its epoch
+  int unsigned hold_largest = HoldLimitMax;
   int read_tag[line_addr_t];
   longint mmio_open[int];  // MMIO accesses taken by the fabric and not completed, by tag
   longint read_issue_cycle[line_addr_t];  // at the executor port
@@ -192,6 +202,11 @@ class tb_ref;
   int unsigned local_limit_sent[int];  // by epoch, as the first StopReq carried it
   int unsigned abort_link_timeout[MaxSockets];  // largest link timeout since the open abort began
   int unsigned stop_link_timeout[int];  // by epoch, the system master's as StopReq carries it
+  int unsigned hold_before;
+  int unsigned link_before;
+  int unsigned hold_latched[int];  // by epoch, the hold limit in use at StopReq
+  int unsigned hold_latched_alt[int];  // the value before a write just ahead of StopReq
+  int unsigned link_limit_sent[int];  // by epoch, as the first StopReq carried it
 
   // INIT PHASE OF THE MASTER
   longint master_reset = -1;
@@ -199,6 +214,9 @@ class tb_ref;
   bit init_open[MaxSockets];  // master reset, its first Resume to the socket not yet sent
   longint init_ack_cycle[MaxSockets];  // InitAck delivered at the master since its reset
   longint init_resume[MaxSockets];  // first Resume to the socket after the master's reset
+  longint master_init_at[MaxSockets];  // master's Init or a link drop at the socket
+  bit resumed_since_init[MaxSockets];
+  longint master_down_at[MaxSockets];  // the master's end of the link went down
   // LINK DOWN AT A PEER
   // The socket's end of its link to the master went down. Its Init leaves two
   // cycles after its agents stop, and the link is back once the master's
@@ -268,12 +286,17 @@ class tb_ref;
       init_open[i] = 1'b0;
       init_ack_cycle[i] = -1;
       init_resume[i] = -1;
+      master_init_at[i] = -1;
+      resumed_since_init[i] = 1'b0;
+      master_down_at[i] = -1;
       link_down[i] = 1'b0;
       down_stop[i] = -1;
       link_up_at[i] = -1;
     end
     limit_before = abort_ack_limit_of_master();
     local_before = local_limit_of_master();
+    hold_before  = hold_limit_of_master();
+    link_before  = timer[master()]["TIMER_LINK"];
     foreach (policy[s, t, k]) policy[s][t][k] = PolicyAllow;
     foreach (frozen_deny[t]) begin
       frozen_deny[t] = 1'b0;
@@ -334,6 +357,10 @@ class tb_ref;
     return a > b ? a : b;
   endfunction
 
+  function int unsigned smaller(int unsigned a, int unsigned b);
+    return a < b ? a : b;
+  endfunction
+
   // Limit of each MMIO access of a socket's executor
   function int unsigned access_limit(int unsigned socket);
     return timer[socket]["TIMER_ACCESS"] < AccessLimitMax ? timer[socket]["TIMER_ACCESS"] :
@@ -351,8 +378,21 @@ class tb_ref;
     return larger(timer[master()]["TIMER_ABORT_ACK"], tail_floor());
   endfunction
 
+  // A peer that took a Grant just before the master's reset may commit up to
+  // the hold maximum after it and then run the whole tail. With two groups the
+  // hierarchy's floor applies instead.
+  function int unsigned init_floor();
+    if (cfg.grouped) return tail_floor();
+    return 2 * timer[master()]["TIMER_LINK"] + HoldLimitMax + TailAccesses * AccessLimitMax;
+  endfunction
+
   function int unsigned init_limit_of_master();
-    return larger(timer[master()]["TIMER_INIT"], tail_floor());
+    return larger(timer[master()]["TIMER_INIT"], init_floor());
+  endfunction
+
+  function int unsigned hold_limit_of_master();
+    return timer[master()]["TIMER_HOLD"] < HoldLimitMax ? timer[master()]["TIMER_HOLD"] :
+        HoldLimitMax;
   endfunction
 
   function int unsigned local_limit(int unsigned stop, int unsigned hold, int unsigned abort_ack,
@@ -381,6 +421,8 @@ class tb_ref;
     logic [31:0] value;
     int unsigned old_limit;
     int unsigned old_local;
+    int unsigned old_hold;
+    int unsigned old_link;
     string name;
     name = "";
     for (int i = 0; i < TbNumRegs; i++) if (TbRegOffset[i] == addr) name = TbRegName[i];
@@ -390,11 +432,17 @@ class tb_ref;
     value = value & 32'hfffff;
     old_limit = abort_ack_limit_of_master();
     old_local = local_limit_of_master();
+    old_hold = hold_limit_of_master();
+    old_link = timer[master()]["TIMER_LINK"];
     timer[socket][name] = int'(value);
     if (socket == master() && (abort_ack_limit_of_master() != old_limit ||
-                               local_limit_of_master() != old_local)) begin
+                               local_limit_of_master() != old_local ||
+                               hold_limit_of_master() != old_hold ||
+                               timer[master()]["TIMER_LINK"] != old_link)) begin
       limit_before  = old_limit;
       local_before  = old_local;
+      hold_before   = old_hold;
+      link_before   = old_link;
       limit_changed = env.cycle;
     end
     if (socket == master() && master_reset >= 0 && init_limit_of_master() < init_limit)
@@ -423,7 +471,7 @@ class tb_ref;
   function int unsigned link_timeout_in_use(int unsigned socket, int epoch);
     int unsigned own;
     own = timer[socket]["TIMER_LINK"];
-    if (!cfg.grouped || !stop_link_timeout.exists(epoch)) return own;
+    if (!stop_link_timeout.exists(epoch)) return own;
     return stop_link_timeout[epoch] < own ? stop_link_timeout[epoch] : own;
   endfunction
 
@@ -451,6 +499,54 @@ class tb_ref;
                 msg.local_limit,
                 expected
                 ));
+  endfunction
+
+  // StopReq carries the master's link timeout as latched, the same in every copy.
+  function void check_link_limit(int epoch, int unsigned destination, lock_msg_t msg);
+    int unsigned expected;
+    if (link_limit_sent.exists(epoch)) begin
+      if (msg.link_limit != link_limit_sent[epoch])
+        env.error($sformatf(
+                  "StopReq %0d to socket %0d carries link limit %0d, another copy %0d",
+                  epoch,
+                  destination,
+                  msg.link_limit,
+                  link_limit_sent[epoch]
+                  ));
+      return;
+    end
+    link_limit_sent[epoch] = msg.link_limit;
+    expected = timer[master()]["TIMER_LINK"];
+    if (msg.link_limit != expected && !(limit_recent() && msg.link_limit == link_before))
+      env.error($sformatf(
+                "StopReq %0d to socket %0d carries link limit %0d, expected the master's link timeout %0d",
+                epoch,
+                destination,
+                msg.link_limit,
+                expected
+                ));
+  endfunction
+
+  function void latch_hold_limit(int epoch);
+    hold_latched[epoch] = hold_limit_of_master();
+    hold_latched_alt[epoch] = limit_recent() ? hold_before : hold_latched[epoch];
+  endfunction
+
+  // Grant carries the hold limit latched at the epoch's StopReq.
+  function void check_grant_limit(int epoch, lock_msg_t msg);
+    timer_t carried;
+    carried = msg_hold_limit(msg);
+    if (!hold_latched.exists(
+            epoch
+        ) || carried == timer_t'(hold_latched[epoch]) ||
+            carried == timer_t'(hold_latched_alt[epoch]))
+      return;
+    env.error($sformatf(
+              "Grant %0d carries hold limit %0d, expected %0d as latched at its StopReq",
+              epoch,
+              carried,
+              hold_latched[epoch]
+              ));
   endfunction
 
   function int unsigned abort_ack_limit_in_use(int epoch);
@@ -592,6 +688,89 @@ class tb_ref;
     return holder;
   endfunction
 
+  // COMMIT DEADLINE
+  // The commit point is the MMIO read of a lock with an MMIO line, and the
+  // first write of any other.
+  function bit committed(tb_lock lock);
+    return lock.mmio_read_issued || lock.write_issued;
+  endfunction
+
+  function bit commit_access(tb_lock lock, fab_req_t req);
+    if (committed(lock)) return 1'b0;
+    if (req.op == OpWriteUnique || req.op == OpWriteNoSnoop) return 1'b1;
+    return tb_region(req.addr) == RegionMmio && req.byte_en != '0;
+  endfunction
+
+  function int unsigned hold_in_use(tb_lock lock, bit largest);
+    return largest ? lock.hold_largest : lock.hold_smallest;
+  endfunction
+
+  // Last cycle at the ports in which the commit point may still be seen. The
+  // Grant was delivered before the first access and soon after it arrived.
+  function longint deadline_last(tb_lock lock);
+    longint delivered;
+    delivered = lock.first_access;
+    if (lock.grant_arrival >= 0 && (delivered < 0 || lock.grant_arrival + DeadlineSlack < delivered))
+      delivered = lock.grant_arrival + DeadlineSlack;
+    if (delivered < 0) return -1;
+    return delivered + hold_in_use(lock, 1'b1) + DeadlineSlack - 1;
+  endfunction
+
+  // Earliest cycle in which the deadline may have passed. A Grant through the
+  // master's loopback comes after the epoch's StopReq.
+  function bit deadline_passed(tb_lock lock);
+    longint delivered;
+    delivered = lock.grant_arrival >= 0 ? lock.grant_arrival : lock.grant_cycle;
+    return env.cycle >= delivered + hold_in_use(lock, 1'b0);
+  endfunction
+
+  function void check_deadline(tb_lock lock, fab_req_t req);
+    longint last;
+    if (!commit_access(lock, req)) return;
+    last = deadline_last(lock);
+    if (last >= 0 && env.cycle > last)
+      env.error($sformatf(
+                "executor of socket %0d passed its commit point with %s in cycle %0d, after the commit deadline of epoch %0d (cycle %0d at the latest)",
+                lock.socket,
+                req.op.name(),
+                env.cycle,
+                lock.epoch,
+                last
+                ));
+  endfunction
+
+  // A lock that ended at its deadline sends no Unlock.
+  function void check_unlock_sent(int unsigned socket, int epoch);
+    for (int i = all_locks.size() - 1; i >= 0; i--) begin
+      tb_lock lock;
+      lock = all_locks[i];
+      if (lock.socket != socket || !lock.granted || lock.epoch != epoch) continue;
+      if (lock.deadline_fault)
+        env.error(
+            $sformatf(
+            "socket %0d sent Unlock %0d after its lock ended at the commit deadline", socket, epoch
+            ));
+      return;
+    end
+  endfunction
+
+  // A committed operation that ends after its socket took the master's Init
+  // keeps the core's result until the socket's next Resume.
+  function void check_result_held(tb_lock lock, int index);
+    longint taken;
+    if (lock.socket == master() || !committed(lock)) return;
+    taken = master_init_at[lock.socket];
+    if (taken < 0 || taken < lock.grant_cycle || resumed_since_init[lock.socket]) return;
+    if (lock.last_completion > taken + StopSlack)
+      env.error($sformatf(
+                "requester %0d answered before Resume, though its operation ended in cycle %0d after the master's Init reached socket %0d in cycle %0d",
+                index,
+                lock.last_completion,
+                lock.socket,
+                taken
+                ));
+  endfunction
+
   // EXECUTOR ACCESSES
   function void rmw_request(int unsigned socket, fab_req_t req);
     rmw_open[socket]++;
@@ -614,6 +793,8 @@ class tb_ref;
                 socket,
                 req.op.name()
                 ));
+    if (holder.first_access < 0) holder.first_access = env.cycle;
+    check_deadline(holder, req);
     if (tb_region(req.addr) == RegionMmio) holder.mmio_open[int'(req.tag)] = env.cycle;
     if (req.op == OpWriteUnique || req.op == OpWriteNoSnoop) begin
       holder.write_issued = 1'b1;
@@ -932,6 +1113,20 @@ class tb_ref;
       return;
     end
     mask = tb_size_mask(lock.size_bytes);
+    check_result_held(lock, index);
+    if (rsp.status == RspFaultAbort && !committed(lock) && deadline_passed(lock))
+      lock.deadline_fault = 1'b1;
+    if (rsp.status == RspFaultAbort && !lock.lost && !under_abort(lock.epoch)) begin
+      if (committed(lock))
+        env.error($sformatf(
+                  "requester %0d got RspFaultAbort after its commit point, with no abort", index));
+      else if (!lock.deadline_fault)
+        env.error($sformatf(
+                  "requester %0d got RspFaultAbort with no abort, before its commit deadline", index
+                  ));
+      locks_faulted++;
+      return;
+    end
     if (lock.lost || (under_abort(lock.epoch) && !unlock_seen.exists(lock.epoch))) begin
       case (rsp.status)
         RspFaultAbort: begin
@@ -1071,6 +1266,14 @@ class tb_ref;
             source
         ) && source != destination && flit.msg.mtype == MsgInit && flit.seq != '0)
       link_dropped(source, flit.seq);
+    // The master treats its own end of a link going down as a restart of the peer.
+    if (source == master() && cfg.is_child(
+            destination
+        ) && flit.msg.mtype == MsgInit && flit.seq != '0 && !flit.replayed) begin
+      master_down_at[destination] = env.cycle;
+      if (open_epoch >= 0) restart_aborted[open_epoch] = 1'b1;
+    end
+
     // An end that sends Init has its receiver down until the peer's InitAck or
     // Init, and the peer may have numbered messages that it then dropped.
     if (flit.msg.mtype == MsgInit) rx_synced[destination][source] = 1'b0;
@@ -1127,9 +1330,12 @@ class tb_ref;
     message_delivered(source, destination, flit.msg);
   endfunction
 
+  // A peer whose link the master declared down since the epoch's StopReq
+  // counts as restarted, and its Resume cannot leave on that link.
   function bit resume_sent_all(int epoch);
     for (int d = 0; d < cfg.num_sockets; d++) begin
       if (!cfg.is_child(d)) continue;
+      if (stop_time.exists(epoch) && master_down_at[d] >= stop_time[epoch]) continue;
       if (stop_sent.exists(
               epoch
           ) && stop_sent[epoch][d] && !(resume_sent.exists(
@@ -1179,11 +1385,13 @@ class tb_ref;
           link_epoch[destination] = epoch;
           stop_sent[epoch][destination] = 1'b1;
           check_local_limit(epoch, destination, msg);
+          check_link_limit(epoch, destination, msg);
           if (!epoch_holder.exists(epoch)) begin
             epoch_holder[epoch] = msg.requester;
             epoch_tenant[epoch] = int'(msg.tenant);
             latch_abort_ack_limit(epoch);
-            if (cfg.grouped) stop_link_timeout[epoch] = timer[master()]["TIMER_LINK"];
+            latch_hold_limit(epoch);
+            stop_link_timeout[epoch] = timer[master()]["TIMER_LINK"];
             stop_time[epoch] = env.cycle;
             grant_event(epoch, msg.requester);
             grants_since_reset++;
@@ -1203,6 +1411,7 @@ class tb_ref;
           if (cfg.is_child(d) && !(stop_acked.exists(epoch) && stop_acked[epoch][d]))
             env.error($sformatf("Grant %0d before StopAck of socket %0d", epoch, d));
           if (aborted.exists(epoch)) env.error($sformatf("Grant %0d after its Abort", epoch));
+          check_grant_limit(epoch, msg);
         end
         MsgFlush: begin
           flushed[epoch] = 1'b1;
@@ -1233,6 +1442,7 @@ class tb_ref;
           if (debt_owed.exists(epoch) && !aborted.exists(epoch)) check_flush_acked(epoch);
           if (aborted.exists(epoch) && open_epoch == epoch) check_abort_flush(epoch);
           if (!resume_sent.exists(epoch)) check_debt_visible(epoch);
+          check_resume_committed(epoch, destination);
           link_open[destination] = 1'b0;
           resume_sent[epoch][destination] = 1'b1;
           resume_cycle[epoch][destination] = env.cycle;
@@ -1315,6 +1525,7 @@ class tb_ref;
       else check_abort_ack(epoch, source, msg);
     end
     if (msg.mtype == MsgUnlock) begin
+      check_unlock_sent(source, epoch);
       unlock_seen[epoch] = 1'b1;
       if (msg.debt) debt_owed[epoch] = 1'b1;
     end
@@ -1363,6 +1574,9 @@ class tb_ref;
     abort_ack_limit.delete(epoch);
     local_limit_sent.delete(epoch);
     stop_link_timeout.delete(epoch);
+    hold_latched.delete(epoch);
+    hold_latched_alt.delete(epoch);
+    link_limit_sent.delete(epoch);
     debt_seq.delete(epoch);
     abort_acked.delete(epoch);
     abort_time.delete(epoch);
@@ -1421,8 +1635,10 @@ class tb_ref;
           socket_stop_epoch[destination] = epoch;
           socket_fresh[destination] = 1'b0;
         end
+        MsgGrant: grant_arrived(destination, msg);
         MsgResume: begin
           resume_delivered[epoch][destination] = 1'b1;
+          resumed_since_init[destination] = 1'b1;
           end_unbounded_stop(destination);
           socket_stopped[destination]  = 1'b0;
           socket_drained[destination]  = 1'b0;
@@ -1433,6 +1649,15 @@ class tb_ref;
         default:  ;
       endcase
     end
+  endfunction
+
+  function void grant_arrived(int unsigned socket, lock_msg_t msg);
+    tb_lock lock;
+    if (!active.exists(int'(msg.requester))) return;
+    lock = active[int'(msg.requester)];
+    if (lock.socket == socket && lock.granted && lock.epoch == int'(msg.epoch) &&
+        lock.grant_arrival < 0)
+      lock.grant_arrival = env.cycle;
   endfunction
 
   // The system master treats a Fault of a member's Init as that member's
@@ -1491,6 +1716,20 @@ class tb_ref;
             d
         );
     end
+  endfunction
+
+  // Without an abort an epoch ends only after its holder's Unlock reached the
+  // master. The Unlock of a holder on the master's own socket stays in the
+  // loopback and is not seen.
+  function void check_resume_committed(int epoch, int unsigned destination);
+    if (under_abort(epoch) || !epoch_holder.exists(epoch) || stale_grant.exists(epoch)) return;
+    if (int'(epoch_holder[epoch]) / NumClusters == master() || unlock_cycle.exists(epoch)) return;
+    env.error($sformatf(
+              "Resume %0d to socket %0d before the holder's Unlock %0d reached the master",
+              epoch,
+              destination,
+              epoch
+              ));
   endfunction
 
   // After its own reset the master releases the sockets once every peer has
@@ -1736,6 +1975,8 @@ class tb_ref;
     if (link_down[socket]) return;
     link_down[socket] = 1'b1;
     down_stop[socket] = env.cycle - 2;
+    master_init_at[socket] = down_stop[socket];
+    resumed_since_init[socket] = 1'b0;
     foreach (active[index]) begin
       tb_lock lock;
       lock = active[index];
@@ -1775,6 +2016,8 @@ class tb_ref;
       end
     end
     master_resync[socket] = 1'b1;
+    master_init_at[socket] = env.cycle;
+    resumed_since_init[socket] = 1'b0;
     stop_reached(socket);
     socket_fresh[socket] = 1'b1;
     socket_drained[socket] = 1'b0;
@@ -1913,6 +2156,10 @@ class tb_ref;
     lock.granted = 1'b1;
     lock.epoch = epoch;
     lock.grant_cycle = env.cycle;
+    if (hold_latched.exists(epoch)) begin
+      lock.hold_smallest = smaller(hold_latched[epoch], hold_latched_alt[epoch]);
+      lock.hold_largest  = larger(hold_latched[epoch], hold_latched_alt[epoch]);
+    end
     holder = lock;
     hold_open = 1'b0;
   endfunction
@@ -1958,6 +2205,14 @@ class tb_ref;
       hold_open = 1'b0;
     if (hold_open && holder != null && under_abort(holder.epoch) && rmw_open[hold_socket] == 0)
       hold_open = 1'b0;
+    if (hold_open && holder != null && !committed(
+            holder
+        ) && deadline_last(
+            holder
+        ) >= 0 && env.cycle > deadline_last(
+            holder
+        ))
+      hold_open = 1'b0;
   endfunction
 
   // RESET OF ONE SOCKET
@@ -1977,6 +2232,8 @@ class tb_ref;
     expired_tag[socket].delete();
     restart_cycle[socket] = env.cycle;
     master_resync[socket] = 1'b0;
+    master_init_at[socket] = -1;
+    resumed_since_init[socket] = 1'b0;
     link_down[socket] = 1'b0;
     foreach (active[index])
     if (active[index].socket == socket) begin
@@ -2014,6 +2271,9 @@ class tb_ref;
       abort_ack_limit.delete();
       local_limit_sent.delete();
       stop_link_timeout.delete();
+      hold_latched.delete();
+      hold_latched_alt.delete();
+      link_limit_sent.delete();
       debt_seq.delete();
       abort_acked.delete();
       abort_time.delete();
