@@ -1,5 +1,5 @@
 // One direction of an inter-socket link: in order, fixed or random latency,
-// with one chosen message dropped or duplicated as a fault.
+// with one chosen message dropped, duplicated or held back as a fault.
 class tb_link;
   int unsigned source;
   int unsigned destination;
@@ -13,6 +13,17 @@ class tb_link;
   bit replayed_epoch[int];  // epochs of replayed messages that the master reports
   bit last_replayed = 1'b0;
   seq_t last_seq;
+
+  // held message
+  bit hold_armed = 1'b0;
+  msg_type_e hold_type;
+  bit holding = 1'b0;
+  link_flit_t held;
+  longint held_at;
+  int unsigned released = 0;
+
+  // Init numbered above 0 and sent afresh, as after the sender declared the link down
+  int unsigned down_inits = 0;
 
   function new(tb_cfg cfg, int unsigned source, int unsigned destination);
     this.cfg = cfg;
@@ -30,6 +41,8 @@ class tb_link;
   // Flit leaving the sender at cycle now
   function void send(link_flit_t flit, longint now);
     longint when;
+    if (flit.msg_valid && flit.msg.mtype == MsgInit && !flit.replayed && flit.seq != '0)
+      down_inits++;
     if (cfg.link_cut[source][destination]) return;
     when = now + latency();
 
@@ -44,6 +57,16 @@ class tb_link;
         replayed_epoch[int'(flit.msg.epoch)] = 1'b1;
       last_replayed = flit.replayed;
       last_seq = flit.seq;
+    end
+
+    // The first copy of the chosen message leaves the wire until released.
+    if (hold_armed && flit.msg_valid && !flit.replayed && flit.msg.mtype == hold_type) begin
+      hold_armed = 1'b0;
+      holding = 1'b1;
+      held = flit;
+      held_at = now;
+      dropped++;
+      return;
     end
     if (cfg.ack_drop && source == cfg.ack_drop_source && destination == cfg.ack_drop_destination)
     begin
@@ -68,6 +91,19 @@ class tb_link;
       end
     end
     wire_q.push(flit, when);
+  endfunction
+
+  function void hold_next(msg_type_e mtype);
+    hold_type  = mtype;
+    hold_armed = 1'b1;
+  endfunction
+
+  // The held flit enters the wire behind what is already on it, unchanged.
+  function void release_held(longint now);
+    if (!holding) return;
+    holding = 1'b0;
+    released++;
+    wire_q.push(held, now + latency());
   endfunction
 
   function bit deliver(longint now, output link_flit_t flit);
