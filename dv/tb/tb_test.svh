@@ -4,6 +4,7 @@ class tb_test;
   tb_cfg cfg;
   tb_test_far far;
   tb_test_recovery recovery;
+  tb_test_resync resync;
   tb_test_regs regs;
   tb_test_corner corner;
   tb_test_group group;
@@ -14,6 +15,7 @@ class tb_test;
     this.cfg = env.cfg;
     far = new(env);
     recovery = new(this);
+    resync = new(this);
     regs = new(this);
     corner = new(this);
     group = new(this);
@@ -754,6 +756,9 @@ class tb_test;
       "abort_tail": recovery.abort_tail();
       "init_floor": recovery.init_floor();
       "init_timeout": recovery.init_timeout();
+      "resync_old_unlock", "resync_old_stopack", "init_floor_lost_init", "init_floor_link_down",
+          "commit_deadline", "commit_deadline_cut":
+      resync.run_test();
       "fairness": regs.fairness();
       "regs_reset_rw": regs.regs_reset_rw();
       "regs_refused": regs.regs_refused();
@@ -863,6 +868,7 @@ class tb_test;
     endcase
     far.configure();
     recovery.configure();
+    resync.configure();
     regs.configure();
     corner.configure();
     group.configure();

@@ -1,0 +1,400 @@
+class tb_test_resync;
+  tb_env env;
+  tb_cfg cfg;
+  tb_test base;
+  tb_test_recovery recovery;
+
+  // link fault placed from a side process around the master's reset
+  int unsigned fault_peer;
+  bit link_was_down = 1'b0;
+
+  function new(tb_test base);
+    this.base = base;
+    this.env = base.env;
+    this.cfg = base.cfg;
+    this.recovery = base.recovery;
+  endfunction
+
+  // HELPERS
+  function tb_lock holder_of(tb_cluster requester);
+    tb_lock lock;
+    lock = env.model.holder;
+    if (lock != null && (lock.socket != requester.socket || lock.cluster != requester.index))
+      return null;
+    return lock;
+  endfunction
+
+  // The data of the lock's read is held in the fabric for the given number of
+  // cycles. The home serves the read at once, so a write by anyone else that
+  // lands before the lock's own write is caught as an intervening write.
+  task slow_read(tb_cluster requester, int unsigned cycles, output tb_lock lock);
+    int unsigned fabric_min;
+    int unsigned fabric_max;
+    int unsigned waited;
+    lock   = null;
+    waited = 0;
+    while ((lock == null || lock.read_issue_cycle.num() == 0) && waited < 20000 && !env.finished)
+    begin
+      env.wait_cycles(1);
+      waited++;
+      lock = holder_of(requester);
+    end
+    if (lock == null || lock.read_issue_cycle.num() == 0) return;
+    fabric_min = cfg.fabric_latency_min;
+    fabric_max = cfg.fabric_latency_max;
+    cfg.fabric_latency_min = cycles;
+    cfg.fabric_latency_max = cycles;
+    while (lock.read_seen.num() == 0 && waited < 40000 && !env.finished) begin
+      env.wait_cycles(1);
+      waited++;
+    end
+    cfg.fabric_latency_min = fabric_min;
+    cfg.fabric_latency_max = fabric_max;
+  endtask
+
+  // An uncached write of a cluster to a locked line, held at its port while
+  // the socket is stopped
+  function void issue_write(tb_cluster writer, paddr_t addr);
+    fab_req_t req;
+    req = writer.blank_req();
+    req.op = OpWriteNoSnoop;
+    req.attr = AttrUncached;
+    req.addr = addr;
+    req.byte_en = 64'hff;
+    req.data = writer.random_line();
+    void'(writer.issue(TxnUcWrite, req));
+  endfunction
+
+  task wait_quiet(tb_cluster cluster, int unsigned limit);
+    int unsigned waited;
+    waited = 0;
+    while (!cluster.quiet() && waited < limit && !env.finished) begin
+      env.wait_cycles(8);
+      waited += 8;
+    end
+  endtask
+
+  function void cut(int unsigned peer, bit on);
+    cfg.link_cut[cfg.master][peer] = on;
+    cfg.link_cut[peer][cfg.master] = on;
+  endfunction
+
+  // OLD MESSAGE ACROSS THE MASTER'S RESTART
+  // The peer's Unlock or StopAck of the first epoch leaves the wire just
+  // before the master is reset. It comes back once the restarted master has
+  // opened the same epoch number with its holder on that peer, in the window
+  // in which the master waits for the real message. The master must drop it.
+  task resync_old(msg_type_e kind);
+    localparam int unsigned ReadWait = 1500;
+    string what;
+    int unsigned peer;
+    int unsigned done;
+    int unsigned waited;
+    int old_epoch;
+    bit matched;
+    tb_cluster requester;
+    tb_cluster writer;
+    tb_link link;
+    tb_lock lock;
+    paddr_t addr;
+    what = $sformatf("old %s delayed across the master's restart", kind.name());
+    peer = base.non_master(0);
+    requester = env.clusters[peer][4];
+    writer = env.clusters[cfg.master][6];
+    link = env.links[peer][cfg.master];
+    addr = tb_mem_addr(RegionUncached, peer, 26, 8);
+    recovery.prepare();
+
+    // Old incarnation
+    done = requester.locks_done;
+    link.hold_next(kind);
+    requester.push_locked(base.locked(addr, AttrUncached, AmoAdd, Size8, 128'h7, '0));
+    waited = 0;
+    while (!link.holding && waited < 20000 && !env.finished) begin
+      env.wait_cycles(1);
+      waited++;
+    end
+    if (!link.holding) begin
+      env.error($sformatf("%s: socket %0d sent no %s to hold", what, peer, kind.name()));
+      return;
+    end
+    old_epoch = int'(link.held.msg.epoch);
+    env.reset_socket(cfg.master, 8);
+    base.wait_locks(requester, done + 1, 30000);
+    waited = 0;
+    while (env.model.init_resume[peer] < 0 && waited < 60000 && !env.finished) begin
+      env.wait_cycles(8);
+      waited += 8;
+    end
+    if (env.model.init_resume[peer] < 0) begin
+      env.error($sformatf("%s: the restarted master never released socket %0d", what, peer));
+      return;
+    end
+
+    // New incarnation, up to the same epoch number
+    matched = 1'b0;
+    for (int round = 0; round < 4 && !matched && !env.finished; round++) begin
+      done = requester.locks_done;
+      requester.push_locked(base.locked(addr, AttrUncached, AmoAdd, Size8, 128'h10 + round, '0));
+      waited = 0;
+      while (env.model.open_epoch < 0 && requester.locks_done == done && waited < 20000 &&
+             !env.finished) begin
+        env.wait_cycles(1);
+        waited++;
+      end
+      if (env.model.open_epoch == old_epoch && holder_of(requester) != null) begin
+        matched = 1'b1;
+        if (kind == MsgStopAck) begin
+          link.release_held(env.cycle);
+          issue_write(writer, addr);
+        end else begin
+          fork
+            begin
+              tb_lock slow;
+              slow_read(requester, ReadWait, slow);
+            end
+          join_none
+          while (holder_of(
+              requester
+          ) != null && holder_of(
+              requester
+          ).read_issue_cycle.num() == 0 && !env.finished)
+          env.wait_cycles(1);
+          link.release_held(env.cycle);
+          issue_write(writer, addr);
+        end
+        lock = holder_of(requester);
+      end
+      base.wait_locks(requester, done + 1, 30000);
+    end
+    wait_quiet(writer, 20000);
+    env.wait_cycles(500);
+
+    if (!matched) begin
+      env.error($sformatf("%s: the restarted master never opened epoch %0d again", what, old_epoch
+                ));
+      return;
+    end
+    if (link.released != 1) env.error($sformatf("%s: the held message was never released", what));
+    $display("%s: epoch %0d, held in cycle %0d, released with sequence %0d", what, old_epoch,
+             link.held_at, link.held.seq);
+    if (requester.last_lock_rsp.status != RspOk)
+      env.error($sformatf(
+                "%s: the lock of epoch %0d was answered %s, expected RspOk",
+                what,
+                old_epoch,
+                requester.last_lock_rsp.status.name()
+                ));
+    if (lock != null && !lock.complete)
+      env.error($sformatf("%s: the lock of epoch %0d never wrote its line", what, old_epoch));
+    if (!writer.quiet())
+      env.error($sformatf("%s: the write of the master's cluster never completed", what));
+    recovery.expect_lock_ok(writer, tb_mem_addr(RegionUncached, peer, 29, 0), what);
+  endtask
+
+  // MASTER'S INIT LOST OR LINK DOWN IN A COMMITTED TAIL
+  // The init_floor scenario, with the master's first Init to the committed
+  // peer dropped, or with that link cut in both directions from the master's
+  // reset until the master declares it down and sends Init afresh.
+  task init_floor_fault(bit link_down);
+    int unsigned downs;
+    fault_peer = base.non_master(0);
+    downs = env.links[cfg.master][fault_peer].down_inits;
+    fork
+      begin
+        int unsigned waited;
+        while (!env.in_reset[cfg.master] && !env.finished) env.wait_cycles(1);
+        if (!link_down) begin
+          cfg.fault_source = cfg.master;
+          cfg.fault_destination = fault_peer;
+          cfg.fault_type = MsgInit;
+          cfg.fault_duplicate = 1'b0;
+          cfg.fault_occurrence = 1;
+          cfg.fault_enable = 1'b1;
+        end else begin
+          cut(fault_peer, 1'b1);
+          waited = 0;
+          while (env.links[cfg.master][fault_peer].down_inits == downs && waited < 40000 &&
+                 !env.finished) begin
+            env.wait_cycles(1);
+            waited++;
+          end
+          link_was_down = env.links[cfg.master][fault_peer].down_inits != downs;
+          cut(fault_peer, 1'b0);
+        end
+      end
+    join_none
+    recovery.init_floor();
+    if (!link_down && env.links[cfg.master][fault_peer].dropped != 1)
+      env.error($sformatf(
+                "master's Init lost in a committed tail: %0d Init messages to socket %0d dropped, expected one",
+                env.links[cfg.master][fault_peer].dropped,
+                fault_peer
+                ));
+    if (link_down && !link_was_down)
+      env.error($sformatf(
+                "link down in a committed tail: the master never declared its link to socket %0d down",
+                fault_peer
+                ));
+    cfg.fault_enable = 1'b0;
+  endtask
+
+  // COMMIT DEADLINE
+  // The lock's read returns well past the small hold limit of the master, so
+  // its write would come after the deadline. The core must get RspFaultAbort
+  // with nothing written and no Unlock.
+  task commit_deadline();
+    localparam int unsigned HoldLimit = 1000;
+    localparam int unsigned ReadWait = 3000;
+    string what;
+    int unsigned peer;
+    int unsigned done;
+    int epoch;
+    bit limit_set;
+    tb_cluster requester;
+    tb_lock lock;
+    paddr_t addr;
+    what = "lock whose read returns past the commit deadline";
+    peer = base.non_master(0);
+    requester = env.clusters[peer][2];
+    addr = tb_mem_addr(RegionUncached, peer, 27, 0);
+    recovery.prepare();
+    recovery.set_hold_limit(HoldLimit, limit_set);
+    if (!limit_set) return;
+
+    done = requester.locks_done;
+    requester.push_locked(base.locked(addr, AttrUncached, AmoAdd, Size8, 128'h15, '0));
+    slow_read(requester, ReadWait, lock);
+    if (lock == null) begin
+      env.error($sformatf("%s: the lock issued no read", what));
+      return;
+    end
+    epoch = lock.epoch;
+    base.wait_locks(requester, done + 1, 30000);
+    recovery.expect_lock_answer(requester, done, RspFaultAbort, what);
+    if (lock.write_issued) env.error($sformatf("%s: the executor wrote the line", what));
+    if (env.model.unlock_seen.exists(epoch))
+      env.error($sformatf("%s: socket %0d sent Unlock %0d", what, peer, epoch));
+    recovery.expect_abort(epoch, CauseHoldTimeout, what);
+    recovery.expect_committed(epoch, peer, 1'b0, what);
+    recovery.expect_resumed(epoch, what);
+    recovery.set_hold_limit(4096, limit_set);
+    recovery.expect_lock_ok(requester, addr, what);
+  endtask
+
+  // COMMIT DEADLINE WITH THE HOLDER CUT OFF
+  // Both directions of the holder's link are cut once its Grant has arrived,
+  // and its read returns long after the small hold limit. The holder must give
+  // up at its deadline, and the master's agents stay stopped until then. A
+  // cluster of the master writes the locked line as soon as its port opens.
+  task commit_deadline_cut();
+    localparam int unsigned HoldLimit = 1000;
+    localparam int unsigned ReadWait = 18000;
+    string what;
+    int unsigned peer;
+    int unsigned done;
+    int unsigned waited;
+    longint holder_stop;
+    bit limit_set;
+    tb_cluster requester;
+    tb_cluster writer;
+    tb_lock lock;
+    paddr_t addr;
+    what = "holder cut off after its Grant with a small hold limit";
+    peer = base.non_master(0);
+    requester = env.clusters[peer][3];
+    writer = env.clusters[cfg.master][8];
+    addr = tb_mem_addr(RegionUncached, peer, 28, 0);
+    recovery.prepare();
+    recovery.set_hold_limit(HoldLimit, limit_set);
+    if (!limit_set) return;
+
+    // Cut at the Grant
+    done = requester.locks_done;
+    requester.push_locked(base.locked(addr, AttrUncached, AmoAdd, Size8, 128'h23, '0));
+    lock   = null;
+    waited = 0;
+    while ((lock == null || lock.grant_arrival < 0) && waited < 20000 && !env.finished) begin
+      env.wait_cycles(1);
+      waited++;
+      lock = holder_of(requester);
+    end
+    if (lock == null || lock.grant_arrival < 0) begin
+      env.error($sformatf("%s: no Grant reached socket %0d", what, peer));
+      return;
+    end
+    cut(peer, 1'b1);
+    issue_write(writer, addr);
+    slow_read(requester, ReadWait, lock);
+    if (lock == null) begin
+      env.error($sformatf("%s: the lock issued no read", what));
+      cut(peer, 1'b0);
+      return;
+    end
+
+    // Both ends give up on their own
+    base.wait_locks(requester, done + 1, 40000);
+    wait_quiet(writer, 60000);
+    holder_stop = lock.write_issued ? lock.last_completion : lock.grant_arrival + HoldLimit;
+    $display("%s: Grant at %0d, holder stopped by %0d, master's port took the write at %0d", what,
+             lock.grant_arrival, holder_stop, writer.last_accept_cycle);
+    recovery.expect_lock_answer(requester, done, RspFaultAbort, what);
+    if (lock.write_issued) env.error($sformatf("%s: the executor wrote the line", what));
+    if (!writer.quiet())
+      env.error($sformatf("%s: the master never released its own cluster", what));
+    else if (writer.last_accept_cycle <= holder_stop)
+      env.error($sformatf(
+                "%s: the master's cluster port took a write in cycle %0d, before the holder stopped in cycle %0d",
+                what,
+                writer.last_accept_cycle,
+                holder_stop
+                ));
+
+    // The link comes back and the holder's socket locks again
+    cut(peer, 1'b0);
+    recovery.set_hold_limit(4096, limit_set);
+    waited = 0;
+    while (env.vif[peer].hs_stop != '0 && waited < 60000 && !env.finished) begin
+      env.wait_cycles(8);
+      waited += 8;
+    end
+    env.wait_cycles(2000);
+    recovery.expect_lock_ok(requester, addr, what);
+  endtask
+
+  // CONFIGURATION
+  function void configure();
+    case (cfg.test_name)
+      "resync_old_unlock", "resync_old_stopack": begin
+        foreach (cfg.link_latency_fixed[i, j]) cfg.link_latency_fixed[i][j] = 100;
+        cfg.scrub_permille = 0;
+        cfg.max_cycles = 150000;
+      end
+      "init_floor_lost_init", "init_floor_link_down": begin
+        foreach (cfg.link_latency_fixed[i, j]) cfg.link_latency_fixed[i][j] = 200;
+        cfg.max_cycles = 100000;
+      end
+      "commit_deadline": begin
+        cfg.scrub_permille = 0;
+        cfg.max_cycles = 80000;
+      end
+      "commit_deadline_cut": begin
+        cfg.scrub_permille = 0;
+        cfg.max_cycles = 200000;
+      end
+      default: ;
+    endcase
+  endfunction
+
+  task run_test();
+    case (cfg.test_name)
+      "resync_old_unlock": resync_old(MsgUnlock);
+      "resync_old_stopack": resync_old(MsgStopAck);
+      "init_floor_lost_init": init_floor_fault(1'b0);
+      "init_floor_link_down": init_floor_fault(1'b1);
+      "commit_deadline": commit_deadline();
+      "commit_deadline_cut": commit_deadline_cut();
+      default: env.error($sformatf("unknown resynchronization test %s", cfg.test_name));
+    endcase
+  endtask
+endclass
