@@ -2195,9 +2195,19 @@ class tb_ref;
     end
   endfunction
 
+  // Every peer of the epoch was excused by its link going down, so no Resume
+  // shows on a link and the master's release is seen only at its own ports.
+  function void master_released_alone();
+    if (open_epoch < 0 || !socket_stopped[master()] || !stop_time.exists(open_epoch)) return;
+    for (int d = 0; d < cfg.num_sockets; d++)
+    if (cfg.is_child(d) && master_down_at[d] < stop_time[open_epoch]) return;
+    if (!env.in_reset[master()] && env.vif[master()].hs_stop == '0) socket_stopped[master()] = 1'b0;
+  endfunction
+
   // Hold window closes once the executor is done
   function void step();
     track_cuts();
+    master_released_alone();
     if (relay != null) relay.step();
     expire_accesses();
     check_early_aborts();
