@@ -21,6 +21,8 @@ class tb_link;
   link_flit_t held;
   longint held_at;
   int unsigned released = 0;
+  bit release_pending = 1'b0;
+  bit delivered_held = 1'b0;  // the last flit delivered is the released one
 
   // Init numbered above 0 and sent afresh, as after the sender declared the link down
   int unsigned down_inits = 0;
@@ -103,6 +105,7 @@ class tb_link;
     if (!holding) return;
     holding = 1'b0;
     released++;
+    release_pending = 1'b1;
     wire_q.push(held, now + latency());
   endfunction
 
@@ -110,6 +113,8 @@ class tb_link;
     if (!wire_q.ready(now)) return 1'b0;
     flit = wire_q.front();
     wire_q.pop();
+    delivered_held = release_pending && flit == held;
+    if (delivered_held) release_pending = 1'b0;
     return 1'b1;
   endfunction
 endclass

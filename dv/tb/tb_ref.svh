@@ -1306,8 +1306,11 @@ class tb_ref;
     end
   endfunction
 
+  // A message that a test held across a restart belongs to the old session,
+  // and a receiver that follows the resynchronization rules never delivers it.
   function void on_rx(int unsigned source, int unsigned destination, link_flit_t flit);
     if (!flit.msg_valid) return;
+    if (env.links[source][destination].delivered_held) return;
     if (source == cfg.up_of(
             destination
         ) && link_down[destination] && flit.msg.mtype == MsgInitAck && !flit.replayed &&
