@@ -351,8 +351,16 @@ class tb_ref;
     return larger(timer[master()]["TIMER_ABORT_ACK"], tail_floor());
   endfunction
 
+  // The init floor adds the hold maximum and a second link timeout to the tail
+  // floor, because a peer that never hears the Init still commits within its
+  // deadline. A grouped build keeps the floor of its own timer rules.
+  function int unsigned init_floor();
+    if (cfg.grouped) return tail_floor();
+    return tail_floor() + HoldLimitMax + timer[master()]["TIMER_LINK"];
+  endfunction
+
   function int unsigned init_limit_of_master();
-    return larger(timer[master()]["TIMER_INIT"], tail_floor());
+    return larger(timer[master()]["TIMER_INIT"], init_floor());
   endfunction
 
   function int unsigned local_limit(int unsigned stop, int unsigned hold, int unsigned abort_ack,
