@@ -1048,7 +1048,7 @@ class tb_test_recovery;
   // from its reset, and not before. Both sockets lock again after the peer's
   // reset.
   task init_timeout();
-    localparam int unsigned PeerReset = 20000;
+    localparam int unsigned PeerReset = 40000;  // above the init floor of 29,696
     localparam int unsigned ReleaseSlack = 64;
     string what;
     int unsigned peer;
