@@ -22,6 +22,7 @@ package tb_pkg;
   `include "tb_env.svh"
   `include "tb_test_far.svh"
   `include "tb_test_recovery.svh"
+  `include "tb_test_initphase.svh"
   `include "tb_apb.svh"
   `include "tb_test_regs.svh"
   `include "tb_test_status.svh"
