@@ -274,6 +274,10 @@ begin
 end;
 
 -- STARTSTATE
+-- With SEQANY each end starts its stream at any sequence number, so a restart
+-- or a link down can meet the far end at any point of its numbering, the wrap
+-- included.
+ruleset b0: seq_t; b1: seq_t do
 startstate "link up"
 begin
   undefine wire;
@@ -290,18 +294,23 @@ begin
     newsession(x);
     e[x].produced := 0;
     e[x].up := true;
-    e[x].expect := 0;
     e[x].ackowed := false;
     e[x].initackowed := false;
     e[x].restarted := 0;
     e[x].stalls := 0;
   end;
+  if SEQANY then
+    e[0].base := b0;
+    e[1].base := b1;
+  end;
   for x: end_t do
+    e[x].expect := e[1 - x].base;
     e[x].rsess := e[1 - x].sess;
     e[x].rgid := 0;
   end;
   faults := 0;
   restarts := 0;
+end;
 end;
 
 -- PRODUCERS AND CONSUMERS

@@ -40,9 +40,12 @@ group_report            pls_group Q0=0 Q1=0 Q2=1 MAXF=0 MAXW=0 MAXR=1 MAXD=0 LOS
 group_report_relay      pls_group Q0=0 Q1=0 Q2=1 MAXF=0 MAXW=0 MAXR=1 MAXD=0 LOSSLINK=0 WDOG=0 RSOCK=0 NA=2 LDOWN=3 MAXL=1 SLOWACK=false
 group_report_down       pls_group Q0=0 Q1=0 Q2=1 MAXF=0 MAXW=0 MAXR=1 MAXD=0 LOSSLINK=0 WDOG=0 RSOCK=0 NA=2 LDOWN=4 MAXL=1 SLOWACK=false
 group_report_cut        pls_group Q0=1 Q1=0 Q2=1 MAXF=0 MAXW=0 MAXR=1 MAXD=0 LOSSLINK=0 WDOG=0 RSOCK=0 NA=2 LDOWN=3 MAXL=1 SLOWACK=false
-link_faults   pls_link  MAXMSG=2 MAXF=2 MAXR=0 MAXRE=0 RESTARTERS=2
-link_restart  pls_link  MAXMSG=2 MAXF=1 MAXR=1 MAXRE=1 RESTARTERS=2
-link_restart2 pls_link  MAXMSG=2 MAXF=0 MAXR=2 MAXRE=2 RESTARTERS=1
+link_faults   pls_link  MAXMSG=2 MAXF=2 MAXR=0 MAXRE=0 RESTARTERS=2 SEQANY=false
+link_restart  pls_link  MAXMSG=2 MAXF=1 MAXR=1 MAXRE=1 RESTARTERS=2 SEQANY=false
+link_restart2 pls_link  MAXMSG=2 MAXF=0 MAXR=2 MAXRE=2 RESTARTERS=1 SEQANY=false
+link_wrap     pls_link  MAXMSG=2 MAXF=1 MAXR=1 MAXRE=1 RESTARTERS=2 SEQANY=true
+link_wrap_faults pls_link MAXMSG=2 MAXF=2 MAXR=0 MAXRE=0 RESTARTERS=2 SEQANY=true
+link_wrap2    pls_link  MAXMSG=2 MAXF=0 MAXR=2 MAXRE=2 RESTARTERS=1 SEQANY=true
 '
 
 failed=0
