@@ -8,7 +8,12 @@ package pls_pkg;
   localparam int unsigned MaxSockets = 4;
 `endif
   localparam int unsigned SocketW = $clog2(MaxSockets);
+  // A layout alone may build the intake with fewer cluster ports
+`ifdef PLS_CLUSTERS
+  localparam int unsigned NumClusters = `PLS_CLUSTERS;
+`else
   localparam int unsigned NumClusters = 16;
+`endif
   localparam int unsigned NumRootPorts = 4;
   localparam int unsigned NumHomeSlices = 4;
   localparam int unsigned NumStopAgents = NumClusters + NumRootPorts + NumHomeSlices;
