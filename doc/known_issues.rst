@@ -63,8 +63,20 @@ routed layout.
   global routing with 633 overflowing edges. The overflow lies along the die's
   edges, where its 7,388 port bits sit on every track of a 132.57 um die. Its
   best figures are those after clock tree synthesis: +139 ps setup and
-  +0.03 ps hold slack. We have not tried a larger die with pins on every second
-  track.
+  +0.03 ps hold slack.
+
+  Two later attempts, on commit ``49f838b`` at full size with a pin on every
+  second track, set a 204.12 um die for the 7,388 port bits (40,487 cells).
+  Both passed global routing with no overflow, at +122.20 ps setup slack at the
+  slow corner, +3.30 ps hold slack at the fast corner and TNS 0, and both were
+  stopped in the first iteration of detailed routing to keep the machine
+  alive. With 4 threads the router reached 23.4 GB after 14.5 minutes, with
+  11,619 violations after its first pass. With 2 threads, continued from the
+  same global route, it reached 19.1 GB after 10 minutes. The router's memory
+  grows with the routed data, not with its threads. The shim has no routed
+  layout. Its best figures are those after global routing given above. A
+  shallower hold buffer (fewer ``fakeregfile_32x46`` macros) has not been
+  tried.
 * Far-atomics engine (``make pnr DESIGN=pls_far``, commit ``3f10338``). The
   first attempt, with 6 threads, was killed by the machine's memory in
   detailed routing, with the router at 20.9 GB of the 24 GB. The second
