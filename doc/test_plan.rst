@@ -2362,6 +2362,105 @@ Neither ``pls_group_down`` nor ``pls_group_queue`` drew a row, and the group
 lines of ``pls_top``, the sequencer, the stop controller and the recovery unit
 are not drawn yet.
 
+The draw after the restart rules took the lines changed since ``a28f75b`` with
+``--seed pls-restart``. At the table's density the 196 changed candidate lines
+would give three rows. We drew 12 because these lines hold the restart rules,
+and gave each unit a share by its candidate lines, with at least one row. Six
+rows are on control lines: one in each unit and a second in the executor,
+whose changed lines hold the most control candidates.
+
+=========== ========== ========= =====
+unit        candidates control   rows
+=========== ========== ========= =====
+xmsg        47         9         3
+intake      6          3         1
+rmw         62         22        4
+quiesce     42         14        2
+ras         39         7         2
+=========== ========== ========= =====
+
+The changed lines of ``pls_top`` connect the restart interface, and those of
+``pls_pkg``, ``pls_rmw_access_if`` and ``pls_watch_if`` are declarations and
+parameters. None of them is a candidate, so top and pkg drew no row. Every row
+was switched. The draw commands were::
+
+   python3 scripts/mutant_draw.py --changed-since a28f75b --seed pls-restart --control 1 xmsg 3 unit:xmsg rtl/pls_xmsg.sv rtl/pls_xmsg_tx.sv rtl/pls_xmsg_rx.sv
+   python3 scripts/mutant_draw.py --changed-since a28f75b --seed pls-restart --control 1 intake 1 system:mutants_restart.list rtl/pls_intake.sv
+   python3 scripts/mutant_draw.py --changed-since a28f75b --seed pls-restart --control 2 rmw 4 system:mutants_restart.list rtl/pls_rmw.sv rtl/pls_rmw_access.sv
+   python3 scripts/mutant_draw.py --changed-since a28f75b --seed pls-restart --control 1 quiesce 2 system:mutants_restart.list rtl/pls_quiesce.sv rtl/pls_quiesce_seq.sv rtl/pls_quiesce_local.sv
+   python3 scripts/mutant_draw.py --changed-since a28f75b --seed pls-restart --control 1 ras 2 system:mutants_restart.list rtl/pls_ras.sv
+
+The system rows run ``mutants_restart.list``, which holds the seven
+two-socket restart tests in this order: ``resync_old_unlock``,
+``resync_old_stopack``, ``commit_deadline``, ``init_debt_flush``,
+``commit_deadline_cut``, ``init_floor_lost_init`` and ``init_floor_link_down``.
+
+=== ======= ============================================================ ============================
+id  unit    fault                                                        caught by
+=== ======= ============================================================ ============================
+M76 xmsg    queued data leaves while the link's data window is closed,   xmsg deliver (messenger
+            and waits while it is open                                   checker)
+M77 xmsg    the producer arbiter never drops a message for a fenced      xmsg deliver (messenger
+            master link                                                  checker)
+M78 xmsg    every copy holds its answer to the master's ``Init`` for     xmsg credits
+            good
+M79 intake  the intake's message register empties while the messenger    resync_old_unlock (intake
+            holds it off, and stays full once taken                      checker)
+M80 rmw     the read state ends in ``RspFaultAbort`` once its accesses   resync_old_unlock
+            are quiet, unless halted, and a halted operation goes on
+            to the ALU
+M81 rmw     ``Unlock`` is offered in every state until the master's      resync_old_unlock (rmw
+            ``Init`` is seen                                             checker)
+M82 rmw     the commit deadline counts up, so the commit stays open for  commit_deadline_cut (rmw
+            about 32,000 cycles                                          checker)
+M83 rmw     every operation halts before its commit, and a committed     resync_old_unlock
+            one halts at its deadline
+M84 quiesce the init phase records a debt in every cycle without a debt  resync_old_unlock (quiesce
+            report, so it always flushes                                 checker)
+M85 quiesce Resume after a flush or an abort is held back unless a       commit_deadline
+            cut-off holder is being waited for
+M86 ras     the holder's elapsed count restarts in every cycle without   commit_deadline_cut (ras
+            ``StopReq`` or ``Grant``, so a cut-off holder is never       checker)
+            cleared
+M87 ras     the abort-ack copy resets to zero                            equivalent
+=== ======= ============================================================ ============================
+
+M82 passes ``commit_deadline``. In that test the master's hold timeout aborts
+the epoch, and the ``Abort`` reaches the holder before its slow read returns,
+so the operation stops without the executor's own deadline. Only
+``commit_deadline_cut``, which cuts the holder's link after ``Grant``, needs
+the deadline, and the executor checker's ``a_commit_deadline`` fires there.
+M78 passes the first four messenger tests and fails ``credits``, where a
+copy reports a link down.
+
+M87 is recorded as equivalent. The register is read only when ``StopReq``
+latches the epoch's abort-ack limit as the larger of it and the tail floor
+copy. Its reset value is seen for one cycle after reset, in which the floor
+copy holds its own reset value (12,800 cycles, or 13,824 with groups), above
+both 4,096 and zero. The argument is read from the RTL and was not proved. An
+eqy run on ``pls_ras`` was stopped after 660 of its 8,668 partitions.
+
+The rows were run with the script of ``make mutants`` on a copy of the table
+that holds the new rows and the rows moved by the restart rules::
+
+   MUTANT_TABLE=build/mutrestart/rows.tsv MUTANT_JOBS=3 bash scripts/mutants.sh build/mutrestart/run
+
+The switched builds passed ``mutants_restart.list`` and the messenger tests
+with no plusarg, and every new row but M87 was killed. The new rows add about 100 s of processor time to ``make
+mutants``: 25 s for the plain runs of ``mutants_restart.list``, 69 s for M79
+to M86, and 4 s for M78. M76 and M77 fail in their first test.
+
+The restart rules moved the lines of 24 rows (M03 to M06, M10, M11, M13, M14,
+M16, M18, M19, M27, M35, M37, M38, M40, M43, M45, M58, M64, M65 and M67 to M69).
+They take their new line numbers. The text of M14, M16 and M27 is found on
+more than one line of its file, and each takes the line that ``git diff`` pairs
+with its old one. No row's line was rewritten, so none fails as line gone. In
+the same run every moved row was killed again by its test, except M13, which
+is waived, and M67 and M68. Their list holds ``init_timeout``, which fails with
+no plusarg on the product itself. The master releases its agents 32,769 cycles
+after its reset, and the test allows the init timeout in use (29,696) plus 64
+cycles. Until that test passes, M67 and M68 do not count.
+
 ``dv/mutants/planted.tsv`` has the same format and holds faults placed by hand to
 show that a named unit test catches them. It is run with ``MUTANT_TABLE`` set to
 that file. Every row was killed by its unit test.
