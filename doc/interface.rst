@@ -906,6 +906,22 @@ watchdog with the larger of the ``local_limit`` of the last ``StopReq`` it took
 and its own ``local_timeout``. Until its first ``StopReq`` after a reset it uses
 its own.
 
+The master's init phase can run to the init timeout in use and then flush at
+every socket under the flush watchdog, 29,696 + 4,096 = 33,792 cycles with the
+defaults, which is more than the default ``local_timeout``. The local watchdog
+therefore covers the init phase bound, the init timeout in use plus
+``flush_timeout`` plus ``link_timeout``:
+
+* The master, from its reset until its init phase's ``Resume``, arms its local
+  watchdog with the larger of its limit and the init phase bound.
+* A copy that takes the master's ``Init`` while its agents are stopped restarts
+  its local watchdog in that cycle and, until its next ``Resume``, arms it with
+  the larger of its limit and the init phase bound.
+
+Each copy computes the bound from its own registers, with its link timeout in
+use and the init floor, so the bounds agree when every copy has the master's
+``init_timeout``, ``flush_timeout`` and ``link_timeout``.
+
 ``StopReq`` also carries in ``link_limit`` the master's ``link_timeout`` as
 latched. Each copy uses on all its links the smaller of its own
 ``link_timeout`` and the ``link_limit`` of the last ``StopReq`` it took, from
@@ -932,7 +948,8 @@ abort_ack_timeout  TIMER_ABORT_ACK    4,096     Above ``link_timeout`` plus one 
                                                 6 x 2,048 + ``link_timeout``.
 local_timeout      TIMER_LOCAL        32,768    Above the sum of the stop and hold limits, twice the
                                                 flush limit and the abort-ack limit in use, plus six
-                                                link latencies.
+                                                link latencies. Raised to the init phase bound in
+                                                the master's init phase.
 init_timeout       TIMER_INIT         4,096     Master waits this long for ``InitAck`` after its reset.
                                                 The master raises the wait in use to the init
                                                 floor, 2 x ``link_timeout`` + 16,384 +
