@@ -136,8 +136,24 @@ Whole-block synthesis
 Tests not run or not yet passing
 --------------------------------
 
-* ``dv/tests/cases/known_failures.txt`` is empty, and no test of ``make test``
-  is listed as a known failure.
+* ``dv/tests/cases/known_failures.txt`` lists two lines of ``make test``.
+  ``init_timeout`` at 2 sockets expects the master's agents to be released
+  at the init timeout in use. Since the init phase flushes every socket after
+  a timeout, its ``Resume`` waits for the flush of the peer that is held in
+  reset, which only the flush watchdog ends (about 33,792 cycles after the
+  reset). The master's own local watchdog, armed with ``TIMER_LOCAL``
+  (32,768), releases its agents first and logs ``CauseLocalWatchdog``. The
+  rule for ``local_timeout`` in the port-level specification covers the
+  stop, hold, flush and abort-ack limits but not the init phase, so with the
+  defaults a socket can be released before the init phase's ``Resume``
+  whenever its flush runs to the watchdog.
+* ``unreachable_holder`` at 4 sockets passes its checks of the cut-off
+  holder's wait, and then fails on its last lock, which the reference model
+  takes as a request lost to the link drop although the link between the
+  master and the holder's socket was resynchronized before the request. The
+  model ends a link drop only on an ``InitAck`` with ``ack_valid`` set, and
+  in this run every ``InitAck`` of the messenger had ``ack_valid`` clear and
+  named the answered ``Init`` in ``ack`` alone.
 * ``make seeds`` has not run on the release RTL. Its last round, on commit
   ``9eaa3eb``, predates the MMIO access limit's bound, the tail floor and the
   group wiring. Each round ran the fixed list and 240 fresh lines (20 seeds
@@ -213,19 +229,11 @@ Master restart and the init phase
   loss delays it until the restarted master holds an epoch of the same number
   with its holder on that socket, the master would take it as that epoch's
   commit. No test reaches this.
-* The init floor assumes that the master's ``Init`` reaches each peer without
-  loss. A lost and replayed ``Init`` lets a peer's executor commit up to one
-  link timeout later, which the floor does not cover.
 * ``init_floor`` was run once on a copy of the RTL whose init limit was
   ``TIMER_INIT`` alone (no floor), with the floor assertion of the stop
   controller's checker taken out. It failed: a cluster of the master's socket
   wrote the second MMIO line between the lock's read and its write at cycle
   7,798.
-* The low-severity fault H5 of the design review holds in the four-socket
-  build too. A peer whose ``TIMER_LINK`` is above the master's reports a lost
-  ``StopReq``, ``Grant`` or ``Flush`` after the master's watchdog has fired, so
-  the log names a timeout, not link loss. Its fix (``StopReq`` carrying the
-  master's link timeout) is part of the eight-socket work and is not built.
 * A socket released by a ``Resume`` taken while it accepts any epoch (after a
   reset or the master's ``Init``) keeps the epoch of its last ``StopReq``. A
   later message of the releasing epoch then counts as stale, not unexpected.
@@ -368,16 +376,21 @@ straps naming one group, which runs the one-level rules.
   link and between the group masters, restarts of a member, of the relay's
   copy and of the system master, exhausted credits, the relay's link timeout,
   and the system tests of the two-level model's counterexamples G1 to G5 and
-  of the design review's H1 to H3. On commit ``133f8c4`` 21 passed and
-  ``group_link_timeout`` failed, in 9 minutes and 1,079 s of processor time
-  with the build.
-* ``group_link_timeout`` fails, as it must until the fix of the design review's
-  H5 is built. A relay whose ``TIMER_LINK`` is above the system master's
-  replays a lost ``StopReq`` after its own link timeout (8,194 cycles after the
-  loss) and sends no ``Fault``, and the epoch aborts with
-  ``CauseStopTimeout``. The fix (``StopReq`` carrying the master's link
-  timeout) changes the four-socket build too, so it waits for the release to be
-  stated.
+  of the design review's H1 to H3. On commit ``a127528`` all 22 passed, in 13
+  minutes and 1,026 s of processor time with the build, on a shared machine.
+* ``group_link_timeout`` passes since ``StopReq`` carries the master's link
+  timeout. The relay forwards the message whole, so its members and its own
+  copy cap their link timeout as the other copies do.
+* By reasoning, the relay's init wait (6 x 2,048 + ``link_timeout``) leaves
+  out the hold maximum. A relayed member that took a ``Grant`` just before the
+  system master's reset and never hears the relay's ``Init`` may commit up to
+  16,384 cycles later, after the relay has answered ``InitAck`` and the system
+  master has sent the init phase's ``Resume``. No test reaches this.
+* With two groups the system master's init floor in the RTL and in the stop
+  controller's checker is 16,384 + 6 x 2,048 + 4 x ``link_timeout``. The
+  table of the eight-socket timers in the port-level specification still
+  gives 6 x 2,048 + 3 x ``link_timeout``, the floor from before the hold
+  maximum was added.
 * The group lines are not in CI. CI's four-socket testbench is built with
   ``GROUP_ENABLE`` at 0, the release's build, so the group straps cannot be set
   on it. A grouped build of its own with these lines would add about 1,079 s of
