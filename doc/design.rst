@@ -1276,17 +1276,17 @@ budgets:
      - +1,722 ps
      - +1,903 ps
    * - ``pls_quiesce`` (``pls_quiesce_syn``)
-     - 2,198
-     - 371
-     - 304 um²
-     - +1,354 ps
-     - +2,387 ps
+     - 2,779
+     - 435
+     - 377 um²
+     - +1,306 ps
+     - +2,339 ps
    * - ``pls_ras`` (none)
-     - 3,838
-     - 409
-     - 501 um²
-     - +949 ps
-     - +2,124 ps
+     - 3,827
+     - 558
+     - 533 um²
+     - +1,107 ps
+     - +2,094 ps
    * - ``pls_rmw`` (``pls_rmw_syn``)
      - 18,618
      - 1,646
@@ -1341,8 +1341,10 @@ into the ``Deny`` flit. The eight-socket messenger's worst path runs from
 register-to-register path from ``queue_count`` of link port 1 into the same
 queue. Trimming the root-port shim's queues removed no
 synthesized flop (6,135 before and after), because Yosys had already removed
-the flops of the constant fields. The worst port paths of the intake, the
-messenger and the stop controller start at the straps. The register file's
+the flops of the constant fields. The worst port paths of the intake and the
+messenger start at the straps. The stop controller's runs from the init limit
+in use (``watch.init_limit``) through the init timeout compare to the
+arbiter's ``take``. The register file's
 worst path runs from a far-atomics response status (``far_rsp_status``) through
 the status decode to its 32-bit event counter, and its worst
 register-to-register path from the denied tally's update stage through the
@@ -1364,7 +1366,8 @@ to the root-port target's count widths, the stop controller's local half, the
 recovery unit and the event interface it shares with the register file, the
 register file's error log, the intake front and the executor split. The
 regulator's row is of commit ``ca5680e`` and the eight-socket rows of commit
-``21c5286``. The cluster shim, messenger, arbiter and far-atomics rows are of
+``21c5286``. The stop controller and recovery rows were taken once more on
+the RTL of commit ``a127528``, which has the restart rules of the master. The cluster shim, messenger, arbiter and far-atomics rows are of
 earlier RTL and were not run again.
 
 The far-atomics engine alone keeps more than half the period as slack on its
