@@ -321,7 +321,9 @@ Mutants
   ``init_timeout``, through ``a_init_bounded`` of the stop controller's
   checker. M68 (the tail floor read as its maximum) is killed only by
   ``status_stale_resume``, through the recovery checker. ``abort_tail`` passes
-  with M68.
+  with M68. Both run ``mutant_floor.list``, which holds ``init_timeout``. While
+  that test is a known failure, its plain run fails and ``make mutants``
+  counts neither row as killed.
 * The mutants M13 and M51 are waived, each with its reason in the table.
   Neither was proved equivalent. Only 2 of the 6 rows of the regulator's draw
   are on control lines, because only the regulator's changed lines had control

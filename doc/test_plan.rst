@@ -2456,10 +2456,11 @@ They take their new line numbers. The text of M14, M16 and M27 is found on
 more than one line of its file, and each takes the line that ``git diff`` pairs
 with its old one. No row's line was rewritten, so none fails as line gone. In
 the same run every moved row was killed again by its test, except M13, which
-is waived, and M67 and M68. Their list holds ``init_timeout``, which fails with
-no plusarg on the product itself. The master releases its agents 32,769 cycles
-after its reset, and the test allows the init timeout in use (29,696) plus 64
-cycles. Until that test passes, M67 and M68 do not count.
+is waived, and M67 and M68. Their list holds ``init_timeout``, which is a
+known failure, and its failing plain run keeps both rows from counting. Run by
+hand on the same switched build, M68 still fails ``status_stale_resume`` on
+``a_timeout_not_late``, and M67 fails ``init_timeout`` on ``a_init_bounded``,
+where the plain run fails on the late release alone.
 
 ``dv/mutants/planted.tsv`` has the same format and holds faults placed by hand to
 show that a named unit test catches them. It is run with ``MUTANT_TABLE`` set to
