@@ -609,7 +609,9 @@ replayed, or when a peer restarts. Each socket keeps its agents stopped and wait
 until its executor has settled: it has no access outstanding, and an operation
 past its commit point has ended. It then answers ``AbortAck(E)`` with:
 
-* ``committed`` set if its executor sent ``Unlock(E)``,
+* ``committed`` set if its executor sent ``Unlock(E)``, or passed its commit
+  point in the operation of E, since the socket last took ``StopReq``, the
+  master's ``Init`` or the drop of its link to the master,
 * ``debt`` set if its executor took a completion with ``debt`` in the
   operation of E, or one of its root ports holds order debt,
 * the lowest-numbered agent that never acknowledged the stop, if any.
@@ -868,6 +870,35 @@ Unreachable holder:
   owed by E runs before that ``Resume`` as usual and does not shorten the
   wait.
 
+Details of the restart rules:
+
+* A committed ``AbortAck(E)`` counts as the commit of E, debt included, when
+  no ``Unlock(E)`` arrived, because link resynchronization can drop the
+  ``Unlock``.
+* The master drops an ``InitAck`` that arrives outside its init phase. A
+  second ``InitAck`` from one socket during the init phase adds its ``debt``,
+  and an earlier ``InitAck`` still counts if that socket's link goes down
+  during the init phase.
+* A socket that owes ``InitAck`` and whose executor has finished sends it
+  before it takes the next message from the master, so a ``FlushAck`` of the
+  init phase's flush is never dropped behind a doubled ``Init``.
+* A socket that restarts, or whose link goes down, during the init phase's
+  flush or the flush after an abort is sent ``Flush`` again after its
+  ``InitAck``, and the master waits for its ``FlushAck``. When the flush runs
+  again after an abort, the first ``FlushAck(E)`` of each socket in that run
+  counts.
+* A result held for ``Resume`` when the master's ``Init`` arrives stays held
+  until the next ``Resume``.
+* A socket whose own end declared its link to the master down owes no
+  ``InitAck``. Its messenger's drop of messages toward the master ends when
+  the master's ``InitAck`` brings the link up.
+* A running socket that receives ``Abort(E)`` answers ``AbortAck(E)`` and keeps
+  running. This happens when its link went down, its local watchdog released
+  it and ``StopReq(E)`` was lost with the link.
+* The floors are chosen so that the init and abort-ack timeouts expire only
+  after every ``Grant`` sent before them has arrived or can no longer be
+  acted on.
+
 Recovery and timers
 -------------------
 
@@ -914,9 +945,10 @@ therefore covers the init phase bound, the init timeout in use plus
 
 * The master, from its reset until its init phase's ``Resume``, arms its local
   watchdog with the larger of its limit and the init phase bound.
-* A copy that takes the master's ``Init`` while its agents are stopped restarts
-  its local watchdog in that cycle and, until its next ``Resume``, arms it with
-  the larger of its limit and the init phase bound.
+* A copy that takes the master's ``Init``, or takes the drop of its link to the
+  master as that ``Init``, starts or restarts its local watchdog in that cycle
+  and, until its next ``Resume``, arms it with the larger of its limit and the
+  init phase bound.
 
 Each copy computes the bound from its own registers, with its link timeout in
 use and the init floor, so the bounds agree when every copy has the master's

@@ -119,6 +119,7 @@ module pls_rmw
   logic abort_in;
   logic resume_in;
   logic init_in;
+  logic stop_in;
   logic grant_in;
   logic active;
   logic abort_hits_op;
@@ -128,6 +129,7 @@ module pls_rmw
   assign abort_in = msg_rx.valid[master_socket] && master_msg.mtype == MsgAbort;
   assign resume_in = msg_rx.valid[master_socket] && master_msg.mtype == MsgResume;
   assign init_in = msg_rx.valid[master_socket] && master_msg.mtype == MsgInit;
+  assign stop_in = msg_rx.valid[master_socket] && master_msg.mtype == MsgStopReq;
   assign grant_in = msg_rx.valid[master_socket] && master_msg.mtype == MsgGrant &&
       master_msg.requester[RequesterW-1-:SocketW] == socket_id;
   assign active = state_q != StIdle;
@@ -526,7 +528,11 @@ module pls_rmw
         if (access.debt) begin
           debt_q <= 1'b1;
         end
-        if (unlock_fire) begin
+        // A commit is reported only in the incarnation and epoch that saw it,
+        // because the master's new epochs reuse the old numbers.
+        if (init_in || stop_in) begin
+          unlock_sent_q <= 1'b0;
+        end else if (unlock_fire) begin
           unlock_sent_q <= 1'b1;
         end
         if (load && load_kind == AccRead && mmio[load_line]) begin
