@@ -53,16 +53,67 @@ Checked properties:
 * every locked request is answered at most once, and the liveness property
   makes it exactly once;
 * a message that a state does not expect stops the run, except where the
-  protocol drops it (stale epoch, ``Resume`` to a running socket);
-* while no socket restarts, no message in flight is more than one epoch older
-  than the master's epoch.
+  protocol drops it (stale epoch, ``Resume`` to a running socket, a
+  ``StopReq``, ``Deny`` or ``Grant`` for a request the intake has already
+  answered);
+* while no socket restarts and no link goes down, no message in flight is more
+  than one epoch older than the master's epoch;
+* nothing that an end sent before its peer took an ``Init`` is delivered to
+  that peer after it;
+* a core gets a result that carried debt only after every socket has flushed
+  since the debt arose, or after a watchdog gave up on the flush.
 
 Nondeterministic events, each bounded per run: link losses (a message to a peer
 lost and replayed, a message from a peer lost and replayed, an acknowledgement
-lost so that a delivered message is replayed), watchdog expiries (stop, hold,
-flush, abort-ack, init, local), socket restarts and regulator denials. Agent
-acknowledgements, executor reads and writes, debt and the torn outcome of a
-split write are free choices.
+lost so that a delivered message is replayed, the master's ``Init`` delivered
+twice), watchdog expiries (stop, hold, flush, abort-ack, init, local), socket
+restarts, a link to a peer down at either end or both, and regulator denials.
+Agent acknowledgements, executor reads and writes, the commit deadline, debt
+and the torn outcome of a split write are free choices.
+
+Constants at the head of each run select its events: the budget of each
+kind, which watchdog can expire (``WDOG``), which copies restart (``RMODE``),
+at which end and when a link goes down (``LDOWN`` and ``LWHEN``), and whether
+the commit deadline can pass (``DEADLINE``).
+
+Restart of the master
+~~~~~~~~~~~~~~~~~~~~~
+
+The model follows the interface specification (section Restart of the master):
+
+* ``InitAck`` carries ``committed`` and ``debt`` as ``AbortAck`` does. An
+  executor that commits after the master's ``Init`` sends no ``Unlock`` and
+  keeps the core's result until its socket's next ``Resume``.
+* The init phase ends on every peer's ``InitAck`` or on the init timeout. If an
+  ``InitAck`` carried debt or the timeout expired, a flush at every socket
+  comes first. That flush carries the master's epoch and is never aborted.
+* A peer that restarts during the init phase is answered with ``InitAck`` and
+  gets no ``Resume`` of its own.
+* The holder's commit deadline can pass at any point before its commit. The
+  operation then ends as under ``Abort``, and the hold watchdog follows in
+  every run, outside the budget of expiries.
+* A link to a peer can go down at the master's end, at the peer's end or at
+  both. The end that gives up loses what it had not delivered, sends ``Init``
+  and takes the far end as restarted. A peer takes the drop as the master's
+  ``Init`` but owes no ``InitAck``.
+
+Ghost generations count the ``Init`` messages that each end of a link has
+sent. Every message carries the generation of its receiving end as the sender
+knew it, and the messenger stops the run when it delivers one that is older
+than its receiver. A second ghost records order debt from the completion that
+took it until every socket has flushed. A socket's reset counts as its flush,
+because the reset drops the writes its root ports held. Which root port holds
+the writes is not modeled, so every socket reports the debt in ``AbortAck`` and
+``InitAck`` until it has flushed.
+
+Timers are modeled only by the order of their expiries:
+
+* The init timeout and the abort-ack timeout expire only while no executor has
+  an access outstanding and no ``Grant`` is on its way. For a holder that no
+  message reaches, the init floor and the unreachable-holder bound give this
+  order, because both exceed the commit deadline plus the committed tail.
+* A local watchdog expires only while the master is idle and its own executor
+  has finished.
 
 Messenger model
 ---------------
@@ -74,6 +125,15 @@ and coalesce with one already queued at the tail. The link timeout expires only
 once nothing that could acknowledge the oldest message is still in flight,
 which is what the timer ordering in the specification guarantees. Ghost fields
 number the copies, the link sessions and the messages of a session.
+
+With ``SEQANY`` each end starts its stream at any sequence number, so that a
+restart or a link down meets the far end at any point of its numbering, the
+wrap included. The modulus of 8 stands for 256 here too. It exceeds twice the
+messages that can be outstanding, as rule 2 asks, and a restarted receiver
+takes no number until the ``InitAck`` that answers its own ``Init``, so where
+the old stream stands matters only within the window. With the receiver of a
+restarted end brought up expecting 0, ``link_restart`` and ``link_wrap`` both
+fail at once (51 and 1,451 states) on a message for an earlier copy.
 
 =========================== ===== ==========
 size                        model hardware
@@ -97,26 +157,95 @@ Checked properties:
 Results
 -------
 
-=============== ========================================== ========== ========
-configuration   events per run                             states     time
-=============== ========================================== ========== ========
-lock_base       3 requests, 1 denial                       64,422     2 s
-lock_loss       3 requests, 1 link loss                    1,924,642  135 s
-lock_timer      3 requests, 1 watchdog expiry              1,906,395  119 s
-lock_restart    3 requests, 1 socket restart               2,490,424  115 s
-link_faults     2 messages each way, 2 link faults         9,014      1 s
-link_restart    2 messages each way, 1 fault, 1 restart    480,583    29 s
-link_restart2   2 messages each way, one end restarts      100,616    5 s
-                twice, no fault
-=============== ========================================== ========== ========
+Each configuration is a line of ``model/run.sh``. The requesters column names
+the sockets with a requester, each with one locked request. A run with an
+expiry budget lets any watchdog expire unless the column names one.
 
-The times are on 8 shared threads and vary with load. The three link rows are
-from ``model/run.sh`` with rule 6 and the shared replay buffer in place, which
-cut ``link_restart`` from 5,947,183 states. Without rule 6, ``link_restart2``
-fails within 400 states (counterexample 7). The lock runs cover a
-grant, a flush, three requests outstanding at once, a denial, an abort, a commit
-seen during an abort, a write completing after an abort, a flush after an abort,
-and a master restart.
+=================== ========== ======================================= ========= ======
+configuration       requesters events per run                          states    time
+=================== ========== ======================================= ========= ======
+lock_base           0, 1, 2    1 denial                                62,884    3 s
+lock_loss           0, 1, 2    1 link loss                             2,068,716 108 s
+lock_timer          0, 1, 2    1 watchdog expiry                       1,846,696 117 s
+lock_restart        0, 1, 2    1 restart of any copy                   2,281,155 113 s
+lock_deadline       0, 1, 2    commit deadline                         61,048    2 s
+lock_master         1, 2       1 restart of the master, 1 link loss    878,414   44 s
+lock_init_loss      1          1 restart of the master, its ``Init``   217,390   9 s
+                               delivered twice, 1 init timeout
+lock_init_down      1          1 restart of the master, the link to a  168,524   7 s
+                               peer down at the master's end in the
+                               init phase, 1 init timeout
+lock_init_down_peer 1          as ``lock_init_down``, down at the      399,763   19 s
+                               peer's end
+lock_cut            0, 1       commit deadline, the holder's link      571,410   29 s
+                               down at both ends after its ``Grant``,
+                               1 watchdog expiry
+lock_cut_init       1          as ``lock_cut``, 1 restart of the       220,113   9 s
+                               master
+lock_cut_peer       1          commit deadline, the holder's link      129,390   6 s
+                               down at both ends after its ``Grant``,
+                               1 restart of a peer, 1 abort-ack expiry
+lock_stale          1, 2       1 restart of the master, then the link  833,663   40 s
+                               to a peer down at the master's end
+lock_third          1, 2       1 restart of the master, then 1 restart 419,839   21 s
+                               of a peer in the init phase
+link_faults                    2 messages each way, 2 link faults      9,014     0 s
+link_restart                   2 messages each way, 1 fault, 1 restart 480,583   8 s
+link_restart2                  2 messages each way, one end restarts   100,616   2 s
+                               twice, no fault
+link_wrap                      as ``link_restart``, any start number   2,691,274 58 s
+link_wrap_faults               as ``link_faults``, any start number    576,896   20 s
+link_wrap2                     as ``link_restart2``, any start number  605,220   14 s
+=================== ========== ======================================= ========= ======
+
+The figures are from one ``make model`` with ``MODEL_THREADS=2``, on the shared
+machine at a load average of about 13 on 8 cores. The time includes the
+liveness check but not the compilation. Rule 6 and the shared replay buffer cut
+``link_restart`` from 5,947,183 states. Without rule 6, ``link_restart2`` fails
+within 400 states (counterexample 7).
+
+Every lock run covers a grant, a flush, every requester outstanding at once
+and the event it enables. The runs with a loss, a peer restart, a link down
+outside the init phase or an expiry that aborts also cover an abort, a commit
+seen during an abort, a write completing after an abort and a flush after an
+abort. The runs that restart the master cover the init phase's flush, an
+``InitAck`` that carries debt and a commit after the master's ``Init``.
+
+The restart rules are checked by these runs:
+
+* Messages of the master's earlier copy, queued, in replay or on the wire when
+  it restarts (``lock_restart`` and ``lock_master``). In ``lock_master`` a
+  message of the old epoch can also be in replay when the restart comes. The
+  messenger model restarts an end at any point of the far end's numbering,
+  the wrap included (``link_wrap``, ``link_wrap_faults`` and ``link_wrap2``).
+* A lost ``Init`` that is replayed after the peer took it (``lock_init_loss``).
+  A lost ``Init`` that is replayed before delivery is only a delay here.
+* A link declared down during the init phase, at either end
+  (``lock_init_down`` and ``lock_init_down_peer``).
+* A holder cut off after its ``Grant``, alone, with a restart of the master
+  and with a restart of another peer (``lock_cut``, ``lock_cut_init`` and
+  ``lock_cut_peer``).
+* A third copy restarting during the init phase or its flush (``lock_third``).
+* A commit record of the master's earlier copy (``lock_stale``,
+  counterexample 8).
+
+With both peers requesting and any watchdog, ``lock_init_loss``,
+``lock_init_down_peer`` and ``lock_cut_init`` did not finish within 300 s on
+one thread. ``lock_init_loss`` had then explored 3.9 million states and
+``lock_init_down_peer`` 7.5 million, and ``lock_init_down`` passed with 2.99
+million states in 238 s. With the init timeout as the only expiry and both
+requesters, ``lock_init_loss`` and ``lock_init_down_peer`` took 1.76 and 2.76
+million states and 200 and 264 s on one thread, too close to the limit. These
+four runs now have the requester of socket 1 alone, so the lock is free or held
+by socket 1 when the restart or the link down comes. ``lock_init_loss`` and the
+two ``lock_init_down`` runs expire only the init timeout.
+
+A restart of any copy paired with a cut-off holder and any watchdog passed 5.4
+million states in 250 s on one thread and was stopped. A restart of a peer with
+the requesters of sockets 0 and 1 passed 1.8 million states in 104 s. So
+``lock_cut_peer`` restarts only a peer, has one requester and expires only the
+abort-ack timeout, which can end the abort without the cut-off holder's
+``AbortAck``.
 
 Messenger rules
 ---------------
@@ -208,6 +337,58 @@ These points are not fixed by the architecture. Each is modeled as written here.
   A master restart resets the epoch, and the link rules drop every message of
   the old session.
 
+The rules of the master's restart left the following open. Each is modeled
+as written here and should go into the interface specification.
+
+* A socket clears its record of a commit when it takes ``StopReq``, when it
+  takes the master's ``Init`` and when its link to the master goes down, so
+  ``AbortAck(E)`` sets ``committed`` only for a commit in the open epoch E
+  (counterexample 8).
+* A committed ``AbortAck(E)`` counts as the commit of E when no ``Unlock(E)``
+  arrived, because the link rules can drop the ``Unlock``.
+* The master drops an ``InitAck`` outside its init phase. After a link down it
+  aborts the open epoch, so the ``AbortAck`` that follows the ``InitAck``
+  reports the commit and the debt.
+* A second ``InitAck`` from one socket during the init phase adds its debt.
+  A link that goes down during the init phase leaves an earlier ``InitAck``
+  of that socket counted. Its executor has finished, and the master's new
+  ``Init`` is answered as well.
+* A socket that owes ``InitAck`` and whose executor has finished sends it
+  before it takes the next message from the master. Taking the ``Init``
+  emptied its replay buffer, so the ``InitAck`` never waits for an entry.
+  Otherwise a ``FlushAck`` of the init phase's flush, produced before the
+  ``InitAck`` of a replayed ``Init`` had left, is dropped by the messenger.
+* When a socket restarts, or its link goes down, during the init phase's flush
+  or the flush after an abort, the master sends it ``Flush`` again after its
+  ``InitAck`` and waits for its ``FlushAck``, as it does with ``Abort``.
+* A flush run again after an abort takes the first ``FlushAck(E)`` of each
+  socket and drops a second. The ``FlushAck`` of the run that the abort cut
+  can arrive during the second run, and that socket has flushed.
+* A result that waits for ``Resume`` when the master's ``Init`` arrives stays
+  held until the socket's next ``Resume``, like the result of a commit made
+  after the ``Init``.
+* A socket whose link to the master goes down owes no ``InitAck``. Its
+  messenger drops what it held for the master and sends nothing else until
+  the master's ``InitAck`` brings the link up. A commit after the drop is
+  reported through the ``AbortAck`` of the epoch that the master aborts, with
+  ``committed`` clear and the debt of its root ports. The specification's
+  window "until its ``InitAck`` has left" has no end in this case.
+* A running socket that receives ``Abort(E)`` answers ``AbortAck(E)`` and
+  keeps running. This happens when its link to the master went down, its
+  local watchdog released it, and the master's ``StopReq(E)`` was dropped with
+  the link.
+* The init and abort-ack timeouts expire only after every ``Grant`` sent
+  before them has arrived, as in the two-level model (counterexample G4).
+* A local watchdog does not expire during the master's init phase. The timer
+  table does not give this order. A socket stopped by the master's ``Init``
+  has no ``local_limit`` for the init phase, and the init floor plus one flush
+  limit (29,696 + 4,096 cycles with the defaults) exceeds the default
+  ``local_timeout`` of 32,768. Such a socket would run before the init phase's
+  ``Resume``. By the same arithmetic a cut-off holder's tail has ended by then,
+  so we expect only a logged early release, but the model does not check it.
+  The rule for ``local_timeout`` should include the init timeout in use, the
+  flush limit and two link latencies.
+
 Counterexamples
 ---------------
 
@@ -293,6 +474,30 @@ should become a directed top-level test.
    end take an ``InitAck`` before its own ``Init`` had left, and rule 4 now says
    so.
 
+8. A commit of the master's earlier copy reported in its new epoch (protocol
+   model, ``lock_stale`` with ``KEEPCOMMIT`` set).
+
+   * Socket 1 holds epoch 1, commits and sends ``Unlock(1)``.
+   * The master restarts before the ``Unlock`` arrives, and its epochs start
+     again. Both peers answer its ``Init``, and the init phase ends in
+     ``Resume``.
+   * Socket 2's request opens the new epoch 1. Before the init phase's
+     ``Resume`` and ``StopReq(1)`` reach socket 1, the master's end of that
+     link goes down and drops both. The master sends ``Init`` and aborts
+     epoch 1.
+   * Socket 1 takes the ``Init`` and then ``Abort(1)``, and answers
+     ``AbortAck(1)`` with ``committed`` set by its record of the old epoch 1.
+     The master stops the run on a commit from a socket that does not hold
+     the lock. Had socket 1 held the new epoch, the old commit would have
+     counted as its commit.
+
+   Fix: a socket clears its record of a commit when it takes ``StopReq`` and
+   when it takes the master's ``Init`` or its link to the master goes down.
+   With the record kept at the ``Init``, as the interface specification
+   allows today (``KEEPCOMMIT=true`` on the line of ``lock_stale`` in
+   ``model/run.sh``), ``lock_stale`` fails after 605,608 states with a trace
+   of 40 rules.
+
 What the models leave out
 -------------------------
 
@@ -304,9 +509,27 @@ What the models leave out
   above.
 * Tenants, lock classes, the stuck agent reported in ``AbortAck`` and the error
   log contents.
-* The protocol model does not double ``Init`` or take a link down. It relies on
-  the messenger model for those, and on the master answering a second restart
-  of the same socket as it answers the first.
+* The protocol model doubles only the master's ``Init``, not a peer's, and
+  takes at most one link down per run. It relies on the messenger model for the
+  numbering of ``Init`` and ``InitAck``, and takes an ``InitAck`` only when
+  it answers the latest ``Init`` of its receiver.
+* The protocol model merges each link's wire with its replay buffer. An end
+  that takes an ``Init`` also drops what is still on the wire toward the
+  peer. That loses nothing while the peer's receiver is down, but after a
+  doubled ``Init`` a ``LockReq`` already on the wire is dropped with the rest
+  instead of reaching the master.
+* The commit point is the first write. The MMIO read that is the commit point
+  of an MMIO lock, and the six accesses of its tail, are not told apart from
+  other accesses, and the commit deadline applies to the first write.
+* Pairs of the new events beyond those in the results table. A peer restarts
+  after the master only during the master's init phase (``lock_third``), a
+  link goes down during the init phase only without a loss, and the holder's
+  link is cut only after its ``Grant``. From ``lock_master`` on, the runs
+  leave out the master's requester, except ``lock_cut``, which leaves out the
+  requester of socket 2. The runs with one requester leave out a second
+  request that waits through the restart or the link down. These cuts keep
+  each run within the time limit.
+* A local watchdog during the master's init phase (see Decisions).
 * Two restarts of one copy are checked only without link faults and with the
   other end running (``link_restart2``). With a duplicated ``InitAck`` the later
   copy could still take a duplicate of the answer that its earlier copy had
@@ -487,13 +710,12 @@ group_report_cut         0, 2       1 restart of the system master,   fails, G7
 ``group_down_relay`` was run alone. ``group_report_down`` stops after 140,000
 states in 4 s with a trace of 33 rules, and ``group_report_cut`` after 2.78
 million states in 82 s with a trace of 59 rules. The lock protocol and
-messenger configurations were run in the same way and passed with the states
-of the Results table above. With ``MODEL_THREADS=2``, one ``make model`` then
-ran all 32 configurations of ``model/run.sh``. The 23 two-level ones above
-that pass did so with the same states in 3 to 86 s, the lock protocol and
-messenger ones in 0 to 96 s, and ``group_report_down`` and
-``group_report_cut`` failed with the same counterexamples, so ``make model``
-failed.
+messenger configurations of that time were run in the same way and passed. The
+``make model`` run of the Results table ran all 45 configurations of ``model/run.sh``. The 23 two-level ones
+above that pass did so with the same states in 3 to 103 s. The runs of
+``group_report_down`` and ``group_report_cut`` failed with the same
+counterexamples, after 209,797 and 1,435,349 states with traces of 33 and 59
+rules, so ``make model`` failed.
 
 Every run covers a grant to the member and, where it has a requester, to the
 relay's socket, a flush, every requester outstanding at once, and the event it
