@@ -113,7 +113,9 @@ Timers are modeled only by the order of their expiries:
   message reaches, the init floor and the unreachable-holder bound give this
   order, because both exceed the commit deadline plus the committed tail.
 * A local watchdog expires only while the master is idle and its own executor
-  has finished.
+  has finished. During the master's init phase the init phase bound of the
+  local watchdog gives this order (interface specification, section Recovery
+  and timers).
 
 Messenger model
 ---------------
@@ -379,15 +381,6 @@ as written here and should go into the interface specification.
   the link.
 * The init and abort-ack timeouts expire only after every ``Grant`` sent
   before them has arrived, as in the two-level model (counterexample G4).
-* A local watchdog does not expire during the master's init phase. The timer
-  table does not give this order. A socket stopped by the master's ``Init``
-  has no ``local_limit`` for the init phase, and the init floor plus one flush
-  limit (29,696 + 4,096 cycles with the defaults) exceeds the default
-  ``local_timeout`` of 32,768. Such a socket would run before the init phase's
-  ``Resume``. By the same arithmetic a cut-off holder's tail has ended by then,
-  so we expect only a logged early release, but the model does not check it.
-  The rule for ``local_timeout`` should include the init timeout in use, the
-  flush limit and two link latencies.
 
 Counterexamples
 ---------------
@@ -529,7 +522,6 @@ What the models leave out
   requester of socket 2. The runs with one requester leave out a second
   request that waits through the restart or the link down. These cuts keep
   each run within the time limit.
-* A local watchdog during the master's init phase (see Decisions).
 * Two restarts of one copy are checked only without link faults and with the
   other end running (``link_restart2``). With a duplicated ``InitAck`` the later
   copy could still take a duplicate of the answer that its earlier copy had
