@@ -2390,6 +2390,14 @@ was switched. The draw commands were::
    python3 scripts/mutant_draw.py --changed-since a28f75b --seed pls-restart --control 1 quiesce 2 system:mutants_restart.list rtl/pls_quiesce.sv rtl/pls_quiesce_seq.sv rtl/pls_quiesce_local.sv
    python3 scripts/mutant_draw.py --changed-since a28f75b --seed pls-restart --control 1 ras 2 system:mutants_restart.list rtl/pls_ras.sv
 
+The executor's later change, which clears its record of a sent ``Unlock`` when
+it takes ``StopReq`` or the master's ``Init``, added four candidate lines to
+``pls_rmw``. They drew one more control row, M88, which runs ``mutant.list``,
+because its ``abort_unlock`` test lets the hold watchdog's ``Abort`` cross the
+holder's ``Unlock``::
+
+   python3 scripts/mutant_draw.py --changed-since 4463a82~1 --seed pls-restart --control 1 rmw 1 system:mutant.list rtl/pls_rmw.sv rtl/pls_rmw_access.sv
+
 The system rows run ``mutants_restart.list``, which holds the seven
 two-socket restart tests in this order: ``resync_old_unlock``,
 ``resync_old_stopack``, ``commit_deadline``, ``init_debt_flush``,
@@ -2423,6 +2431,8 @@ M86 ras     the holder's elapsed count restarts in every cycle without   commit_
             ``StopReq`` or ``Grant``, so a cut-off holder is never       checker)
             cleared
 M87 ras     the abort-ack copy resets to zero                            equivalent
+M88 rmw     the executor never records a sent ``Unlock``, so an          abort_unlock
+            ``AbortAck`` after it is not marked committed
 === ======= ============================================================ ============================
 
 M82 passes ``commit_deadline``. In that test the master's hold timeout aborts
@@ -2445,22 +2455,27 @@ that holds the new rows and the rows moved by the restart rules::
 
    MUTANT_TABLE=build/mutrestart/rows.tsv MUTANT_JOBS=3 bash scripts/mutants.sh build/mutrestart/run
 
-The switched builds passed ``mutants_restart.list`` and the messenger tests
-with no plusarg, and every new row but M87 was killed. The new rows add about 100 s of processor time to ``make
-mutants``: 25 s for the plain runs of ``mutants_restart.list``, 69 s for M79
-to M86, and 4 s for M78. M76 and M77 fail in their first test.
+The switched builds passed ``mutants_restart.list`` and the messenger tests with
+no plusarg, and every new row but M87 was killed. The new rows add about 120 s
+of processor time to ``make mutants``: 25 s for the plain runs of
+``mutants_restart.list``, 69 s for M79 to M86, 20 s for M88, and 4 s for M78.
+M76 and M77 fail in their first test.
 
 The restart rules moved the lines of 24 rows (M03 to M06, M10, M11, M13, M14,
 M16, M18, M19, M27, M35, M37, M38, M40, M43, M45, M58, M64, M65 and M67 to M69).
-They take their new line numbers. The text of M14, M16 and M27 is found on
-more than one line of its file, and each takes the line that ``git diff`` pairs
-with its old one. No row's line was rewritten, so none fails as line gone. In
-the same run every moved row was killed again by its test, except M13, which
-is waived, and M67 and M68. Their list holds ``init_timeout``, which is a
-known failure, and its failing plain run keeps both rows from counting. Run by
-hand on the same switched build, M68 still fails ``status_stale_resume`` on
+They take their new line numbers. The text of M14, M16 and M27 is found on more
+than one line of its file, and each takes the line that ``git diff`` pairs with
+its old one. No row's line was rewritten, so none fails as line gone. In the
+same run every moved row was killed again by its test, except M13, which is
+waived, and M67 and M68. Their list holds ``init_timeout``, which is a known
+failure, and its failing plain run keeps both rows from counting. Run by hand on
+the same switched build, M68 still fails ``status_stale_resume`` on
 ``a_timeout_not_late``, and M67 fails ``init_timeout`` on ``a_init_bounded``,
 where the plain run fails on the late release alone.
+
+The executor's change moved M14, M16, M45, M80, M81 and M83 again, and M80 was
+placed by ``git diff`` in the same way. Those six rows and M88 were run again
+after the change, and each was killed by its test.
 
 ``dv/mutants/planted.tsv`` has the same format and holds faults placed by hand to
 show that a named unit test catches them. It is run with ``MUTANT_TABLE`` set to
