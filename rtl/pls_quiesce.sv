@@ -135,6 +135,7 @@ module pls_quiesce
       .release_agents  (localwd.release_agents),
       .stopped         (localwd.stopped),
       .agent_ack       (localwd.agent_ack),
+      .init_taken      (localwd.init_taken),
       .link_limit      (restart.link_limit),
       .stale_event     (local_events.local_stale),
       .unexpected_event(local_events.local_unexpected),

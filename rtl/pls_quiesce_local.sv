@@ -38,6 +38,7 @@ module pls_quiesce_local
     input  logic                     release_agents,
     output logic                     stopped,
     output logic [NumStopAgents-1:0] agent_ack,
+    output logic                     init_taken,
 
     // LINK TIMEOUT IN USE
     output timer_t link_limit,
@@ -168,6 +169,7 @@ module pls_quiesce_local
   // Agents see stop through reset, before the first edge sets the flop
   assign stop = {NumStopAgents{stop_q || !rst_n}};
   assign stopped = stop_q;
+  assign init_taken = init_in;
 
   // ACKNOWLEDGE TREE
   // An acknowledgement counts only if stop was high in its cycle and the

@@ -334,26 +334,79 @@ module pls_ras
     end
   end
 
-  // LOCAL WATCHDOG
-  // Armed with the larger of the master's limit from the last StopReq and
-  // this copy's own.
-  timer_t local_elapsed_q;
-  logic   local_fired_q;
-  logic   local_expired;
-  timer_t stop_limit_q;
-  timer_t local_limit_q;
+  // INIT PHASE BOUND
+  // Four register stages keep the sums out of the watchdog compare. The
+  // timers and the last StopReq change rarely, so the lag does not matter.
+  localparam timer_t LinkCarriedNone = '1;
+  localparam timer_t BoundDefault = timer_t'(int'(InitDefault) +
+      int'(TimerCfgDefault.flush_timeout) + LinkDefault);
+  localparam timer_t BoundGroups = timer_t'(int'(InitGroups) +
+      int'(TimerCfgDefault.flush_timeout) + LinkDefault);
+  localparam timer_t LocalRaisedDefault = BoundDefault > TimerCfgDefault.local_timeout ?
+      BoundDefault : TimerCfgDefault.local_timeout;
+  localparam timer_t LocalRaisedGroups = BoundGroups > TimerCfgDefault.local_timeout ?
+      BoundGroups : TimerCfgDefault.local_timeout;
+
+  timer_t link_carried_q;  // link_limit of the last StopReq
+  timer_t link_use_q;
+  timer_t bound_floor_q;
+  sum_t   bound_tail_q;
+  timer_t bound_init_q;
+  timer_t init_bound_q;
+  sum_t   bound_floor_sum;
+  sum_t   bound_sum;
+
+  assign bound_floor_sum = sum_t'(HoldLimitMax + TailBase) + sum_t'({link_use_q, 1'b0}) +
+      (groups ? sum_t'({link_use_q, 1'b0}) : '0);
+  assign bound_sum = sum_t'(bound_init_q) + bound_tail_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      local_limit_q <= TimerCfgDefault.local_timeout;
+      link_use_q    <= TimerCfgDefault.link_timeout;
+      bound_floor_q <= groups ? InitFloorGroups : InitFloorDefault;
+      bound_tail_q  <= sum_t'(TimerCfgDefault.flush_timeout) + sum_t'(LinkDefault);
+      bound_init_q  <= groups ? InitGroups : InitDefault;
+      init_bound_q  <= groups ? BoundGroups : BoundDefault;
     end else begin
-      local_limit_q <= stop_limit_q > timers.local_timeout ? stop_limit_q : timers.local_timeout;
+      link_use_q <= link_carried_q < timers.link_timeout ? link_carried_q : timers.link_timeout;
+      bound_floor_q <= bound_floor_sum[SumW-1:TimerW] != '0 ? '1 : bound_floor_sum[TimerW-1:0];
+      bound_tail_q <= sum_t'(timers.flush_timeout) + sum_t'(link_use_q);
+      bound_init_q <= bound_floor_q > copy_init_q ? bound_floor_q : copy_init_q;
+      init_bound_q <= bound_sum[SumW-1:TimerW] != '0 ? '1 : bound_sum[TimerW-1:0];
+    end
+  end
+
+  // LOCAL WATCHDOG
+  // Armed with the larger of the master's limit from the last StopReq and
+  // this copy's own, raised to the init phase bound on the master from its
+  // reset and on a copy from the master's Init, each until the agents run.
+  timer_t local_elapsed_q;
+  logic   local_fired_q;
+  logic   local_expired;
+  logic   local_restart;
+  logic   local_raised_q;
+  timer_t stop_limit_q;
+  timer_t local_base_q;
+  timer_t local_limit_q;
+
+  assign local_restart = localwd.init_taken && localwd.stopped;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      local_raised_q <= master;
+      local_base_q <= TimerCfgDefault.local_timeout;
+      local_limit_q  <= !master ? TimerCfgDefault.local_timeout :
+          groups ? LocalRaisedGroups : LocalRaisedDefault;
+    end else begin
+      local_raised_q <= localwd.stopped && (local_raised_q || local_restart);
+      local_base_q   <= stop_limit_q > timers.local_timeout ? stop_limit_q : timers.local_timeout;
+      local_limit_q  <= local_raised_q && init_bound_q > local_base_q ? init_bound_q : local_base_q;
     end
   end
 
   // The release waits for the executor to finish its accesses, or an aborted
   // write could land after the agents run again.
-  assign local_expired = rst_n && localwd.stopped && !local_fired_q &&
+  assign local_expired = rst_n && localwd.stopped && !local_restart && !local_fired_q &&
       local_elapsed_q >= local_limit_q && holder.access_idle;
   assign localwd.release_agents = local_expired;
 
@@ -362,7 +415,7 @@ module pls_ras
       local_elapsed_q <= '0;
       local_fired_q   <= 1'b0;
     end else begin
-      if (!localwd.stopped) begin
+      if (!localwd.stopped || local_restart) begin
         local_elapsed_q <= '0;
         local_fired_q   <= 1'b0;
       end else begin
@@ -402,15 +455,17 @@ module pls_ras
       stop_epoch_q   <= '0;
       stop_holder_q  <= '0;
       stop_limit_q   <= '0;
+      link_carried_q <= LinkCarriedNone;
       abort_cause_q  <= CauseNone;
       abort_epoch_q  <= '0;
       abort_holder_q <= '0;
     end else begin
       for (int unsigned s = 0; s < MaxSockets; s++) begin
         if (msg_rx.valid[s] && msg_rx.msg[s].mtype == MsgStopReq) begin
-          stop_epoch_q  <= msg_rx.msg[s].epoch;
-          stop_holder_q <= msg_rx.msg[s].requester;
-          stop_limit_q  <= msg_rx.msg[s].local_limit;
+          stop_epoch_q   <= msg_rx.msg[s].epoch;
+          stop_holder_q  <= msg_rx.msg[s].requester;
+          stop_limit_q   <= msg_rx.msg[s].local_limit;
+          link_carried_q <= msg_rx.msg[s].link_limit;
         end
         if (msg_rx.valid[s] && msg_rx.msg[s].mtype == MsgAbort) begin
           abort_cause_q  <= msg_rx.msg[s].cause;

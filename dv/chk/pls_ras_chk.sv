@@ -22,7 +22,11 @@ module pls_ras_chk
     input logic         holder_clear,
 
     input logic stopped,
+    input logic init_taken,
     input logic release_agents,
+
+    input logic      [MaxSockets-1:0] rx_valid,
+    input lock_msg_t [MaxSockets-1:0] rx_msg,
 
     input logic             err_valid,
     input logic             error_valid,
@@ -106,7 +110,8 @@ module pls_ras_chk
     end else begin
       requested_q <= abort_req || (requested_q && !phase_changed);
       phase_cycles_q <= phase_changed ? timer_t'(1) : phase_cycles_q + timer_t'(phase_cycles_q != '1);
-      stopped_cycles_q <= stopped ? stopped_cycles_q + timer_t'(stopped_cycles_q != '1) : '0;
+      stopped_cycles_q <= stopped && !init_taken ?
+          stopped_cycles_q + timer_t'(stopped_cycles_q != '1) : '0;
     end
   end
 
@@ -202,6 +207,65 @@ module pls_ras_chk
   a_release_when_stopped :
   assert property (release_agents |-> stopped && stopped_cycles_q >= timers.local_timeout);
 
+  // INIT PHASE BOUND
+  // Init timeout in use + flush + link, with the link timeout in use and the
+  // init floor of 2 x link + 16,384 + 6 x 2,048, or 4 x link with groups
+  timer_t            link_carried_q;
+  int unsigned       link_use;
+  int unsigned       init_floor;
+  int unsigned       init_bound;
+  logic              stop_seen;
+  logic              raised_q;  // master before its first Resume, or a copy since the master's Init
+  logic        [3:0] settled_q;  // cycles since the timers or the link in use changed
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      link_carried_q <= '1;
+    end else begin
+      for (int s = 0; s < MaxSockets; s++) begin
+        if (rx_valid[s] && rx_msg[s].mtype == MsgStopReq) link_carried_q <= rx_msg[s].link_limit;
+      end
+    end
+  end
+
+  always_comb begin
+    stop_seen = 1'b0;
+    for (int s = 0; s < MaxSockets; s++) begin
+      if (rx_valid[s] && rx_msg[s].mtype == MsgStopReq) stop_seen = 1'b1;
+    end
+    link_use = int'(timers.link_timeout);
+    if (int'(link_carried_q) < link_use) link_use = int'(link_carried_q);
+    init_floor = (groups ? 4 : 2) * link_use + HoldMax + TailCycles;
+    init_bound = int'(timers.init_timeout);
+    if (init_floor > init_bound) init_bound = init_floor;
+    init_bound += int'(timers.flush_timeout) + link_use;
+    if (init_bound > int'(timer_t'('1))) init_bound = int'(timer_t'('1));
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      raised_q  <= master;
+      settled_q <= '0;
+    end else begin
+      raised_q  <= stopped && (raised_q || init_taken);
+      settled_q <= timers != timers_q || stop_seen ? '0 : settled_q + 4'(settled_q != '1);
+    end
+  end
+
+  // The design builds the bound over several cycles, so the checks wait
+  // eight cycles after a timer write or a StopReq.
+  a_local_init_master :
+  assert property (release_agents && master && raised_q && settled_q >= 8 |->
+                   stopped_cycles_q >= timer_t'(init_bound));
+
+  a_local_init_copy :
+  assert property (release_agents && !master && raised_q && settled_q >= 8 |->
+                   stopped_cycles_q >= timer_t'(init_bound));
+
+  // A copy's watchdog starts again at the master's Init
+  a_local_init_restart :
+  assert property (init_taken && stopped |-> !release_agents);
+
   // ERROR REPORTS
   a_err_sticky :
   assert property (err_valid |=> err_valid);
@@ -243,6 +307,15 @@ module pls_ras_chk
   c_local_release :
   cover property (release_agents);
 
+  c_local_init_master :
+  cover property (release_agents && master && raised_q);
+
+  c_local_init_copy :
+  cover property (release_agents && !master && raised_q);
+
+  c_local_init_restart :
+  cover property (init_taken && stopped && stopped_cycles_q > 1000);
+
   c_agent_fill :
   cover property (error_fill);
 
@@ -273,7 +346,10 @@ bind pls_ras pls_ras_chk u_chk (
     .hold_limit    (watch.hold_limit),
     .holder_clear  (watch.holder_clear),
     .stopped       (localwd.stopped),
+    .init_taken    (localwd.init_taken),
     .release_agents(localwd.release_agents),
+    .rx_valid      (msg_rx.valid),
+    .rx_msg        (msg_rx.msg),
     .err_valid     (err_valid),
     .error_valid   (events.error_valid),
     .error_more    (events.error_more),
