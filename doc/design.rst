@@ -57,7 +57,8 @@ Unit boundaries
      - phase, epoch and holder, and the abort request
    * - ``pls_localwd_if``
      - local stop controller and recovery
-     - agents stopped, their acknowledgements, and the watchdog release
+     - agents stopped, their acknowledgements, the master's ``Init`` taken,
+       and the watchdog release
    * - ``pls_far_if``
      - far tracker and far execute pipeline
      - payload store, the step of the atomic leaving the ALU, the line of the
@@ -583,6 +584,14 @@ timeouts. It is built in ``pls_ras`` and reaches the sequencer as
 to the timers. Its reset value is the floor of the default registers (29,696
 cycles, or 30,720 with groups), because the sequencer counts the init phase
 from the first cycle after reset.
+
+The master arms its local watchdog with the larger of its limit and the init
+phase bound from its reset until its agents run again, and a copy from the
+master's ``Init`` taken while stopped (``init_taken`` on ``pls_localwd_if``),
+which also restarts its count. The bound (the init timeout
+in use plus ``flush_timeout`` plus the link timeout in use) is built over four
+register stages from the timers and the last ``StopReq``, and resets to 34,304
+cycles, or 35,328 with groups.
 
 For a holder that no message reaches, ``pls_ras`` counts from the cycle its
 ``Grant`` leaves the sequencer (``grant_sent``) and raises ``holder_clear``
