@@ -379,7 +379,8 @@ module pls_ras
   // LOCAL WATCHDOG
   // Armed with the larger of the master's limit from the last StopReq and
   // this copy's own, raised to the init phase bound on the master from its
-  // reset and on a copy from the master's Init, each until the agents run.
+  // reset and on a copy from the master's Init or the drop of its link, each
+  // until the agents run.
   timer_t local_elapsed_q;
   logic   local_fired_q;
   logic   local_expired;
@@ -389,7 +390,7 @@ module pls_ras
   timer_t local_base_q;
   timer_t local_limit_q;
 
-  assign local_restart = localwd.init_taken && localwd.stopped;
+  assign local_restart = localwd.init_taken;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -398,7 +399,7 @@ module pls_ras
       local_limit_q  <= !master ? TimerCfgDefault.local_timeout :
           groups ? LocalRaisedGroups : LocalRaisedDefault;
     end else begin
-      local_raised_q <= localwd.stopped && (local_raised_q || local_restart);
+      local_raised_q <= local_restart || (localwd.stopped && local_raised_q);
       local_base_q   <= stop_limit_q > timers.local_timeout ? stop_limit_q : timers.local_timeout;
       local_limit_q  <= local_raised_q && init_bound_q > local_base_q ? init_bound_q : local_base_q;
     end

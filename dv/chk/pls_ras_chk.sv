@@ -247,7 +247,7 @@ module pls_ras_chk
       raised_q  <= master;
       settled_q <= '0;
     end else begin
-      raised_q  <= stopped && (raised_q || init_taken);
+      raised_q  <= init_taken || (stopped && raised_q);
       settled_q <= timers != timers_q || stop_seen ? '0 : settled_q + 4'(settled_q != '1);
     end
   end
@@ -264,7 +264,7 @@ module pls_ras_chk
 
   // A copy's watchdog starts again at the master's Init
   a_local_init_restart :
-  assert property (init_taken && stopped |-> !release_agents);
+  assert property (init_taken |-> !release_agents);
 
   // ERROR REPORTS
   a_err_sticky :
