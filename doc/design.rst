@@ -587,8 +587,8 @@ from the first cycle after reset.
 
 The master arms its local watchdog with the larger of its limit and the init
 phase bound from its reset until its agents run again, and a copy from the
-master's ``Init`` taken while stopped (``init_taken`` on ``pls_localwd_if``),
-which also restarts its count. The bound (the init timeout
+master's ``Init`` or the drop of its link to the master (``init_taken`` on
+``pls_localwd_if``), which also restarts its count. The bound (the init timeout
 in use plus ``flush_timeout`` plus the link timeout in use) is built over four
 register stages from the timers and the last ``StopReq``, and resets to 34,304
 cycles, or 35,328 with groups.

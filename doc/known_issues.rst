@@ -159,9 +159,8 @@ Tests not run or not yet passing
   a socket whose link to the master stays cut, counted from the first drop.
   The socket's link timeout in use is the master's 512, so its end declares the
   link down again every few thousand cycles, and each drop is taken as the
-  master's ``Init``. Taken while stopped, that ``Init`` restarts the local
-  watchdog with the init phase bound, so the socket is not released while the
-  cut lasts. The port-level specification gives this, and it leaves a socket
+  master's ``Init``, which restarts the local watchdog with the init phase
+  bound. The socket is therefore not released while the cut lasts. The port-level specification gives this, and it leaves a socket
   cut off from the master stopped for as long as the cut lasts.
 * ``unreachable_holder`` at 4 sockets passes its checks of the cut-off
   holder's wait, and then fails on its last lock, which the reference model
