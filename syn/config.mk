@@ -58,6 +58,12 @@ endif
 PLS_PIN_TRACKS ?= 2
 export PLACE_PINS_ARGS = -min_distance $(PLS_PIN_TRACKS) -min_distance_in_tracks
 
+# TIMING REPAIR
+# Hold is repaired with 20 ps to spare, because detailed routing's parasitics
+# took the far-atomics engine at 16 trackers from positive hold slack after
+# global routing to -4.3 ps at the fast corner.
+export HOLD_SLACK_MARGIN = 20
+
 # ROUTING
 # Detailed routing stops after 16 of its 64 iterations. On the cluster shim the
 # last two violations took from the 4th to the 19th iteration, at 4 minutes per
