@@ -948,7 +948,10 @@ therefore covers the init phase bound, the init timeout in use plus
 * A copy that takes the master's ``Init``, or takes the drop of its link to the
   master as that ``Init``, starts or restarts its local watchdog in that cycle
   and, until its next ``Resume``, arms it with the larger of its limit and the
-  init phase bound.
+  init phase bound. Only the first such ``Init`` or drop since its agents last
+  ran restarts the count. A socket cut off from the master sees its link
+  declared down again after every round of replays, and it must still be
+  released.
 
 Each copy computes the bound from its own registers, with its link timeout in
 use and the init floor, so the bounds agree when every copy has the master's

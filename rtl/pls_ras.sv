@@ -390,7 +390,10 @@ module pls_ras
   timer_t local_base_q;
   timer_t local_limit_q;
 
-  assign local_restart = localwd.init_taken;
+  // Only the first Init or link drop since the agents last ran restarts the
+  // count. A socket cut off from the master sees its link declared down
+  // again every few thousand cycles and must still be released.
+  assign local_restart = localwd.init_taken && !local_raised_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -407,7 +410,7 @@ module pls_ras
 
   // The release waits for the executor to finish its accesses, or an aborted
   // write could land after the agents run again.
-  assign local_expired = rst_n && localwd.stopped && !local_restart && !local_fired_q &&
+  assign local_expired = rst_n && localwd.stopped && !localwd.init_taken && !local_fired_q &&
       local_elapsed_q >= local_limit_q && holder.access_idle;
   assign localwd.release_agents = local_expired;
 

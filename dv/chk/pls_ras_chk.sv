@@ -47,6 +47,7 @@ module pls_ras_chk
   timer_t abort_limit;
   timer_t phase_cycles_q;  // cycles the phase was shown before this one
   timer_t stopped_cycles_q;
+  logic   raised_q;  // master before its first Resume, or a copy since the master's Init
   logic   requested_q;  // an abort was requested in the current phase
 
   assign master = socket_id == master_socket;
@@ -110,7 +111,7 @@ module pls_ras_chk
     end else begin
       requested_q <= abort_req || (requested_q && !phase_changed);
       phase_cycles_q <= phase_changed ? timer_t'(1) : phase_cycles_q + timer_t'(phase_cycles_q != '1);
-      stopped_cycles_q <= stopped && !init_taken ?
+      stopped_cycles_q <= stopped && !(init_taken && !raised_q) ?
           stopped_cycles_q + timer_t'(stopped_cycles_q != '1) : '0;
     end
   end
@@ -215,7 +216,6 @@ module pls_ras_chk
   int unsigned       init_floor;
   int unsigned       init_bound;
   logic              stop_seen;
-  logic              raised_q;  // master before its first Resume, or a copy since the master's Init
   logic        [3:0] settled_q;  // cycles since the timers or the link in use changed
 
   always_ff @(posedge clk) begin
@@ -262,7 +262,7 @@ module pls_ras_chk
   assert property (release_agents && !master && raised_q && settled_q >= 8 |->
                    stopped_cycles_q >= timer_t'(init_bound));
 
-  // A copy's watchdog starts again at the master's Init
+  // No release in the cycle of an Init or a link drop
   a_local_init_restart :
   assert property (init_taken |-> !release_agents);
 
