@@ -2398,6 +2398,25 @@ holder's ``Unlock``::
 
    python3 scripts/mutant_draw.py --changed-since 4463a82~1 --seed pls-restart --control 1 rmw 1 system:mutant.list rtl/pls_rmw.sv rtl/pls_rmw_access.sv
 
+The local watchdog's init phase bound then changed ``pls_ras`` (29 candidate
+lines, 8 on control lines) and ``pls_quiesce_local`` (one data line). Each unit
+drew one row with ``--changed-since 2341790``, the recovery unit on a control
+line::
+
+   python3 scripts/mutant_draw.py --changed-since 2341790 --seed pls-restart --control 1 ras 1 system:mutant_access_log.list rtl/pls_ras.sv
+   python3 scripts/mutant_draw.py --changed-since 2341790 --seed pls-restart --control 0 quiesce 1 system:mutants_restart.list rtl/pls_quiesce.sv rtl/pls_quiesce_seq.sv rtl/pls_quiesce_local.sv
+
+M89 sits on a line that only changed its alignment. ``mutant_access_log.list``
+holds ``status_access_timeout``, which reads the epoch logged with an MMIO
+access timeout. M90 survived the seven tests of ``mutants_restart.list`` and
+nine more two-socket stop, restart and link-loss tests, as well as
+``status_stale_resume``. A copy that takes the master's ``Init`` or its link
+drop while stopped must restart its local watchdog and raise it to the init
+phase bound, and no passing test keeps a copy stopped past its own local limit
+after such an event. The recovery checker cannot see the fault, because it
+takes ``init_taken`` from the design. M90 stays in the table and fails
+``make mutants`` until a test catches it.
+
 The system rows run ``mutants_restart.list``, which holds the seven
 two-socket restart tests in this order: ``resync_old_unlock``,
 ``resync_old_stopack``, ``commit_deadline``, ``init_debt_flush``,
@@ -2433,6 +2452,9 @@ M86 ras     the holder's elapsed count restarts in every cycle without   commit_
 M87 ras     the abort-ack copy resets to zero                            equivalent
 M88 rmw     the executor never records a sent ``Unlock``, so an          abort_unlock
             ``AbortAck`` after it is not marked committed
+M89 ras     the local watchdog and access timeout entries log epoch 0    status_access_timeout
+M90 quiesce a copy's local watchdog never sees the master's ``Init`` or   survives
+            its link drop
 === ======= ============================================================ ============================
 
 M82 passes ``commit_deadline``. In that test the master's hold timeout aborts
