@@ -329,11 +329,11 @@ Mutants
   with M68. Both rows run ``mutant_floor.list``, which holds ``init_timeout``
   and ``status_stale_resume``. While either is a known failure, the plain run
   of the list fails and ``make mutants`` counts neither row as killed.
-* M90 (``init_taken`` of the local stop controller stuck at zero) survives
-  every two-socket restart test. No passing test keeps a copy stopped past its
-  own local limit after the master's ``Init`` or its link drop, and the
-  recovery checker takes ``init_taken`` from the design, so it follows the
-  fault.
+* M90 (``init_taken`` of the local stop controller stuck at zero) survives the
+  two-socket restart tests and ``status_stale_resume``. No passing test keeps a
+  copy stopped past its own local limit after the master's ``Init`` or its link
+  drop, and the recovery checker takes ``init_taken`` from the design, so it
+  follows the fault.
 * The mutants M13 and M51 are waived, each with its reason in the table.
   Neither was proved equivalent. Only 2 of the 6 rows of the regulator's draw
   are on control lines, because only the regulator's changed lines had control

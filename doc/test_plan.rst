@@ -2478,10 +2478,11 @@ that holds the new rows and the rows moved by the restart rules::
    MUTANT_TABLE=build/mutrestart/rows.tsv MUTANT_JOBS=3 bash scripts/mutants.sh build/mutrestart/run
 
 The switched builds passed ``mutants_restart.list`` and the messenger tests with
-no plusarg, and every new row but M87 was killed. The new rows add about 120 s
-of processor time to ``make mutants``: 25 s for the plain runs of
-``mutants_restart.list``, 69 s for M79 to M86, 20 s for M88, and 4 s for M78.
-M76 and M77 fail in their first test.
+no plusarg, and every row of the first draw but M87 was killed. The new rows add
+about 150 s of processor time to ``make mutants``: 25 s for the plain runs of
+``mutants_restart.list``, 69 s for M79 to M86, 20 s for M88, 4 s for M78, 3 s
+for M89 and its list, and 23 s for M90, which runs the whole restart list. M76
+and M77 fail in their first test.
 
 The restart rules moved the lines of 24 rows (M03 to M06, M10, M11, M13, M14,
 M16, M18, M19, M27, M35, M37, M38, M40, M43, M45, M58, M64, M65 and M67 to M69).
@@ -2498,6 +2499,11 @@ where the plain run fails on the late release alone.
 The executor's change moved M14, M16, M45, M80, M81 and M83 again, and M80 was
 placed by ``git diff`` in the same way. Those six rows and M88 were run again
 after the change, and each was killed by its test.
+
+The local watchdog's init phase bound moved M11, M13, M27, M40, M58 and M69,
+and M27 was placed by ``git diff``. The five rows that run (M13 is waived) and
+M89 and M90 were run again after that change, and every row but M90 was killed
+by its test.
 
 ``dv/mutants/planted.tsv`` has the same format and holds faults placed by hand to
 show that a named unit test catches them. It is run with ``MUTANT_TABLE`` set to
