@@ -41,3 +41,8 @@ lint_off -rule UNUSEDPARAM -file "*/pls_csr_map_pkg.sv"
 // The executor's access timeout is a register here before the recovery unit
 // reads it to derive the local watchdog limit.
 lint_off -rule UNUSEDSIGNAL -file "*/pls_ras.sv" -match "*'timers'*"
+
+// An arbiter bank reads clear when it drives its head straight to the pick and
+// hold when it registers the head, so each build leaves one of them unread.
+lint_off -rule UNUSEDSIGNAL -file "*/pls_arb_bank.sv" -match "*'clear'*"
+lint_off -rule UNUSEDSIGNAL -file "*/pls_arb_bank.sv" -match "*'hold'*"

@@ -25,9 +25,15 @@ module pls_arb
   localparam int unsigned SlotW = $clog2(SLOTS);
   localparam int unsigned BankSockets = 4;
   localparam int unsigned NumBanks = NUM_SOCKETS > BankSockets ? 2 : 1;
+  localparam int unsigned BankSlots = SLOTS / NumBanks;
+  localparam int unsigned BankSlotW = $clog2(BankSlots);
+  localparam int unsigned UpperBank = NumBanks - 1;
+  localparam bit HeadStage = NumBanks > 1;  // heads registered before the bank choice
 
   typedef logic [SlotW-1:0] slot_t;
   typedef logic [SLOTS-1:0] slot_mask_t;
+  typedef logic [BankSlotW-1:0] bank_slot_t;
+  typedef logic [WAIT_W-1:0] wait_t;
 
   if (SlotsPerSocket < 2 || (1 << LocalW) != SlotsPerSocket ||
       SlotsPerSocket * NUM_SOCKETS != SLOTS || SlotsPerSocket > NumClusters ||
@@ -76,427 +82,215 @@ module pls_arb
     return flit;
   endfunction
 
-  // SHARED STATE
-  logic       active;
-  slot_mask_t queued_q;
-  slot_mask_t deny_pending_q;
+  // STATE
+  logic                         active;
+  slot_mask_t                   queued_q;
+  slot_mask_t                   deny_pending_q;
+  socket_t                      priority_q;  // oldest position among same-cycle arrivals
+  logic        [NumTenants-1:0] eligible_q;
+  logic                         last_bank_q;  // bank of the last take, which loses a tie
+
+  // Slot payload
+  tenant_t     [     SLOTS-1:0] tenant_q;
+  lock_class_e [     SLOTS-1:0] class_q;
+
+  // Bank heads
+  logic        [  NumBanks-1:0] head_valid;
+  bank_slot_t  [  NumBanks-1:0] head_slot;
+  tenant_t     [  NumBanks-1:0] head_tenant;
+  lock_class_e [  NumBanks-1:0] head_class;
+  wait_t       [  NumBanks-1:0] head_wait;
+
+  // Offered pick
+  logic                         pick_valid_q;
+  slot_t                        pick_slot_q;
+  tenant_t                      pick_tenant_q;
+  lock_class_e                  pick_class_q;
+
+  // Deny output
+  logic                         tx_valid_q;
+  msg_tx_t                      tx_flit_q;
+  slot_t                        deny_next_q;  // round-robin start for the Deny scan
 
   assign active = socket_id == master_socket;
 
-  // ONE BANK
-  if (NumBanks == 1) begin : g_one_bank
-    localparam int unsigned PairCount = SLOTS * (SLOTS - 1) / 2;
+  // ARRIVALS
+  logic    [MaxSockets-1:0] lock_req;
+  logic    [MaxSockets-1:0] init_seen;
+  logic    [MaxSockets-1:0] denied;
+  logic    [MaxSockets-1:0] cleared_socket;
+  socket_t                  priority_now;
+  logic                     take;
+  logic                     hold;
 
-    // STATE
-    logic        [ PairCount-1:0] older_q;
-    socket_t                      priority_q;  // oldest position among same-cycle arrivals
-    logic        [NumTenants-1:0] eligible_q;
-
-    // Slot payload
-    tenant_t     [     SLOTS-1:0] tenant_q;
-    lock_class_e [     SLOTS-1:0] class_q;
-
-    // Offered pick
-    logic                         pick_valid_q;
-    slot_t                        pick_slot_q;
-    tenant_t                      pick_tenant_q;
-    lock_class_e                  pick_class_q;
-
-    // Deny output
-    logic                         tx_valid_q;
-    msg_tx_t                      tx_flit_q;
-    slot_t                        deny_next_q;  // round-robin start for the Deny scan
-
-    // ARRIVALS
-    logic        [MaxSockets-1:0] lock_req;
-    logic        [MaxSockets-1:0] init_seen;
-    logic        [MaxSockets-1:0] denied;
-    logic        [MaxSockets-1:0] cleared_socket;
-    socket_t                      priority_now;
-
-    always_comb begin
-      for (int unsigned s = 0; s < MaxSockets; s++) begin
-        lock_req[s] = active && s < NUM_SOCKETS && msg_rx.valid[s] &&
-            msg_rx.msg[s].mtype == MsgLockReq;
-        init_seen[s] = active && s < NUM_SOCKETS && msg_rx.valid[s] && msg_rx.msg[s].mtype == MsgInit;
-        denied[s] = budget.deny[msg_rx.msg[s].tenant];
-        cleared_socket[s] = init_seen[s] ||
-            (active && grant.drop_valid && grant.drop_socket == socket_t'(s));
-      end
+  always_comb begin
+    for (int unsigned s = 0; s < MaxSockets; s++) begin
+      lock_req[s] = active && s < NUM_SOCKETS && msg_rx.valid[s] &&
+          msg_rx.msg[s].mtype == MsgLockReq;
+      init_seen[s] = active && s < NUM_SOCKETS && msg_rx.valid[s] && msg_rx.msg[s].mtype == MsgInit;
+      denied[s] = budget.deny[msg_rx.msg[s].tenant];
+      cleared_socket[s] = init_seen[s] ||
+          (active && grant.drop_valid && grant.drop_socket == socket_t'(s));
     end
-
-    // Arrivals in the cycle of a take are already ordered by the rotated priority
-    logic take;
-
-    assign take = active && grant.take && pick_valid_q;
-    assign priority_now = !take ? priority_q :
-        (priority_q == socket_t'(NUM_SOCKETS - 1)) ? '0 : priority_q + 1'b1;
-
-    // SLOT UPDATE
-    slot_mask_t hit;
-    slot_mask_t queue_write;
-    slot_mask_t deny_write;
-    slot_mask_t slot_clear;
-    slot_mask_t take_slot;
-    slot_mask_t deny_sent;
-    slot_mask_t queued_d;
-    slot_mask_t deny_pending_d;
-    logic       tx_load;
-    slot_t      deny_slot;
-
-    always_comb begin
-      for (int unsigned i = 0; i < SLOTS; i++) begin
-        automatic socket_t socket = socket_of_slot(i);
-        hit[i] = lock_req[socket] && msg_rx.msg[socket].requester[LocalW-1:0] == LocalW'(i);
-        queue_write[i] = hit[i] && !denied[socket];
-        deny_write[i] = hit[i] && denied[socket];
-        slot_clear[i] = cleared_socket[socket];
-        take_slot[i] = take && pick_slot_q == slot_t'(i);
-        deny_sent[i] = tx_load && deny_slot == slot_t'(i);
-      end
-      queued_d = (queued_q & ~slot_clear & ~take_slot) | queue_write;
-      deny_pending_d = (deny_pending_q & ~slot_clear & ~deny_sent) | deny_write;
-    end
-
-    // AGE MATRIX
-    // An arriving slot is younger than every slot already queued. Two arrivals of
-    // one cycle are ordered by their sockets' ranks.
-    socket_t                    rank_of_slot[SLOTS];
-    logic       [PairCount-1:0] older_d;
-    slot_mask_t                 older_than  [SLOTS];  // bit j set when slot j is older
-
-    always_comb begin
-      for (int unsigned i = 0; i < SLOTS; i++) begin
-        rank_of_slot[i] = rank_of(socket_of_slot(i), priority_now);
-      end
-    end
-
-    for (genvar i = 0; i < SLOTS; i++) begin : g_row
-      assign older_than[i][i] = 1'b0;
-      for (genvar j = i + 1; j < SLOTS; j++) begin : g_pair
-        localparam int unsigned Pair = pair_index(i, j);
-
-        always_comb begin
-          if (queue_write[i]) begin
-            older_d[Pair] = queue_write[j] && rank_of_slot[i] < rank_of_slot[j];
-          end else if (queue_write[j]) begin
-            older_d[Pair] = 1'b1;
-          end else begin
-            older_d[Pair] = older_q[Pair];
-          end
-        end
-
-        assign older_than[j][i] = older_q[Pair];
-        assign older_than[i][j] = !older_q[Pair];
-      end
-    end
-
-    // OLDEST ELIGIBLE PICK
-    // One cycle from the registered slots and eligibility to the registered pick.
-    slot_mask_t  candidate;
-    slot_mask_t  winner;
-    slot_t       winner_slot;
-    tenant_t     winner_tenant;
-    lock_class_e winner_class;
-
-    for (genvar i = 0; i < SLOTS; i++) begin : g_candidate
-      assign candidate[i] = queued_q[i] && eligible_q[tenant_q[i]];
-      assign winner[i] = candidate[i] && (candidate & older_than[i]) == '0;
-    end
-
-    always_comb begin
-      winner_slot   = '0;
-      winner_tenant = '0;
-      winner_class  = lock_class_e'('0);
-      for (int unsigned i = 0; i < SLOTS; i++) begin
-        winner_slot |= {SlotW{winner[i]}} & slot_t'(i);
-        winner_tenant |= {TenantW{winner[i]}} & tenant_q[i];
-        winner_class = lock_class_e'(winner_class | ({2{winner[i]}} & class_q[i]));
-      end
-    end
-
-    // A pick is withheld for one cycle after a take, and dropped when its socket
-    // is cleared, so the sequencer never sees a slot that has just left.
-    logic pick_valid_d;
-
-    assign pick_valid_d = active && winner != '0 && !take && (winner & slot_clear) == '0;
-
-    // DENY SCAN
-    slot_mask_t deny_from_next;
-    slot_mask_t deny_choice;
-
-    always_comb begin
-      for (int unsigned i = 0; i < SLOTS; i++) begin
-        deny_from_next[i] = deny_pending_q[i] && slot_t'(i) >= deny_next_q;
-      end
-      deny_choice = (deny_from_next != '0) ? deny_from_next : deny_pending_q;
-      deny_slot   = '0;
-      for (int i = SLOTS - 1; i >= 0; i--) begin
-        if (deny_choice[i]) begin
-          deny_slot = slot_t'(i);
-        end
-      end
-    end
-
-    assign tx_load = (!tx_valid_q || msg_tx.ready) && deny_pending_q != '0;
-
-    // REGISTERS
-    always_ff @(posedge clk) begin
-      if (!rst_n) begin
-        queued_q       <= '0;
-        deny_pending_q <= '0;
-        older_q        <= '0;
-        priority_q     <= '0;
-        pick_valid_q   <= 1'b0;
-        tx_valid_q     <= 1'b0;
-        deny_next_q    <= '0;
-      end else begin
-        queued_q       <= queued_d;
-        deny_pending_q <= deny_pending_d;
-        older_q        <= older_d;
-        priority_q     <= priority_now;
-        pick_valid_q   <= pick_valid_d;
-        if (tx_load) begin
-          tx_valid_q  <= 1'b1;
-          deny_next_q <= deny_slot + 1'b1;
-        end else if (msg_tx.ready) begin
-          tx_valid_q <= 1'b0;
-        end
-      end
-    end
-
-    // Payload
-    always_ff @(posedge clk) begin
-      for (int unsigned i = 0; i < SLOTS; i++) begin
-        if (queue_write[i] || deny_write[i]) begin
-          tenant_q[i] <= msg_rx.msg[socket_of_slot(i)].tenant;
-          class_q[i]  <= msg_rx.msg[socket_of_slot(i)].lclass;
-        end
-      end
-      eligible_q    <= budget.eligible;
-      pick_slot_q   <= winner_slot;
-      pick_tenant_q <= winner_tenant;
-      pick_class_q  <= winner_class;
-      if (tx_load) begin
-        tx_flit_q <= deny_flit(deny_slot, tenant_q[deny_slot], socket_id);
-      end
-    end
-
-    // OUTPUTS
-    assign grant.pick_valid     = pick_valid_q;
-    assign grant.pick_requester = requester_of_slot(pick_slot_q);
-    assign grant.pick_tenant    = pick_tenant_q;
-    assign grant.pick_class     = pick_class_q;
-
-    assign msg_tx.valid         = tx_valid_q;
-    assign msg_tx.flit          = tx_flit_q;
-
-  end else begin : g_two_banks
-    localparam int unsigned BankSlots = SLOTS / NumBanks;
-    localparam int unsigned BankSlotW = $clog2(BankSlots);
-
-    typedef logic [BankSlotW-1:0] bank_slot_t;
-    typedef logic [WAIT_W-1:0] wait_t;
-
-    // STATE
-    socket_t                      priority_q;  // oldest position among same-cycle arrivals
-    logic        [NumTenants-1:0] eligible_q;
-    logic                         last_bank_q;  // bank of the last take, which loses a tie
-
-    // Slot payload
-    tenant_t     [     SLOTS-1:0] tenant_q;
-    lock_class_e [     SLOTS-1:0] class_q;
-
-    // Bank heads
-    logic        [  NumBanks-1:0] head_valid;
-    bank_slot_t  [  NumBanks-1:0] head_slot;
-    tenant_t     [  NumBanks-1:0] head_tenant;
-    lock_class_e [  NumBanks-1:0] head_class;
-    wait_t       [  NumBanks-1:0] head_wait;
-
-    // Offered pick
-    logic                         pick_valid_q;
-    slot_t                        pick_slot_q;
-    tenant_t                      pick_tenant_q;
-    lock_class_e                  pick_class_q;
-
-    // Deny output
-    logic                         tx_valid_q;
-    msg_tx_t                      tx_flit_q;
-    slot_t                        deny_next_q;  // round-robin start for the Deny scan
-
-    // ARRIVALS
-    logic        [MaxSockets-1:0] lock_req;
-    logic        [MaxSockets-1:0] init_seen;
-    logic        [MaxSockets-1:0] denied;
-    logic        [MaxSockets-1:0] cleared_socket;
-    socket_t                      priority_now;
-    logic                         take;
-    logic                         hold;
-
-    always_comb begin
-      for (int unsigned s = 0; s < MaxSockets; s++) begin
-        lock_req[s] = active && s < NUM_SOCKETS && msg_rx.valid[s] &&
-            msg_rx.msg[s].mtype == MsgLockReq;
-        init_seen[s] = active && s < NUM_SOCKETS && msg_rx.valid[s] &&
-            msg_rx.msg[s].mtype == MsgInit;
-        denied[s] = budget.deny[msg_rx.msg[s].tenant];
-        cleared_socket[s] = init_seen[s] ||
-            (active && grant.drop_valid && grant.drop_socket == socket_t'(s));
-      end
-    end
-
-    // A take, a drop or an Init empties the pick pipeline, so the pick never
-    // names a slot that has left or a head chosen against a stale bank.
-    assign take = active && grant.take && pick_valid_q;
-    assign hold = take || cleared_socket != '0;
-    assign priority_now = !take ? priority_q :
-        (priority_q == socket_t'(NUM_SOCKETS - 1)) ? '0 : priority_q + 1'b1;
-
-    // SLOT UPDATE
-    slot_mask_t             hit;
-    slot_mask_t             queue_write;
-    slot_mask_t             deny_write;
-    slot_mask_t             slot_clear;
-    slot_mask_t             take_slot;
-    slot_mask_t             deny_sent;
-    slot_mask_t             queued_d;
-    slot_mask_t             deny_pending_d;
-    socket_t    [SLOTS-1:0] rank_of_slot;
-    logic                   tx_load;
-    slot_t                  deny_slot;
-
-    always_comb begin
-      for (int unsigned i = 0; i < SLOTS; i++) begin
-        automatic socket_t socket = socket_of_slot(i);
-        hit[i] = lock_req[socket] && msg_rx.msg[socket].requester[LocalW-1:0] == LocalW'(i);
-        queue_write[i] = hit[i] && !denied[socket];
-        deny_write[i] = hit[i] && denied[socket];
-        slot_clear[i] = cleared_socket[socket];
-        take_slot[i] = take && pick_slot_q == slot_t'(i);
-        deny_sent[i] = tx_load && deny_slot == slot_t'(i);
-        rank_of_slot[i] = rank_of(socket, priority_now);
-      end
-      queued_d = (queued_q & ~slot_clear & ~take_slot) | queue_write;
-      deny_pending_d = (deny_pending_q & ~slot_clear & ~deny_sent) | deny_write;
-    end
-
-    // BANKS
-    // Bank 0 holds the slots of sockets 0 to 3 and bank 1 those of the rest
-    for (genvar b = 0; b < NumBanks; b++) begin : g_bank
-      pls_arb_bank #(
-          .SLOTS (BankSlots),
-          .WAIT_W(WAIT_W)
-      ) u_bank (
-          .clk        (clk),
-          .rst_n      (rst_n),
-          .queued     (queued_q[b*BankSlots+:BankSlots]),
-          .queue_write(queue_write[b*BankSlots+:BankSlots]),
-          .rank       (rank_of_slot[b*BankSlots+:BankSlots]),
-          .tenant     (tenant_q[b*BankSlots+:BankSlots]),
-          .lclass     (class_q[b*BankSlots+:BankSlots]),
-          .eligible   (eligible_q),
-          .take       (take),
-          .hold       (hold),
-          .head_valid (head_valid[b]),
-          .head_slot  (head_slot[b]),
-          .head_tenant(head_tenant[b]),
-          .head_class (head_class[b]),
-          .head_wait  (head_wait[b])
-      );
-    end
-
-    // BANK CHOICE
-    // The head that has waited more tenures wins, and a tie goes to the bank
-    // that did not have the last take. Saturated heads tie.
-    logic upper_wins;
-    logic pick_valid_d;
-
-    always_comb begin
-      if (!head_valid[1]) begin
-        upper_wins = 1'b0;
-      end else if (!head_valid[0]) begin
-        upper_wins = 1'b1;
-      end else if (head_wait[1] != head_wait[0]) begin
-        upper_wins = head_wait[1] > head_wait[0];
-      end else begin
-        upper_wins = !last_bank_q;
-      end
-    end
-
-    assign pick_valid_d = active && head_valid != '0 && !hold;
-
-    // DENY SCAN
-    slot_mask_t deny_from_next;
-    slot_mask_t deny_choice;
-
-    always_comb begin
-      for (int unsigned i = 0; i < SLOTS; i++) begin
-        deny_from_next[i] = deny_pending_q[i] && slot_t'(i) >= deny_next_q;
-      end
-      deny_choice = (deny_from_next != '0) ? deny_from_next : deny_pending_q;
-      deny_slot   = '0;
-      for (int i = SLOTS - 1; i >= 0; i--) begin
-        if (deny_choice[i]) begin
-          deny_slot = slot_t'(i);
-        end
-      end
-    end
-
-    assign tx_load = (!tx_valid_q || msg_tx.ready) && deny_pending_q != '0;
-
-    // REGISTERS
-    always_ff @(posedge clk) begin
-      if (!rst_n) begin
-        queued_q       <= '0;
-        deny_pending_q <= '0;
-        priority_q     <= '0;
-        last_bank_q    <= 1'b1;
-        pick_valid_q   <= 1'b0;
-        tx_valid_q     <= 1'b0;
-        deny_next_q    <= '0;
-      end else begin
-        queued_q       <= queued_d;
-        deny_pending_q <= deny_pending_d;
-        priority_q     <= priority_now;
-        pick_valid_q   <= pick_valid_d;
-        if (take) begin
-          last_bank_q <= pick_slot_q[SlotW-1];
-        end
-        if (tx_load) begin
-          tx_valid_q  <= 1'b1;
-          deny_next_q <= deny_slot + 1'b1;
-        end else if (msg_tx.ready) begin
-          tx_valid_q <= 1'b0;
-        end
-      end
-    end
-
-    // Payload
-    always_ff @(posedge clk) begin
-      for (int unsigned i = 0; i < SLOTS; i++) begin
-        if (queue_write[i] || deny_write[i]) begin
-          tenant_q[i] <= msg_rx.msg[socket_of_slot(i)].tenant;
-          class_q[i]  <= msg_rx.msg[socket_of_slot(i)].lclass;
-        end
-      end
-      eligible_q    <= budget.eligible;
-      pick_slot_q   <= {upper_wins, head_slot[upper_wins]};
-      pick_tenant_q <= head_tenant[upper_wins];
-      pick_class_q  <= head_class[upper_wins];
-      if (tx_load) begin
-        tx_flit_q <= deny_flit(deny_slot, tenant_q[deny_slot], socket_id);
-      end
-    end
-
-    // OUTPUTS
-    assign grant.pick_valid     = pick_valid_q;
-    assign grant.pick_requester = requester_of_slot(pick_slot_q);
-    assign grant.pick_tenant    = pick_tenant_q;
-    assign grant.pick_class     = pick_class_q;
-
-    assign msg_tx.valid         = tx_valid_q;
-    assign msg_tx.flit          = tx_flit_q;
   end
+
+  // The pick is invalid in the cycle after a take. With registered heads a
+  // drop or an Init also empties both stages, because a head chosen before a
+  // slot left must not be compared against the other bank's newer head.
+  assign take = active && grant.take && pick_valid_q;
+  assign hold = take || (HeadStage && cleared_socket != '0);
+
+  // Arrivals in the cycle of a take are already ordered by the rotated priority
+  assign priority_now = !take ? priority_q :
+      (priority_q == socket_t'(NUM_SOCKETS - 1)) ? '0 : priority_q + 1'b1;
+
+  // SLOT UPDATE
+  slot_mask_t             hit;
+  slot_mask_t             queue_write;
+  slot_mask_t             deny_write;
+  slot_mask_t             slot_clear;
+  slot_mask_t             take_slot;
+  slot_mask_t             deny_sent;
+  slot_mask_t             queued_d;
+  slot_mask_t             deny_pending_d;
+  socket_t    [SLOTS-1:0] rank_of_slot;
+  logic                   tx_load;
+  slot_t                  deny_slot;
+
+  always_comb begin
+    for (int unsigned i = 0; i < SLOTS; i++) begin
+      automatic socket_t socket = socket_of_slot(i);
+      hit[i] = lock_req[socket] && msg_rx.msg[socket].requester[LocalW-1:0] == LocalW'(i);
+      queue_write[i] = hit[i] && !denied[socket];
+      deny_write[i] = hit[i] && denied[socket];
+      slot_clear[i] = cleared_socket[socket];
+      take_slot[i] = take && pick_slot_q == slot_t'(i);
+      deny_sent[i] = tx_load && deny_slot == slot_t'(i);
+      rank_of_slot[i] = rank_of(socket, priority_now);
+    end
+    queued_d = (queued_q & ~slot_clear & ~take_slot) | queue_write;
+    deny_pending_d = (deny_pending_q & ~slot_clear & ~deny_sent) | deny_write;
+  end
+
+  // BANKS
+  // Bank 0 holds the slots of sockets 0 to 3 and bank 1 those of the rest.
+  // A single bank drives its head straight into the pick register, so the
+  // pick still takes one cycle from the registered slots.
+  for (genvar b = 0; b < NumBanks; b++) begin : g_bank
+    pls_arb_bank #(
+        .SLOTS     (BankSlots),
+        .WAIT_W    (WAIT_W),
+        .HEAD_STAGE(HeadStage)
+    ) u_bank (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .queued     (queued_q[b*BankSlots+:BankSlots]),
+        .queue_write(queue_write[b*BankSlots+:BankSlots]),
+        .clear      (slot_clear[b*BankSlots+:BankSlots]),
+        .rank       (rank_of_slot[b*BankSlots+:BankSlots]),
+        .tenant     (tenant_q[b*BankSlots+:BankSlots]),
+        .lclass     (class_q[b*BankSlots+:BankSlots]),
+        .eligible   (eligible_q),
+        .take       (take),
+        .hold       (hold),
+        .head_valid (head_valid[b]),
+        .head_slot  (head_slot[b]),
+        .head_tenant(head_tenant[b]),
+        .head_class (head_class[b]),
+        .head_wait  (head_wait[b])
+    );
+  end
+
+  // BANK CHOICE
+  // The head that has waited more tenures wins, and a tie goes to the bank
+  // that did not have the last take. Saturated heads tie.
+  logic upper_wins;
+  logic pick_valid_d;
+
+  always_comb begin
+    if (UpperBank == 0 || !head_valid[UpperBank]) begin
+      upper_wins = 1'b0;
+    end else if (!head_valid[0]) begin
+      upper_wins = 1'b1;
+    end else if (head_wait[UpperBank] != head_wait[0]) begin
+      upper_wins = head_wait[UpperBank] > head_wait[0];
+    end else begin
+      upper_wins = !last_bank_q;
+    end
+  end
+
+  assign pick_valid_d = active && head_valid != '0 && !hold;
+
+  // DENY SCAN
+  slot_mask_t deny_from_next;
+  slot_mask_t deny_choice;
+
+  always_comb begin
+    for (int unsigned i = 0; i < SLOTS; i++) begin
+      deny_from_next[i] = deny_pending_q[i] && slot_t'(i) >= deny_next_q;
+    end
+    deny_choice = (deny_from_next != '0) ? deny_from_next : deny_pending_q;
+    deny_slot   = '0;
+    for (int i = SLOTS - 1; i >= 0; i--) begin
+      if (deny_choice[i]) begin
+        deny_slot = slot_t'(i);
+      end
+    end
+  end
+
+  assign tx_load = (!tx_valid_q || msg_tx.ready) && deny_pending_q != '0;
+
+  // REGISTERS
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      queued_q       <= '0;
+      deny_pending_q <= '0;
+      priority_q     <= '0;
+      last_bank_q    <= 1'b1;
+      pick_valid_q   <= 1'b0;
+      tx_valid_q     <= 1'b0;
+      deny_next_q    <= '0;
+    end else begin
+      queued_q       <= queued_d;
+      deny_pending_q <= deny_pending_d;
+      priority_q     <= priority_now;
+      pick_valid_q   <= pick_valid_d;
+      if (take) begin
+        last_bank_q <= pick_slot_q[SlotW-1];
+      end
+      if (tx_load) begin
+        tx_valid_q  <= 1'b1;
+        deny_next_q <= deny_slot + 1'b1;
+      end else if (msg_tx.ready) begin
+        tx_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  // Payload
+  always_ff @(posedge clk) begin
+    for (int unsigned i = 0; i < SLOTS; i++) begin
+      if (queue_write[i] || deny_write[i]) begin
+        tenant_q[i] <= msg_rx.msg[socket_of_slot(i)].tenant;
+        class_q[i]  <= msg_rx.msg[socket_of_slot(i)].lclass;
+      end
+    end
+    eligible_q    <= budget.eligible;
+    pick_slot_q   <= slot_t'({upper_wins, head_slot[upper_wins]});
+    pick_tenant_q <= head_tenant[upper_wins];
+    pick_class_q  <= head_class[upper_wins];
+    if (tx_load) begin
+      tx_flit_q <= deny_flit(deny_slot, tenant_q[deny_slot], socket_id);
+    end
+  end
+
+  // OUTPUTS
+  assign grant.pick_valid     = pick_valid_q;
+  assign grant.pick_requester = requester_of_slot(pick_slot_q);
+  assign grant.pick_tenant    = pick_tenant_q;
+  assign grant.pick_class     = pick_class_q;
+
+  assign msg_tx.valid         = tx_valid_q;
+  assign msg_tx.flit          = tx_flit_q;
 
 endmodule

@@ -2,8 +2,9 @@
 module pls_arb_bank
   import pls_pkg::*;
 #(
-    parameter int unsigned SLOTS  = 64,
-    parameter int unsigned WAIT_W = 8
+    parameter int unsigned SLOTS      = 64,
+    parameter int unsigned WAIT_W     = 8,
+    parameter bit          HEAD_STAGE = 1'b1  // register the head, else drive it from the slots
 ) (
     input logic clk,
     input logic rst_n,
@@ -11,16 +12,17 @@ module pls_arb_bank
     // Slot updates
     input logic    [SLOTS-1:0] queued,
     input logic    [SLOTS-1:0] queue_write,
+    input logic    [SLOTS-1:0] clear,        // slots leaving in this cycle
     input socket_t [SLOTS-1:0] rank,         // position among same-cycle arrivals
     input logic                take,
-    input logic                hold,         // no head in the next cycle
+    input logic                hold,         // no registered head in the next cycle
 
     // Payload and eligibility
     input tenant_t     [     SLOTS-1:0] tenant,
     input lock_class_e [     SLOTS-1:0] lclass,
     input logic        [NumTenants-1:0] eligible,
 
-    // Registered head
+    // Head
     output logic                            head_valid,
     output logic        [$clog2(SLOTS)-1:0] head_slot,
     output tenant_t                         head_tenant,
@@ -120,21 +122,37 @@ module pls_arb_bank
   // REGISTERS
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      older_q    <= '0;
-      wait_q     <= '0;
-      head_valid <= 1'b0;
+      older_q <= '0;
+      wait_q  <= '0;
     end else begin
-      older_q    <= older_d;
-      wait_q     <= wait_d;
-      head_valid <= winner != '0 && !hold;
+      older_q <= older_d;
+      wait_q  <= wait_d;
     end
   end
 
-  always_ff @(posedge clk) begin
-    head_slot   <= winner_slot;
-    head_tenant <= winner_tenant;
-    head_class  <= winner_class;
-    head_wait   <= winner_wait;
+  // HEAD
+  if (HEAD_STAGE) begin : g_head_stage
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        head_valid <= 1'b0;
+      end else begin
+        head_valid <= winner != '0 && !hold;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      head_slot   <= winner_slot;
+      head_tenant <= winner_tenant;
+      head_class  <= winner_class;
+      head_wait   <= winner_wait;
+    end
+  end else begin : g_head_direct
+    // A head whose slot leaves in this cycle is not offered
+    assign head_valid  = winner != '0 && (winner & clear) == '0;
+    assign head_slot   = winner_slot;
+    assign head_tenant = winner_tenant;
+    assign head_class  = winner_class;
+    assign head_wait   = winner_wait;
   end
 
 endmodule
