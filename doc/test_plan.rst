@@ -2358,6 +2358,29 @@ that denies tenants. The run took 4 minutes 22 seconds of wall time and about
 6 minutes of processor time on a loaded machine, the four switched unit builds
 included. A copy of the relay's three rows naming ``unit:group4`` was run the
 same way, and the four-socket build killed each of them in the same test.
+
+Building the one-bank arbiter from ``pls_arb_bank`` moved M07 into that file
+and M75 to a new line of ``pls_arb``, whose deny logic now serves both sizes.
+Both rows take their new lines. The change also rewrote most lines of
+``pls_arb``, and its 76 candidate lines since ``a28f75b`` draw one row (M76)::
+
+   python3 scripts/mutant_draw.py --seed pls-arb --changed-since a28f75b arb 1 unit:arb rtl/pls_arb.sv rtl/pls_arb_bank.sv
+
+The three rows were each applied to a copy of the RTL with
+``scripts/mutant_apply.sh`` and run on the unit testbench of their row
+(``PLS_RTL=<copy>/rtl bash dv/unit/run_unit.sh arb``, and ``arb_banks`` for
+M75), and all three were killed.
+
+=== ==== ========================================================= =====================
+id  unit fault                                                     caught by
+=== ==== ========================================================= =====================
+M07 arb  slots that do not arrive fall back to slot-number order,  14 of 16 ``arb`` runs
+         and a higher slot that arrives keeps its stale age
+M75 arb  no ``Deny`` is kept pending                               arb_banks mixed
+M76 arb  the ``Deny`` scan names the lowest slot without a         arb order, arb deny
+         pending ``Deny``
+=== ==== ========================================================= =====================
+
 Neither ``pls_group_down`` nor ``pls_group_queue`` drew a row, and the group
 lines of ``pls_top``, the sequencer, the stop controller and the recovery unit
 are not drawn yet.
