@@ -422,8 +422,11 @@ widens the socket number to three bits and the requester to seven. With
 ``NUM_SOCKETS`` at 8 the arbiter holds 128 slots in two ``pls_arb_bank``
 instances. Bank 0 holds the slots of sockets 0 to 3 and bank 1 those of sockets
 4 to 7, so the slot index stays socket times 16 plus cluster and its top bit
-names the bank. With four sockets or fewer the one-bank logic above is built
-unchanged, and the package keeps four sockets when the define is absent.
+names the bank. With four sockets or fewer the same logic is built with one
+bank. Its head is not registered but feeds the pick register directly, so the
+pick keeps the two cycles above. The wait counts and the bank choice then drive
+nothing and are removed by synthesis. The package keeps four sockets when the
+define is absent.
 
 .. list-table::
    :header-rows: 1

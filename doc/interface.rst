@@ -589,6 +589,29 @@ an exhausted budget has its arriving ``LockReq`` answered with ``Deny``, which
 the intake turns into ``RspFaultDeny``. In a build without the regulator every
 tenant is eligible and none is denied.
 
+With eight sockets the arbiter holds 128 slots in two banks. Bank 0 holds the
+requesters of sockets 0 to 3 and bank 1 those of sockets 4 to 7. Slots are
+ordered by arrival within each bank as above, and the socket priority rotates
+over all eight sockets. Each slot also counts the tenures it has waited. The
+count is set to 0 when the ``LockReq`` is queued and goes up by one at every
+grant while the slot stays queued, saturating at 255. The next holder is chosen
+as follows:
+
+* each bank offers its head, the oldest slot of the bank whose tenant is
+  eligible,
+* the head with the larger count is granted, so a saturated head ranks older
+  than any unsaturated head,
+* heads with equal counts, two saturated heads included, go to the bank that did
+  not have the last grant, and bank 0 wins the first tie after reset,
+* a bank without an eligible slot leaves the grant to the other.
+
+The choice uses the slots as they were two cycles before the grant, so a
+``LockReq`` that arrives in the grant's cycle or in the two cycles before it is
+not yet considered, and its count is still 0 at the grant. After a grant, a drop or an ``Init`` no holder is picked for two cycles, and a
+change of eligibility takes effect within three cycles. With every tenant
+eligible a request is granted within 128 tenures of its arrival and its count
+stays below 128, so only a request held back by throttling saturates.
+
 Flush
 ~~~~~
 

@@ -468,7 +468,3 @@ straps naming one group, which runs the one-level rules.
   ``21c5286``, ``make synth DESIGN=pls_arb8``), where the scan is the worst
   register-to-register path at +1,753 ps. They have not been laid out, nor
   timed inside an eight-socket ``pls_top``.
-* The two-bank branch of the arbiter repeats the one-bank branch's deny and
-  arrival logic, which stays as it is until the release is stated.
-* The interface specification's Arbitration section still gives the
-  four-socket rules only.
