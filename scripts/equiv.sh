@@ -10,7 +10,8 @@ limit=${EQUIV_TIMEOUT:-1800}
 
 # PROOFS
 # name, wrapper module, NUM_SOCKETS (- for a unit without it), reference
-# commit, define for the reference
+# commit, define for the reference (- for none). A wrapper's own match rules,
+# for state that moved between hierarchies, are read from <wrapper>.match.
 proofs=(
   "xmsg_s4 pls_xmsg_eqy 4 3f10338 PLS_XMSG_BEFORE_STRAPS"
   "xmsg_s2 pls_xmsg_eqy 2 3f10338 PLS_XMSG_BEFORE_STRAPS"
@@ -18,6 +19,8 @@ proofs=(
   "quiesce_s2 pls_quiesce_eqy 2 962c391 PLS_BEFORE_GROUPS"
   "ras pls_ras_eqy - 962c391 PLS_BEFORE_GROUPS"
   "csr pls_csr_eqy - 962c391 PLS_BEFORE_GROUPS"
+  "arb_s4 pls_arb_eqy 4 a28f75b -"
+  "arb_s2 pls_arb_eqy 2 a28f75b -"
 )
 
 passed=0
@@ -27,6 +30,10 @@ for entry in "${proofs[@]}"; do
   out=$build/$name
   param=
   [ "$sockets" != - ] && param="-G NUM_SOCKETS=$sockets"
+  gold_define=
+  [ "$define" != - ] && gold_define="-D $define"
+  renames=
+  [ -f "$root/dv/mutants/eqy/$top.match" ] && renames=$(grep -v '^#' "$root/dv/mutants/eqy/$top.match")
   rm -rf "$out"
   mkdir -p "$out/gold" "$out/gate"
 
@@ -44,7 +51,7 @@ for entry in "${proofs[@]}"; do
 
   cat > "$out/$name.eqy" << EOT
 [gold]
-read_slang -D $define -F $out/gold/pls.f --top $top $param
+read_slang $gold_define -F $out/gold/pls.f --top $top $param
 prep -flatten -top $top
 memory_map
 opt_clean
@@ -67,6 +74,7 @@ gold-nomatch *.go_down
 gate-nomatch *.go_down
 gold-nomatch *.restart
 gate-nomatch *.restart
+$renames
 
 [strategy sat]
 use sat
