@@ -58,11 +58,6 @@ module pls_arb
     return requester;
   endfunction
 
-  // Age pairs are kept for i < j only, set when slot i is older than slot j
-  function automatic int unsigned pair_index(int unsigned i, int unsigned j);
-    return i * SLOTS - (i * (i + 1)) / 2 + (j - i - 1);
-  endfunction
-
   // Position of a socket among same-cycle arrivals, 0 being the oldest
   function automatic socket_t rank_of(socket_t socket, socket_t first);
     if (socket >= first) begin
