@@ -127,6 +127,28 @@ whole target took 12 minutes 46 s on a shared machine. As a check on the
 harness, a copy whose ``InitAck`` to the master waits for a busy executor
 instead of an idle one fails at two sockets in the partition of that hold.
 
+The one-bank arbiter is built from the bank logic with one bank, and it must
+behave as before cycle for cycle. ``make equiv`` proves ``pls_arb`` at two and
+at four sockets equivalent to the arbiter of commit ``a28f75b``, read through
+the wrapper ``pls_arb_eqy``. The old design kept its one-bank state in the
+generate branch ``g_one_bank``, and the new one keeps it at the top of the
+unit, with the age matrix and the oldest reduction in the bank instance. The
+wrapper's match rules (``pls_arb_eqy.match``) pair those nets by name across
+the two hierarchies, because unpaired age pairs would leave every partition
+that reads them with free state. The slot ranks stay unpaired, since the new
+design packs them in the opposite order.
+
+============ ========== ========== ========================
+proof        partitions result     eqy wall time, two jobs
+============ ========== ========== ========================
+``arb_s4``   7,564      equivalent 22 minutes 45 s
+``arb_s2``   2,620      equivalent 3 minutes 18 s
+============ ========== ========== ========================
+
+Every partition closed by SAT induction. As a check on the harness, a copy
+whose one-bank pick is also withheld on a drop of any socket fails at two
+sockets in the partition of ``pick_valid_d``.
+
 Assumptions
 -----------
 
