@@ -607,10 +607,11 @@ as follows:
 
 The choice uses the slots as they were two cycles before the grant, so a
 ``LockReq`` that arrives in the grant's cycle or in the two cycles before it is
-not yet considered, and its count is still 0 at the grant. After a grant, a drop or an ``Init`` no holder is picked for two cycles, and a
-change of eligibility takes effect within three cycles. With every tenant
-eligible a request is granted within 128 tenures of its arrival and its count
-stays below 128, so only a request held back by throttling saturates.
+not yet considered, and its count is still 0 at the grant. After a grant, a
+drop or an ``Init`` no holder is picked for two cycles, and a change of
+eligibility takes effect within three cycles. With every tenant eligible a
+request is granted within 128 tenures of its arrival and its count stays below
+128, so only a request held back by throttling saturates.
 
 Flush
 ~~~~~
