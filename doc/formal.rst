@@ -141,8 +141,8 @@ design packs them in the opposite order.
 ============ ========== ========== ========================
 proof        partitions result     eqy wall time, two jobs
 ============ ========== ========== ========================
-``arb_s4``   7,564      equivalent 22 minutes 45 s
-``arb_s2``   2,620      equivalent 3 minutes 18 s
+``arb_s4``   7,564      equivalent 14 minutes 22 s
+``arb_s2``   2,620      equivalent 4 minutes 2 s
 ============ ========== ========== ========================
 
 Every partition closed by SAT induction. As a check on the harness, a copy
