@@ -1315,11 +1315,11 @@ budgets:
      - +1,690 ps
      - +1,984 ps
    * - ``pls_arb`` at eight sockets (``pls_arb8_syn``)
-     - 51,028
+     - 50,303
      - 6,498
-     - 6,700 um²
-     - +1,699 ps
-     - +1,753 ps
+     - 6,664 um²
+     - +1,688 ps
+     - +1,688 ps
    * - ``pls_xmsg`` at eight sockets, four links (``pls_xmsg8_syn``)
      - 36,879
      - 5,384
@@ -1335,12 +1335,12 @@ built with ``make synth DESIGN=pls_arb8`` and ``DESIGN=pls_xmsg8``, which add
 strapped link ports and six producers, the relay being the sixth as in
 ``pls_top`` with groups. Its link-port straps, ``restart_links`` and
 ``hold_init_ack`` are ports of the shell and carry the port budget. The
-eight-socket arbiter's worst path runs from the tenant of a ``LockReq`` from
-socket 7 (``msg_rx.msg``) through the deny lookup into the age pairs
-(``older_q``) of bank 1, and its worst register-to-register path from
+eight-socket arbiter's worst path is register to register, from
 ``deny_next_q`` through the ``Deny`` scan and the tenant mux over 128 slots
-into the ``Deny`` flit. The eight-socket messenger's worst path runs from
-``socket_id`` into the send queue of link port 3, and its worst
+into the ``Deny`` flit. Its worst input path (+1,723 ps) runs from the tenant
+of a ``LockReq`` from socket 7 (``msg_rx.msg``) through the deny lookup into
+the age pairs (``older_q``) of bank 1. The eight-socket messenger's worst path
+runs from ``socket_id`` into the send queue of link port 3, and its worst
 register-to-register path from ``queue_count`` of link port 1 into the same
 queue. Trimming the root-port shim's queues removed no
 synthesized flop (6,135 before and after), because Yosys had already removed

@@ -465,6 +465,6 @@ straps naming one group, which runs the one-level rules.
   bound rests on the order proof and the unit test (longest wait 128 tenures
   with all 128 requesters saturating). Its ``Deny`` scan and tenant mux over
   128 slots were synthesized and timed only in the arbiter alone (commit
-  ``21c5286``, ``make synth DESIGN=pls_arb8``), where the scan is the worst
-  register-to-register path at +1,753 ps. They have not been laid out, nor
-  timed inside an eight-socket ``pls_top``.
+  ``abe75a1``, ``make synth DESIGN=pls_arb8``), where the scan is the worst
+  path at +1,688 ps. They have not been laid out, nor timed inside an
+  eight-socket ``pls_top``.
