@@ -57,7 +57,8 @@ Unit boundaries
      - phase, epoch and holder, and the abort request
    * - ``pls_localwd_if``
      - local stop controller and recovery
-     - agents stopped, their acknowledgements, and the watchdog release
+     - agents stopped, their acknowledgements, the master's ``Init`` taken,
+       and the watchdog release
    * - ``pls_far_if``
      - far tracker and far execute pipeline
      - payload store, the step of the atomic leaving the ALU, the line of the
@@ -586,6 +587,14 @@ timeouts. It is built in ``pls_ras`` and reaches the sequencer as
 to the timers. Its reset value is the floor of the default registers (29,696
 cycles, or 30,720 with groups), because the sequencer counts the init phase
 from the first cycle after reset.
+
+The master arms its local watchdog with the larger of its limit and the init
+phase bound from its reset until its agents run again, and a copy from the
+master's ``Init`` or the drop of its link to the master (``init_taken`` on
+``pls_localwd_if``), which also restarts its count. The bound (the init timeout
+in use plus ``flush_timeout`` plus the link timeout in use) is built over four
+register stages from the timers and the last ``StopReq``, and resets to 34,304
+cycles, or 35,328 with groups.
 
 For a holder that no message reaches, ``pls_ras`` counts from the cycle its
 ``Grant`` leaves the sequencer (``grant_sent``) and raises ``holder_clear``
@@ -1279,17 +1288,17 @@ budgets:
      - +1,722 ps
      - +1,903 ps
    * - ``pls_quiesce`` (``pls_quiesce_syn``)
-     - 2,198
-     - 371
-     - 304 um²
-     - +1,354 ps
-     - +2,387 ps
+     - 2,779
+     - 435
+     - 377 um²
+     - +1,306 ps
+     - +2,339 ps
    * - ``pls_ras`` (none)
-     - 3,838
-     - 409
-     - 501 um²
-     - +949 ps
-     - +2,124 ps
+     - 3,827
+     - 558
+     - 533 um²
+     - +1,107 ps
+     - +2,094 ps
    * - ``pls_rmw`` (``pls_rmw_syn``)
      - 18,618
      - 1,646
@@ -1344,8 +1353,10 @@ runs from ``socket_id`` into the send queue of link port 3, and its worst
 register-to-register path from ``queue_count`` of link port 1 into the same
 queue. Trimming the root-port shim's queues removed no
 synthesized flop (6,135 before and after), because Yosys had already removed
-the flops of the constant fields. The worst port paths of the intake, the
-messenger and the stop controller start at the straps. The register file's
+the flops of the constant fields. The worst port paths of the intake and the
+messenger start at the straps. The stop controller's runs from the init limit
+in use (``watch.init_limit``) through the init timeout compare to the
+arbiter's ``take``. The register file's
 worst path runs from a far-atomics response status (``far_rsp_status``) through
 the status decode to its 32-bit event counter, and its worst
 register-to-register path from the denied tally's update stage through the
@@ -1367,7 +1378,8 @@ to the root-port target's count widths, the stop controller's local half, the
 recovery unit and the event interface it shares with the register file, the
 register file's error log, the intake front and the executor split. The
 regulator's row is of commit ``ca5680e`` and the eight-socket rows of commit
-``21c5286``. The cluster shim, messenger, arbiter and far-atomics rows are of
+``21c5286``. The stop controller and recovery rows were taken once more on
+the RTL of commit ``a127528``, which has the restart rules of the master. The cluster shim, messenger, arbiter and far-atomics rows are of
 earlier RTL and were not run again.
 
 The far-atomics engine alone keeps more than half the period as slack on its
