@@ -148,20 +148,13 @@ Whole-block synthesis
 Tests not run or not yet passing
 --------------------------------
 
-* ``dv/tests/cases/known_failures.txt`` lists three lines of ``make test``.
+* ``dv/tests/cases/known_failures.txt`` lists two lines of ``make test``.
   ``init_timeout`` at 2 sockets expects the master's agents to be released
   at the init timeout in use. Since the init phase flushes every socket after
   a timeout, its ``Resume`` waits for the flush of the peer that is held in
   reset, which only the flush watchdog ends. The master's local watchdog now
   covers the init phase bound, and the init phase's ``Resume`` releases the
   agents 33,797 cycles after the reset, which the test does not expect yet.
-* ``status_stale_resume`` at 2 sockets expects the local watchdog to release
-  a socket whose link to the master stays cut, counted from the first drop.
-  The socket's link timeout in use is the master's 512, so its end declares the
-  link down again every few thousand cycles, and each drop is taken as the
-  master's ``Init``, which restarts the local watchdog with the init phase
-  bound. The socket is therefore not released while the cut lasts. The port-level specification gives this, and it leaves a socket
-  cut off from the master stopped for as long as the cut lasts.
 * ``unreachable_holder`` at 4 sockets passes its checks of the cut-off
   holder's wait, and then fails on its last lock, which the reference model
   takes as a request lost to the link drop although the link between the
@@ -323,9 +316,7 @@ Mutants
 * M67 (the master's init counter standing still) is killed only by
   ``init_timeout``, through ``a_init_bounded`` of the stop controller's
   checker. M68 (the tail floor read as its maximum) is killed only by
-  ``status_stale_resume``, through the recovery checker. Since the local watchdog
-  covers the init phase, ``status_stale_resume`` fails without the mutant
-  too, so M68 has no kill that tells it apart. ``abort_tail`` passes
+  ``status_stale_resume``, through the recovery checker. ``abort_tail`` passes
   with M68.
 * The mutants M13 and M51 are waived, each with its reason in the table.
   Neither was proved equivalent. Only 2 of the 6 rows of the regulator's draw
