@@ -1258,9 +1258,15 @@ specification's Abort section:
   written only to the cacheable lines of such a lock.
 * ``RspOk`` only for a complete operation, and with order debt only after
   ``Resume`` has reached the holder's socket.
-* Every peer's ``AbortAck`` says committed exactly when that socket sent the
-  epoch's ``Unlock``, and carries debt when its executor took a completion with
-  debt or one of its root ports delivered one.
+* Every peer's ``AbortAck(E)`` says committed exactly when its executor passed
+  its commit point, or ended an operation that had passed it, in epoch E since
+  the socket last took ``StopReq``, the master's ``Init`` or the drop of its
+  link to the master, or left reset. Every peer's ``InitAck`` follows the same
+  rule for an operation of any epoch. The end of the operation stands for its
+  ``Unlock``, which the messenger may drop. A commit or end within 16 cycles
+  of that start is not judged either way, and the model counts such answers.
+* Every peer's ``AbortAck`` carries debt when its executor took a completion
+  with debt or one of its root ports delivered one.
 * An epoch with order debt has a flush before its ``Resume``. Without an abort,
   every peer has answered ``FlushAck`` by then. After an abort in which every
   peer's ``AbortAck`` arrived, a ``Flush`` leaves after the last ``AbortAck``,

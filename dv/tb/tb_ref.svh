@@ -30,6 +30,9 @@ localparam int unsigned InitSlack = 8;
 // when that comes sooner, and this slack covers the messenger's delivery and
 // the executor's request waiting for the fabric's ready.
 localparam int unsigned DeadlineSlack = 16;
+// A commit seen at the executor port this close to the socket taking StopReq,
+// Init or a link drop may fall on either side of it inside the copy.
+localparam int unsigned CommitSlack = 16;
 
 // ACCESS LIMIT AND TAIL FLOOR
 localparam int unsigned AccessLimitMax = 2048;  // hardware maximum of the access limit
@@ -94,6 +97,8 @@ class tb_lock;
   bit write_complete[line_addr_t];
   int unsigned confirms = 0;
   bit complete = 1'b0;
+  longint commit_cycle = -1;  // commit point at the executor port
+  longint settled_cycle = -1;  // last executor completion or expiry
 endclass
 
 // Transaction-level reference: lock protocol on the links, locked-operation
@@ -178,6 +183,14 @@ class tb_ref;
   longint restart_cycle[MaxSockets];  // reset, or Init delivered at the master
   bit master_resync[MaxSockets];  // master's Init at the socket, its InitAck not yet sent
   bit old_session[MaxSockets];  // master reset, the socket's InitAck not yet sent
+
+  // COMMIT RECORD
+  // Last cycle in which the socket took StopReq, the master's Init or the drop
+  // of its link to the master, or left its own reset
+  longint commit_since[MaxSockets];
+  longint socket_reset_at[MaxSockets];
+  int unsigned commit_checks = 0;
+  int unsigned commit_undecided = 0;  // too close to the window's start to tell
 
   // LINK LOSS
   // While a socket's link to the master is lost, its waiting requests may be
@@ -292,6 +305,8 @@ class tb_ref;
       link_down[i] = 1'b0;
       down_stop[i] = -1;
       link_up_at[i] = -1;
+      commit_since[i] = 0;
+      socket_reset_at[i] = 0;
     end
     limit_before = abort_ack_limit_of_master();
     local_before = local_limit_of_master();
@@ -795,6 +810,7 @@ class tb_ref;
                 ));
     if (holder.first_access < 0) holder.first_access = env.cycle;
     check_deadline(holder, req);
+    if (commit_access(holder, req)) holder.commit_cycle = env.cycle;
     if (tb_region(req.addr) == RegionMmio) holder.mmio_open[int'(req.tag)] = env.cycle;
     if (req.op == OpWriteUnique || req.op == OpWriteNoSnoop) begin
       holder.write_issued = 1'b1;
@@ -814,6 +830,7 @@ class tb_ref;
     if (rmw_open[lock.socket] != 0) rmw_open[lock.socket]--;
     lock.access_lost = 1'b1;
     lock.complete = 1'b1;
+    lock.settled_cycle = env.cycle;
   endfunction
 
   // A root port drops the completion of an executor read given up before its
@@ -834,6 +851,7 @@ class tb_ref;
     else rmw_open[socket]--;
     if (holder != null && holder.socket == socket) begin
       holder.last_completion = env.cycle;
+      holder.settled_cycle = env.cycle;
       holder.mmio_open.delete(int'(tag));
       foreach (holder.write_tag[line])
       if (holder.write_tag[line] == int'(tag)) holder.write_complete[line] = 1'b1;
@@ -1485,6 +1503,7 @@ class tb_ref;
       note_lockreq(source, msg);
     if (msg.mtype == MsgInitAck) begin
       if (master_resync[source] && !cfg.is_relay(source)) check_init_ack(source);
+      if (!cfg.is_relay(source)) check_committed(msg, source, -1);
       master_resync[source] = 1'b0;
       old_session[source]   = 1'b0;
     end
@@ -1634,6 +1653,7 @@ class tb_ref;
       case (msg.mtype)
         MsgStopReq: begin
           stop_delivery[epoch][destination] = env.cycle;
+          commit_since[destination] = env.cycle;
           stop_reached(destination);
           socket_stop_epoch[destination] = epoch;
           socket_fresh[destination] = 1'b0;
@@ -1900,26 +1920,12 @@ class tb_ref;
     end
   endfunction
 
-  // Committed means the socket's executor sent Unlock of the epoch first. Debt is
-  // owed by the holder's executor and by a root port that delivered a completion
-  // with debt. A socket restarted since the StopReq has lost both.
+  // Debt is owed by the holder's executor and by a root port that delivered a
+  // completion with debt. A socket restarted since the StopReq has lost it.
   function void check_abort_ack(int epoch, int unsigned source, lock_msg_t msg);
-    bit holder_here;
     bit debt_here;
+    check_committed(msg, source, epoch);
     if (stop_time.exists(epoch) && restart_of(source) >= stop_time[epoch]) return;
-    holder_here = epoch_holder.exists(epoch) && int'(epoch_holder[epoch]) / NumClusters == source;
-    if (msg.committed && !(holder_here && unlock_seen.exists(epoch)))
-      env.error($sformatf(
-                "AbortAck %0d of socket %0d says committed, but the socket sent no Unlock %0d",
-                epoch,
-                source,
-                epoch
-                ));
-    if (!msg.committed && holder_here && unlock_seen.exists(epoch))
-      env.error(
-          $sformatf(
-          "AbortAck %0d of socket %0d is not committed after its Unlock %0d", epoch, source, epoch
-          ));
     debt_here = debt_socket.exists(epoch) && debt_socket[epoch][source];
     if (msg.debt != debt_here)
       env.error($sformatf(
@@ -1928,6 +1934,54 @@ class tb_ref;
                 source,
                 msg.debt,
                 debt_here
+                ));
+  endfunction
+
+  // Whether the socket's executor committed, or sent Unlock, in an operation of
+  // the epoch since the socket's commit record was last cleared: 0 clear, 1
+  // set, 2 too close to tell. The Unlock leaves the executor right after its
+  // last completion, and the messenger can drop it, so that completion stands
+  // for it. A split lock that an abort tore sends no Unlock and is not
+  // committed. For InitAck (epoch -1) any epoch counts, and so does a
+  // committed operation whose result the executor still holds, because the
+  // Init found it.
+  function int unsigned commit_expected(int unsigned socket, int epoch);
+    longint since;
+    longint settled;
+    int index;
+    since = commit_since[socket];
+    for (int i = all_locks.size() - 1; i >= 0; i--) begin
+      tb_lock lock;
+      lock = all_locks[i];
+      if (lock.socket != socket || !lock.granted) continue;
+      if (lock.grant_cycle < socket_reset_at[socket] || !committed(lock) || torn_split(lock))
+        return 0;
+      if (epoch >= 0 && lock.epoch != epoch) return 0;
+      index = int'(requester_of(socket_t'(lock.socket), cluster_t'(lock.cluster)));
+      if (epoch < 0 && active.exists(index) && active[index] == lock) return 1;
+      settled = lock.settled_cycle < 0 ? env.cycle : lock.settled_cycle;
+      if (lock.commit_cycle >= since + CommitSlack || settled >= since + CommitSlack) return 1;
+      if (settled + CommitSlack < since) return 0;
+      return 2;
+    end
+    return 0;
+  endfunction
+
+  function void check_committed(lock_msg_t msg, int unsigned source, int epoch);
+    int unsigned expected;
+    string what;
+    what = epoch < 0 ? "InitAck" : $sformatf("AbortAck %0d", epoch);
+    expected = commit_expected(source, epoch);
+    commit_checks++;
+    if (expected == 2) commit_undecided++;
+    else if (msg.committed != expected[0])
+      env.error($sformatf(
+                "%s of socket %0d says committed %0b, expected %0b from its executor since cycle %0d",
+                what,
+                source,
+                msg.committed,
+                expected[0],
+                commit_since[source]
                 ));
   endfunction
 
@@ -1979,6 +2033,7 @@ class tb_ref;
     link_down[socket] = 1'b1;
     down_stop[socket] = env.cycle - 2;
     master_init_at[socket] = down_stop[socket];
+    commit_since[socket] = down_stop[socket];
     resumed_since_init[socket] = 1'b0;
     foreach (active[index]) begin
       tb_lock lock;
@@ -2020,6 +2075,7 @@ class tb_ref;
     end
     master_resync[socket] = 1'b1;
     master_init_at[socket] = env.cycle;
+    commit_since[socket] = env.cycle;
     resumed_since_init[socket] = 1'b0;
     stop_reached(socket);
     socket_fresh[socket] = 1'b1;
@@ -2188,7 +2244,8 @@ class tb_ref;
     for (int d = 0; d < cfg.num_sockets; d++) begin
       bit cut;
       if (!cfg.is_child(d)) continue;
-      cut = cfg.link_cut[d][master()] || cfg.link_cut[master()][d];
+      cut = cfg.link_cut[d][master()] || cfg.link_cut[master()][d] ||
+          cfg.message_cut[d][master()] || cfg.message_cut[master()][d];
       if (cut && !cut_now[d]) begin
         cut_start[d].push_back(env.cycle);
         cut_end[d].push_back(-1);
@@ -2244,6 +2301,8 @@ class tb_ref;
     rmw_open[socket] = 0;
     expired_tag[socket].delete();
     restart_cycle[socket] = env.cycle;
+    commit_since[socket] = env.cycle;
+    socket_reset_at[socket] = env.cycle;
     master_resync[socket] = 1'b0;
     master_init_at[socket] = -1;
     resumed_since_init[socket] = 1'b0;
@@ -2497,6 +2556,9 @@ class tb_ref;
   endfunction
 
   function void final_check();
+    if (commit_checks != 0)
+      $display("[%0d] committed field of %0d AbortAck and InitAck messages checked, %0d undecided",
+               env.cycle, commit_checks, commit_undecided);
     foreach (early_abort_index[i])
     if (!early_abort_covered(i))
       env.error($sformatf(
