@@ -1334,7 +1334,21 @@ Each counterexample of the lock protocol model notes becomes a directed test.
 4   A stale ``Init`` brings up a restarted end         planned (pls_xmsg)
 5   The replay buffer fills with ``InitAck`` messages  planned (pls_xmsg)
 6   An ``InitAck`` answers the wrong ``Init``          planned (pls_xmsg)
+8   A commit of the master's earlier copy reported in  restart_old_commit
+    its new epoch of the same number
 === ================================================== ==========================
+
+``restart_old_commit`` runs at two sockets. Socket 1 commits the first epoch
+and its ``Unlock`` is held on the link while the master is reset. From socket
+1's ``InitAck`` on, every message from the master to socket 1 is lost while the
+acknowledgements still pass, so the init phase's ``Resume`` and the
+``StopReq`` of the new epoch of the same number, held by a cluster of the
+master, never arrive. The master aborts that epoch and declares its end of the
+link down. Once messages pass again, socket 1 takes the master's ``Init`` and
+then the ``Abort``. Its ``AbortAck`` must say committed clear, the master's
+cluster gets ``RspFaultAbort`` with nothing written, ``Resume`` of the epoch
+reaches socket 1 and every port opens, no later epoch opens until the next
+request, and a lock from each socket then succeeds.
 
 The two-level model's counterexamples G1 to G5 (lock protocol model notes,
 section Two-level counterexamples) become system tests of the four-socket build

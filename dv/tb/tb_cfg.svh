@@ -158,6 +158,8 @@ class tb_cfg;
 
   // every flit lost on one direction of a link
   bit link_cut[MaxSockets][MaxSockets];
+  // every message lost, acknowledgements kept
+  bit message_cut[MaxSockets][MaxSockets];
 
   // acknowledgements lost on one link
   bit ack_drop = 1'b0;
@@ -178,6 +180,7 @@ class tb_cfg;
     this.test_name = test_name;
     foreach (link_latency_fixed[i, j]) link_latency_fixed[i][j] = 0;
     foreach (link_cut[i, j]) link_cut[i][j] = 1'b0;
+    foreach (message_cut[i, j]) message_cut[i][j] = 1'b0;
     foreach (group_of[i]) group_of[i] = 0;
     foreach (group_master[g]) group_master[g] = master;
   endfunction

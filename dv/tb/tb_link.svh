@@ -46,6 +46,13 @@ class tb_link;
     if (flit.msg_valid && flit.msg.mtype == MsgInit && !flit.replayed && flit.seq != '0)
       down_inits++;
     if (cfg.link_cut[source][destination]) return;
+
+    // The receiver keeps acknowledging, so only the sender's end can go down.
+    if (cfg.message_cut[source][destination] && flit.msg_valid) begin
+      if (!flit.ack_valid) return;
+      flit.msg_valid = 1'b0;
+      flit.msg = '0;
+    end
     when = now + latency();
 
     // The master reports every replayed message it receives, but of a replay

@@ -192,6 +192,143 @@ class tb_test_resync;
     recovery.expect_lock_ok(writer, tb_mem_addr(RegionUncached, peer, 29, 0), what);
   endtask
 
+  // OLD COMMIT ACROSS THE MASTER'S RESTART
+  // The peer commits the first epoch and its Unlock is held on the wire while
+  // the master is reset. The master's end of the link to the peer is then cut
+  // from the peer's InitAck on, so the init phase's Resume and the StopReq of
+  // the new epoch of the same number never arrive, and the master declares the
+  // link down and aborts that epoch. The peer takes the master's Init and then
+  // the Abort. Its AbortAck must not report the old commit, because the master
+  // would take it as the commit of the new epoch, held by its own cluster.
+  task restart_old_commit();
+    string what;
+    int unsigned peer;
+    int unsigned done;
+    int unsigned new_done;
+    int unsigned waited;
+    int unsigned downs;
+    int old_epoch;
+    int next_epoch;
+    tb_cluster requester;
+    tb_cluster holder;
+    tb_link link;
+    tb_lock lock;
+    paddr_t addr;
+    what = "old commit reported across the master's restart";
+    peer = base.non_master(0);
+    requester = env.clusters[peer][5];
+    holder = env.clusters[cfg.master][7];
+    link = env.links[peer][cfg.master];
+    addr = tb_mem_addr(RegionUncached, peer, 30, 0);
+    recovery.prepare();
+
+    // Old incarnation commits
+    done = requester.locks_done;
+    link.hold_next(MsgUnlock);
+    requester.push_locked(base.locked(addr, AttrUncached, AmoAdd, Size8, 128'h9, '0));
+    waited = 0;
+    while (!link.holding && waited < 20000 && !env.finished) begin
+      env.wait_cycles(1);
+      waited++;
+    end
+    if (!link.holding) begin
+      env.error($sformatf("%s: socket %0d sent no Unlock to hold", what, peer));
+      return;
+    end
+    old_epoch = int'(link.held.msg.epoch);
+    downs = env.links[cfg.master][peer].down_inits;
+    env.reset_socket(cfg.master, 8);
+
+    // Cut the master's end once the peer has answered its Init
+    waited = 0;
+    while (env.model.init_ack_cycle[peer] < 0 && waited < 40000 && !env.finished) begin
+      env.wait_cycles(1);
+      waited++;
+    end
+    if (env.model.init_ack_cycle[peer] < 0) begin
+      env.error($sformatf("%s: socket %0d never answered the master's Init", what, peer));
+      return;
+    end
+    cfg.message_cut[cfg.master][peer] = 1'b1;
+    base.wait_locks(requester, done + 1, 30000);
+    if (requester.last_lock_rsp.status != RspOk)
+      env.error($sformatf(
+                "%s: the committed lock of epoch %0d was answered %s, expected RspOk",
+                what,
+                old_epoch,
+                requester.last_lock_rsp.status.name()
+                ));
+
+    // New epoch of the same number, held by the master's cluster
+    new_done = holder.locks_done;
+    holder.push_locked(base.locked(tb_mem_addr(RegionUncached, cfg.master, 31, 0), AttrUncached,
+                                   AmoAdd, Size8, 128'h5, '0));
+    waited = 0;
+    while (env.model.open_epoch < 0 && waited < 20000 && !env.finished) begin
+      env.wait_cycles(1);
+      waited++;
+    end
+    lock = env.model.holder;
+    if (env.model.open_epoch != old_epoch || lock == null || lock.socket != cfg.master ||
+        lock.cluster != holder.index) begin
+      env.error($sformatf(
+                "%s: the restarted master opened epoch %0d, expected epoch %0d for cluster %0d.%0d",
+                what,
+                env.model.open_epoch,
+                old_epoch,
+                cfg.master,
+                holder.index
+                ));
+      cfg.message_cut[cfg.master][peer] = 1'b0;
+      return;
+    end
+
+    // The master declares the link down, then the cut ends
+    waited = 0;
+    while (env.links[cfg.master][peer].down_inits == downs && waited < 40000 && !env.finished) begin
+      env.wait_cycles(1);
+      waited++;
+    end
+    if (env.links[cfg.master][peer].down_inits == downs)
+      env.error($sformatf("%s: the master never declared its link to socket %0d down", what, peer));
+    cfg.message_cut[cfg.master][peer] = 1'b0;
+    base.wait_locks(holder, new_done + 1, 40000);
+    recovery.wait_resume(old_epoch);
+    env.wait_cycles(2000);
+
+    // Outcome of the new epoch
+    $display("%s: epoch %0d, Unlock held in cycle %0d, master's Init at socket %0d in cycle %0d",
+             what, old_epoch, link.held_at, peer, env.model.master_init_at[peer]);
+    if (link.released != 0) env.error($sformatf("%s: the old Unlock was released", what));
+    recovery.expect_lock_answer(holder, new_done, RspFaultAbort, what);
+    if (lock.write_issued)
+      env.error($sformatf("%s: the executor of the aborted epoch %0d wrote its line", what,
+                          old_epoch));
+    if (!env.model.aborted.exists(old_epoch))
+      env.error($sformatf("%s: epoch %0d of the restarted master was not aborted", what, old_epoch
+                ));
+    recovery.expect_committed(old_epoch, peer, 1'b0, what);
+    if (!(env.model.resume_delivered.exists(
+            old_epoch
+        ) && env.model.resume_delivered[old_epoch][peer]))
+      env.error($sformatf("%s: Resume %0d never reached socket %0d", what, old_epoch, peer));
+    recovery.expect_resumed(old_epoch, what);
+
+    // The aborted request is answered once and not served again
+    next_epoch = (old_epoch + 1) % 256;
+    if (holder.locks_done != new_done + 1 || env.model.epoch_holder.exists(next_epoch))
+      env.error($sformatf(
+                "%s: the arbiter served again after epoch %0d (%0d answers to cluster %0d.%0d)",
+                what,
+                old_epoch,
+                holder.locks_done - new_done,
+                cfg.master,
+                holder.index
+                ));
+    recovery.expect_lock_ok(holder, tb_mem_addr(RegionUncached, cfg.master, 31, 8), what);
+    recovery.expect_lock_ok(requester, addr, what);
+  endtask
+
   // MASTER'S INIT LOST OR LINK DOWN IN A COMMITTED TAIL
   // The init_floor scenario, with the master's first Init to the committed
   // peer dropped, or with that link cut in both directions from the master's
@@ -365,7 +502,7 @@ class tb_test_resync;
   // CONFIGURATION
   function void configure();
     case (cfg.test_name)
-      "resync_old_unlock", "resync_old_stopack": begin
+      "resync_old_unlock", "resync_old_stopack", "restart_old_commit": begin
         foreach (cfg.link_latency_fixed[i, j]) cfg.link_latency_fixed[i][j] = 100;
         cfg.scrub_permille = 0;
         cfg.max_cycles = 150000;
@@ -390,6 +527,7 @@ class tb_test_resync;
     case (cfg.test_name)
       "resync_old_unlock": resync_old(MsgUnlock);
       "resync_old_stopack": resync_old(MsgStopAck);
+      "restart_old_commit": restart_old_commit();
       "init_floor_lost_init": init_floor_fault(1'b0);
       "init_floor_link_down": init_floor_fault(1'b1);
       "commit_deadline": commit_deadline();
