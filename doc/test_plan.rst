@@ -1350,6 +1350,13 @@ cluster gets ``RspFaultAbort`` with nothing written, ``Resume`` of the epoch
 reaches socket 1 and every port opens, no later epoch opens until the next
 request, and a lock from each socket then succeeds.
 
+We ran the test on a copy of the RTL in which the executor keeps its record of
+a sent ``Unlock`` across ``StopReq`` and ``Init``, as a deliberate test bug.
+It failed on the reference model's check, because socket 1 answered
+``AbortAck(1)`` with ``committed`` set. The checks at the ports passed on that
+copy, since the master's cluster is answered ``RspFaultAbort`` before any
+``Grant`` whatever the master makes of the commit, and no register shows it.
+
 The two-level model's counterexamples G1 to G5 (lock protocol model notes,
 section Two-level counterexamples) become system tests of the four-socket build
 strapped as two groups of two. Sockets 0 and 1 form the system master's group
