@@ -633,9 +633,9 @@ replayed, or when a peer restarts. Each socket keeps its agents stopped and wait
 until its executor has settled: it has no access outstanding, and an operation
 past its commit point has ended. It then answers ``AbortAck(E)`` with:
 
-* ``committed`` set if its executor sent ``Unlock(E)``, or passed its commit
-  point in the operation of E, since the socket last took ``StopReq``, the
-  master's ``Init`` or the drop of its link to the master,
+* ``committed`` set if its executor sent ``Unlock(E)`` since the socket last
+  took ``StopReq``, the master's ``Init`` or the drop of its link to the
+  master,
 * ``debt`` set if its executor took a completion with ``debt`` in the
   operation of E, or one of its root ports holds order debt,
 * the lowest-numbered agent that never acknowledged the stop, if any.
