@@ -1258,9 +1258,15 @@ specification's Abort section:
   written only to the cacheable lines of such a lock.
 * ``RspOk`` only for a complete operation, and with order debt only after
   ``Resume`` has reached the holder's socket.
-* Every peer's ``AbortAck`` says committed exactly when that socket sent the
-  epoch's ``Unlock``, and carries debt when its executor took a completion with
-  debt or one of its root ports delivered one.
+* Every peer's ``AbortAck(E)`` says committed exactly when its executor passed
+  its commit point, or ended an operation that had passed it, in epoch E since
+  the socket last took ``StopReq``, the master's ``Init`` or the drop of its
+  link to the master, or left reset. Every peer's ``InitAck`` follows the same
+  rule for an operation of any epoch. The end of the operation stands for its
+  ``Unlock``, which the messenger may drop. A commit or end within 16 cycles
+  of that start is not judged either way, and the model counts such answers.
+* Every peer's ``AbortAck`` carries debt when its executor took a completion
+  with debt or one of its root ports delivered one.
 * An epoch with order debt has a flush before its ``Resume``. Without an abort,
   every peer has answered ``FlushAck`` by then. After an abort in which every
   peer's ``AbortAck`` arrived, a ``Flush`` leaves after the last ``AbortAck``,
@@ -1328,7 +1334,28 @@ Each counterexample of the lock protocol model notes becomes a directed test.
 4   A stale ``Init`` brings up a restarted end         planned (pls_xmsg)
 5   The replay buffer fills with ``InitAck`` messages  planned (pls_xmsg)
 6   An ``InitAck`` answers the wrong ``Init``          planned (pls_xmsg)
+8   A commit of the master's earlier copy reported in  restart_old_commit
+    its new epoch of the same number
 === ================================================== ==========================
+
+``restart_old_commit`` runs at two sockets. Socket 1 commits the first epoch
+and its ``Unlock`` is held on the link while the master is reset. From socket
+1's ``InitAck`` on, every message from the master to socket 1 is lost while the
+acknowledgements still pass, so the init phase's ``Resume`` and the
+``StopReq`` of the new epoch of the same number, held by a cluster of the
+master, never arrive. The master aborts that epoch and declares its end of the
+link down. Once messages pass again, socket 1 takes the master's ``Init`` and
+then the ``Abort``. Its ``AbortAck`` must say committed clear, the master's
+cluster gets ``RspFaultAbort`` with nothing written, ``Resume`` of the epoch
+reaches socket 1 and every port opens, no later epoch opens until the next
+request, and a lock from each socket then succeeds.
+
+We ran the test on a copy of the RTL in which the executor keeps its record of
+a sent ``Unlock`` across ``StopReq`` and ``Init``, as a deliberate test bug.
+It failed on the reference model's check, because socket 1 answered
+``AbortAck(1)`` with ``committed`` set. The checks at the ports passed on that
+copy, since the master's cluster is answered ``RspFaultAbort`` before any
+``Grant`` whatever the master makes of the commit, and no register shows it.
 
 The two-level model's counterexamples G1 to G5 (lock protocol model notes,
 section Two-level counterexamples) become system tests of the four-socket build
@@ -2358,6 +2385,29 @@ that denies tenants. The run took 4 minutes 22 seconds of wall time and about
 6 minutes of processor time on a loaded machine, the four switched unit builds
 included. A copy of the relay's three rows naming ``unit:group4`` was run the
 same way, and the four-socket build killed each of them in the same test.
+
+Building the one-bank arbiter from ``pls_arb_bank`` moved M07 into that file
+and M75 to a new line of ``pls_arb``, whose deny logic now serves both sizes.
+Both rows take their new lines. The change also rewrote most lines of
+``pls_arb``, and its 76 candidate lines since ``a28f75b`` draw one row (M76)::
+
+   python3 scripts/mutant_draw.py --seed pls-arb --changed-since a28f75b arb 1 unit:arb rtl/pls_arb.sv rtl/pls_arb_bank.sv
+
+The three rows were each applied to a copy of the RTL with
+``scripts/mutant_apply.sh`` and run on the unit testbench of their row
+(``PLS_RTL=<copy>/rtl bash dv/unit/run_unit.sh arb``, and ``arb_banks`` for
+M75), and all three were killed.
+
+=== ==== ========================================================= =====================
+id  unit fault                                                     caught by
+=== ==== ========================================================= =====================
+M07 arb  slots that do not arrive fall back to slot-number order,  14 of 16 ``arb`` runs
+         and a higher slot that arrives keeps its stale age
+M75 arb  no ``Deny`` is kept pending                               arb_banks mixed
+M76 arb  the ``Deny`` scan names the lowest slot without a         arb order, arb deny
+         pending ``Deny``
+=== ==== ========================================================= =====================
+
 Neither ``pls_group_down`` nor ``pls_group_queue`` drew a row, and the group
 lines of ``pls_top``, the sequencer, the stop controller and the recovery unit
 are not drawn yet.
@@ -2367,7 +2417,9 @@ The draw after the restart rules took the lines changed since ``a28f75b`` with
 would give three rows. We drew 12 because these lines hold the restart rules,
 and gave each unit a share by its candidate lines, with at least one row. Six
 rows are on control lines: one in each unit and a second in the executor,
-whose changed lines hold the most control candidates.
+whose changed lines hold the most control candidates. The rows of this draw and
+the later ones below were numbered one higher once the arbiter's draw had taken
+M76.
 
 =========== ========== ========= =====
 unit        candidates control   rows
@@ -2392,7 +2444,7 @@ was switched. The draw commands were::
 
 The executor's later change, which clears its record of a sent ``Unlock`` when
 it takes ``StopReq`` or the master's ``Init``, added four candidate lines to
-``pls_rmw``. They drew one more control row, M88, which runs ``mutant.list``,
+``pls_rmw``. They drew one more control row, M89, which runs ``mutant.list``,
 because its ``abort_unlock`` test lets the hold watchdog's ``Abort`` cross the
 holder's ``Unlock``::
 
@@ -2406,15 +2458,15 @@ line::
    python3 scripts/mutant_draw.py --changed-since 2341790 --seed pls-restart --control 1 ras 1 system:mutant_access_log.list rtl/pls_ras.sv
    python3 scripts/mutant_draw.py --changed-since 2341790 --seed pls-restart --control 0 quiesce 1 system:mutants_restart.list rtl/pls_quiesce.sv rtl/pls_quiesce_seq.sv rtl/pls_quiesce_local.sv
 
-M89 sits on a line that only changed its alignment. ``mutant_access_log.list``
+M90 sits on a line that only changed its alignment. ``mutant_access_log.list``
 holds ``status_access_timeout``, which reads the epoch logged with an MMIO
-access timeout. M90 survived the seven tests of ``mutants_restart.list`` and
+access timeout. M91 survived the seven tests of ``mutants_restart.list`` and
 nine more two-socket stop, restart and link-loss tests, as well as
 ``status_stale_resume``. A copy that takes the master's ``Init`` or its link
 drop while stopped must restart its local watchdog and raise it to the init
 phase bound, and no passing test keeps a copy stopped past its own local limit
 after such an event. The recovery checker cannot see the fault, because it
-takes ``init_taken`` from the design. M90 stays in the table and fails
+takes ``init_taken`` from the design. M91 stays in the table and fails
 ``make mutants`` until a test catches it.
 
 The system rows run ``mutants_restart.list``, which holds the seven
@@ -2425,47 +2477,47 @@ two-socket restart tests in this order: ``resync_old_unlock``,
 === ======= ============================================================ ============================
 id  unit    fault                                                        caught by
 === ======= ============================================================ ============================
-M76 xmsg    queued data leaves while the link's data window is closed,   xmsg deliver (messenger
+M77 xmsg    queued data leaves while the link's data window is closed,   xmsg deliver (messenger
             and waits while it is open                                   checker)
-M77 xmsg    the producer arbiter never drops a message for a fenced      xmsg deliver (messenger
+M78 xmsg    the producer arbiter never drops a message for a fenced      xmsg deliver (messenger
             master link                                                  checker)
-M78 xmsg    every copy holds its answer to the master's ``Init`` for     xmsg credits
+M79 xmsg    every copy holds its answer to the master's ``Init`` for     xmsg credits
             good
-M79 intake  the intake's message register empties while the messenger    resync_old_unlock (intake
+M80 intake  the intake's message register empties while the messenger    resync_old_unlock (intake
             holds it off, and stays full once taken                      checker)
-M80 rmw     the read state ends in ``RspFaultAbort`` once its accesses   resync_old_unlock
+M81 rmw     the read state ends in ``RspFaultAbort`` once its accesses   resync_old_unlock
             are quiet, unless halted, and a halted operation goes on
             to the ALU
-M81 rmw     ``Unlock`` is offered in every state until the master's      resync_old_unlock (rmw
+M82 rmw     ``Unlock`` is offered in every state until the master's      resync_old_unlock (rmw
             ``Init`` is seen                                             checker)
-M82 rmw     the commit deadline counts up, so the commit stays open for  commit_deadline_cut (rmw
+M83 rmw     the commit deadline counts up, so the commit stays open for  commit_deadline_cut (rmw
             about 32,000 cycles                                          checker)
-M83 rmw     every operation halts before its commit, and a committed     resync_old_unlock
+M84 rmw     every operation halts before its commit, and a committed     resync_old_unlock
             one halts at its deadline
-M84 quiesce the init phase records a debt in every cycle without a debt  resync_old_unlock (quiesce
+M85 quiesce the init phase records a debt in every cycle without a debt  resync_old_unlock (quiesce
             report, so it always flushes                                 checker)
-M85 quiesce Resume after a flush or an abort is held back unless a       commit_deadline
+M86 quiesce Resume after a flush or an abort is held back unless a       commit_deadline
             cut-off holder is being waited for
-M86 ras     the holder's elapsed count restarts in every cycle without   commit_deadline_cut (ras
+M87 ras     the holder's elapsed count restarts in every cycle without   commit_deadline_cut (ras
             ``StopReq`` or ``Grant``, so a cut-off holder is never       checker)
             cleared
-M87 ras     the abort-ack copy resets to zero                            equivalent
-M88 rmw     the executor never records a sent ``Unlock``, so an          abort_unlock
+M88 ras     the abort-ack copy resets to zero                            equivalent
+M89 rmw     the executor never records a sent ``Unlock``, so an          abort_unlock
             ``AbortAck`` after it is not marked committed
-M89 ras     the local watchdog and access timeout entries log epoch 0    status_access_timeout
-M90 quiesce a copy's local watchdog never sees the master's ``Init`` or   survives
+M90 ras     the local watchdog and access timeout entries log epoch 0    status_access_timeout
+M91 quiesce a copy's local watchdog never sees the master's ``Init`` or   survives
             its link drop
 === ======= ============================================================ ============================
 
-M82 passes ``commit_deadline``. In that test the master's hold timeout aborts
+M83 passes ``commit_deadline``. In that test the master's hold timeout aborts
 the epoch, and the ``Abort`` reaches the holder before its slow read returns,
 so the operation stops without the executor's own deadline. Only
 ``commit_deadline_cut``, which cuts the holder's link after ``Grant``, needs
 the deadline, and the executor checker's ``a_commit_deadline`` fires there.
-M78 passes the first four messenger tests and fails ``credits``, where a
+M79 passes the first four messenger tests and fails ``credits``, where a
 copy reports a link down.
 
-M87 is recorded as equivalent. The register is read only when ``StopReq``
+M88 is recorded as equivalent. The register is read only when ``StopReq``
 latches the epoch's abort-ack limit as the larger of it and the tail floor
 copy. Its reset value is seen for one cycle after reset, in which the floor
 copy holds its own reset value (12,800 cycles, or 13,824 with groups), above
@@ -2478,11 +2530,11 @@ that holds the new rows and the rows moved by the restart rules::
    MUTANT_TABLE=build/mutrestart/rows.tsv MUTANT_JOBS=3 bash scripts/mutants.sh build/mutrestart/run
 
 The switched builds passed ``mutants_restart.list`` and the messenger tests with
-no plusarg, and every row of the first draw but M87 was killed. The new rows add
+no plusarg, and every row of the first draw but M88 was killed. The new rows add
 about 150 s of processor time to ``make mutants``: 25 s for the plain runs of
-``mutants_restart.list``, 69 s for M79 to M86, 20 s for M88, 4 s for M78, 3 s
-for M89 and its list, and 23 s for M90, which runs the whole restart list. M76
-and M77 fail in their first test.
+``mutants_restart.list``, 69 s for M80 to M87, 20 s for M89, 4 s for M79, 3 s
+for M90 and its list, and 23 s for M91, which runs the whole restart list. M77
+and M78 fail in their first test.
 
 The restart rules moved the lines of 24 rows (M03 to M06, M10, M11, M13, M14,
 M16, M18, M19, M27, M35, M37, M38, M40, M43, M45, M58, M64, M65 and M67 to M69).
@@ -2496,13 +2548,13 @@ the same switched build, M68 still fails ``status_stale_resume`` on
 ``a_timeout_not_late``, and M67 fails ``init_timeout`` on ``a_init_bounded``,
 where the plain run fails on the late release alone.
 
-The executor's change moved M14, M16, M45, M80, M81 and M83 again, and M80 was
-placed by ``git diff`` in the same way. Those six rows and M88 were run again
+The executor's change moved M14, M16, M45, M81, M82 and M84 again, and M81 was
+placed by ``git diff`` in the same way. Those six rows and M89 were run again
 after the change, and each was killed by its test.
 
 The local watchdog's init phase bound moved M11, M13, M27, M40, M58 and M69,
 and M27 was placed by ``git diff``. The five rows that run (M13 is waived) and
-M89 and M90 were run again after that change, and every row but M90 was killed
+M90 and M91 were run again after that change, and every row but M91 was killed
 by its test.
 
 ``dv/mutants/planted.tsv`` has the same format and holds faults placed by hand to
