@@ -72,21 +72,31 @@ seq_holder       ``pls_quiesce_seq`` Without the peer's ``InitAck``, the init ph
                                      cycle after reset, taking the limit shown in the phase's
                                      last cycle. Proved for ``init_limit`` below 16 only.
 seq_holder       ``pls_quiesce_seq`` The init phase is followed by ``Flush`` if the peer's
-                                     ``InitAck`` did not come or one carried ``debt``, and by
+                                     ``InitAck`` did not come or one carried ``debt`` (one
+                                     taken in the phase's last cycle included), and by
                                      ``Resume`` otherwise. Before the init phase's broadcast
                                      ``Resume`` no ``StopReq``, ``Grant``, ``Abort`` or
                                      ``Resume`` to a single socket is sent.
 seq_holder       ``pls_quiesce_seq`` An epoch whose ``Grant`` was queued and whose holder's
                                      socket then restarted or lost its link, with no
-                                     ``Unlock`` taken, ends in ``Resume`` only in a cycle
-                                     after ``holder_clear`` was high.
+                                     ``Unlock`` and no committed ``AbortAck`` from that
+                                     socket taken, ends in ``Resume`` only in a cycle after
+                                     ``holder_clear`` was high.
+seq_holder       ``pls_quiesce_seq`` When the peer restarts or loses its link during a flush
+                                     that is never aborted, that flush ends in ``Resume``
+                                     only after a ``Flush`` sent to the peer and a
+                                     ``FlushAck`` from it taken after that, or after an
+                                     expiry of the flush watchdog. The peer is assumed to
+                                     send no ``FlushAck`` before that ``Flush``.
 ================ =================== =========================================================
 
 As a check on the harness, the grant bound tightened to three takes fails in
 ten cycles. A copy of the sequencer whose init phase ends one cycle early
 (``init_count_q + 1 >= init_limit``) fails the init property at step 5. A copy
-that never flushes after the init phase fails at step 3, and one that ignores
-``holder_clear`` fails at step 13. The
+that never flushes after the init phase fails at step 3, one that ignores
+``holder_clear`` fails at step 13, and one that keeps a restarted peer's
+``FlushAck`` during a flush that is never aborted fails the flush property at
+step 5. The
 two-bank harness was checked the same way on altered copies:
 
 * the grant bound of ``arb_banks_bound`` tightened to three takes fails at step 15,

@@ -45,6 +45,7 @@ module pls_seq_fv
   logic               abort_sent;
   abort_cause_e       abort_sent_cause;
   logic               rx_illegal;
+  logic               flush_again;
 
   pls_quiesce_seq #(
       .NUM_SOCKETS(NUM_SOCKETS)
@@ -81,6 +82,7 @@ module pls_seq_fv
       .link_limit      ('0),
       .hold_limit      ('0),
       .holder_clear    (holder_clear),
+      .flush_again     (flush_again),
       .stop_latch      (stop_latch),
       .grant_sent      (grant_sent),
       .stale           (stale),
@@ -154,10 +156,11 @@ module pls_seq_fv
       end
       was_init <= phase == PhaseInit;
     end
-    was_acked  <= init_acked;
-    was_debt   <= init_debt;
+    was_acked <= init_acked;
+    was_debt   <= init_debt || (rx_valid[1] && rx_msg[1].mtype == MsgInitAck &&
+                                phase == PhaseInit && rx_msg[1].debt);
     was_cycles <= init_cycles;
-    was_limit  <= init_limit;
+    was_limit <= init_limit;
   end
 
   // RELEASE AFTER THE INIT PHASE
@@ -191,8 +194,10 @@ module pls_seq_fv
       phase inside {PhaseStop, PhaseHold, PhaseFlush, PhaseAbort} &&
       ((rx_valid[holder_socket] && rx_msg[holder_socket].mtype == MsgInit) ||
        (link_up_q[holder_socket] && !link_up[holder_socket]));
-  assign holder_unlock = rx_valid[holder_socket] && rx_msg[holder_socket].mtype == MsgUnlock &&
-      rx_msg[holder_socket].epoch == epoch && phase inside {PhaseHold, PhaseAbort};
+  assign holder_unlock = rx_valid[holder_socket] && rx_msg[holder_socket].epoch == epoch &&
+      ((rx_msg[holder_socket].mtype == MsgUnlock && phase inside {PhaseHold, PhaseAbort}) ||
+       (rx_msg[holder_socket].mtype == MsgAbortAck && rx_msg[holder_socket].committed &&
+        phase == PhaseAbort));
 
   always_ff @(posedge clk) begin
     if (!rst_n || phase == PhaseIdle) begin
@@ -212,6 +217,47 @@ module pls_seq_fv
     was_phase    <= phase;
   end
 
+  // FLUSH AGAIN AFTER A RESTART
+  // Peer 1 restarts during a flush that is never aborted. Unless the flush
+  // watchdog expires, the flush ends only after a Flush to that peer and a
+  // FlushAck from it that followed. A restart in the cycle in which the flush
+  // ends is covered by the Resume already queued.
+  logic again_on;
+  logic again_pending;
+  logic again_owed;
+  logic again_sent;
+  logic again_expired;
+
+  assign again_on = phase == PhaseFlush && flush_again;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !again_on) begin
+      again_pending <= 1'b0;
+      again_owed    <= 1'b0;
+      again_sent    <= 1'b0;
+      again_expired <= 1'b0;
+    end else begin
+      again_pending <= (rx_valid[1] && rx_msg[1].mtype == MsgInit) || (link_up_q[1] && !link_up[1]);
+      if (abort_req) again_expired <= 1'b1;
+      if (again_pending) begin
+        again_owed <= 1'b1;
+        again_sent <= 1'b0;
+      end else if (again_sent && rx_valid[1] && rx_msg[1].mtype == MsgFlushAck &&
+                   rx_msg[1].epoch == epoch) begin
+        again_owed <= 1'b0;
+        again_sent <= 1'b0;
+      end else if (tx_valid && tx_ready && tx_flit.msg.mtype == MsgFlush && tx_flit.dst[1]) begin
+        again_sent <= again_owed;
+      end
+    end
+  end
+
+  // A restarted peer answers no Flush that it has not yet been sent
+  always_comb begin
+    if ((again_pending || (again_owed && !again_sent)) && rx_valid[1])
+      assume (rx_msg[1].mtype != MsgFlushAck);
+  end
+
   // PROPERTIES
   always_ff @(posedge clk) begin
     if (rst_n) begin
@@ -228,6 +274,8 @@ module pls_seq_fv
       if (phase == PhaseIdle && was_phase inside {PhaseAbort, PhaseFlush} && was_granted &&
           was_lost && !was_unlocked)
         assert (was_clear);
+      if (was_phase == PhaseFlush && phase == PhaseIdle && again_owed)
+        assert (again_expired || $past(abort_req));
     end
   end
 endmodule

@@ -66,15 +66,16 @@ module pls_quiesce_seq
 
   localparam socket_mask_t AllSockets = socket_mask_t'((1 << NUM_SOCKETS) - 1);
 
-  typedef enum logic [2:0] {
-    ActNone          = 3'd0,
-    ActResumeAll     = 3'd1,
-    ActResumeRestart = 3'd2,  // Resume to restarted peers while idle
-    ActStopReq       = 3'd3,
-    ActGrant         = 3'd4,
-    ActFlush         = 3'd5,
-    ActAbortAll      = 3'd6,
-    ActAbortRestart  = 3'd7   // Abort again to peers restarted during the abort
+  typedef enum logic [3:0] {
+    ActNone          = 4'd0,
+    ActResumeAll     = 4'd1,
+    ActResumeRestart = 4'd2,  // Resume to restarted peers while idle
+    ActStopReq       = 4'd3,
+    ActGrant         = 4'd4,
+    ActFlush         = 4'd5,
+    ActAbortAll      = 4'd6,
+    ActAbortRestart  = 4'd7,  // Abort again to peers restarted during the abort
+    ActFlushRestart  = 4'd8   // Flush again to peers restarted during a flush that is never aborted
   } action_e;
 
   logic         is_master;
@@ -126,6 +127,7 @@ module pls_quiesce_seq
   socket_mask_t rx_init_ack;
   socket_mask_t rx_init_report;  // every InitAck of the init phase, a second one included
   socket_mask_t rx_unlock;
+  socket_mask_t rx_abort_commit;  // committed AbortAck of the holder's socket
   socket_mask_t rx_init;
   socket_mask_t rx_stale;
   socket_mask_t rx_unexpected;
@@ -165,6 +167,7 @@ module pls_quiesce_seq
         phase_q == PhaseAbort && !got_q[s];
     assign rx_unlock[s] = valid && msg.mtype == MsgUnlock && current &&
         phase_q inside {PhaseHold, PhaseAbort} && !unlock_q && socket_t'(s) == holder_link;
+    assign rx_abort_commit[s] = rx_abort_ack[s] && msg.committed && socket_t'(s) == holder_link;
     assign rx_init_report[s] = valid && msg.mtype == MsgInitAck && phase_q == PhaseInit && peers[s];
     assign rx_init_ack[s] = rx_init_report[s] && !got_q[s];
     assign rx_init[s] = valid && msg.mtype == MsgInit && peers[s];
@@ -233,7 +236,7 @@ module pls_quiesce_seq
   assign peers_got = (got_q & peers) == peers;
   assign init_done = peers_got || init_count_q >= init_limit;
   assign flush_owed = ((unlock_q && debt_q) || abort_debt_q) && !again_q;
-  assign init_flush = init_debt_q || !peers_got;
+  assign init_flush = init_debt_q || |(rx_init_report & rx_debt) || !peers_got;
 
   // A holder that was granted and then cut off may still commit, so the
   // Resume of its epoch waits out its deadline and tail unless its Unlock
@@ -266,6 +269,7 @@ module pls_quiesce_seq
         PhaseFlush: begin
           if (all_got || expired_q) action = resume_ok ? ActResumeAll : ActNone;
           else if (abort_owed_q) action = ActAbortAll;
+          else if (restart_q != '0) action = ActFlushRestart;
         end
         // An abort may have cut a flush short while its writes were still in
         // flight, so every flush owed is run again in full after the last
@@ -322,6 +326,10 @@ module pls_quiesce_seq
         queue_in.msg.local_limit = hold_limit;
       end
       ActFlush: queue_in.msg.mtype = MsgFlush;
+      ActFlushRestart: begin
+        queue_in.dst = restart_q;
+        queue_in.msg.mtype = MsgFlush;
+      end
       ActAbortAll: begin
         queue_in.msg.mtype = MsgAbort;
         queue_in.msg.cause = cause_q;
@@ -385,11 +393,14 @@ module pls_quiesce_seq
   end
 
   // ACKNOWLEDGEMENTS
-  // A peer that restarts during the abort is asked again
+  // A peer that restarts during the abort, or during a flush that is never
+  // aborted, is asked again
   logic         got_clear;
   socket_mask_t got_lost;
+  logic         asking_again;
 
-  assign got_lost  = phase_q == PhaseAbort ? restart_in : '0;
+  assign asking_again = phase_q == PhaseAbort || (phase_q == PhaseFlush && again_q);
+  assign got_lost = asking_again ? restart_in : '0;
   assign got_clear = action inside {ActResumeAll, ActStopReq, ActGrant, ActFlush, ActAbortAll};
 
   always_ff @(posedge clk) begin
@@ -420,9 +431,14 @@ module pls_quiesce_seq
       if (|(rx_init_report & rx_debt)) begin
         init_debt_q <= 1'b1;
       end
+      // Link resynchronization can drop the holder's Unlock, so its
+      // committed AbortAck stands in for it
       if (|rx_unlock) begin
         unlock_q <= 1'b1;
         debt_q   <= |(rx_unlock & rx_debt);
+      end else if (|rx_abort_commit && !unlock_q) begin
+        unlock_q <= 1'b1;
+        debt_q   <= |(rx_abort_commit & rx_debt);
       end
       if (|(rx_abort_ack & rx_debt)) begin
         abort_debt_q <= 1'b1;
@@ -476,16 +492,21 @@ module pls_quiesce_seq
 
   // RESTARTED PEERS
   // While idle a restarted peer gets Resume of the current epoch. During an
-  // abort it gets the Abort again. A restart in the cycle of a StopReq
-  // aborts the new epoch instead, because the StopReq may name a request
-  // that the restarted copy has lost.
+  // abort it gets the Abort again, and during a flush that is never aborted
+  // the Flush again. A restart in the cycle of a StopReq aborts the new epoch
+  // instead, because the StopReq may name a request that the restarted copy
+  // has lost. The broadcast that ends a phase reaches a restarted peer after
+  // its InitAck, so it needs no copy of its own.
   logic restart_sent;
   logic restart_kept;
   logic fault_kept;
+  logic leave_flush;
 
-  assign restart_sent = action inside {ActResumeRestart, ActAbortRestart} || leave_abort;
+  assign leave_flush = phase_q == PhaseFlush && action == ActResumeAll;
+  assign restart_sent = action inside {ActResumeRestart, ActAbortRestart, ActFlushRestart} ||
+      leave_abort || leave_flush;
   assign restart_kept = (phase_q == PhaseIdle && action != ActStopReq) ||
-      (phase_q == PhaseAbort && !leave_abort);
+      (phase_q == PhaseAbort && !leave_abort) || (phase_q == PhaseFlush && again_q && !leave_flush);
   assign fault_kept = phase_q == PhaseIdle && action != ActStopReq;
 
   always_ff @(posedge clk) begin
