@@ -105,7 +105,10 @@ module pls_quiesce_local
   // A StopReq that meets the local watchdog's release is taken as the next stop
   assign stop_take = stop_in && (!stop_q || since_reset_q || release_agents);
   assign flush_take = flush_in && in_epoch;
-  assign abort_take = abort_in && in_epoch;
+  // A socket released by its local watchdog after its link dropped never took
+  // the StopReq of the epoch that the master then aborts. It answers that
+  // Abort and keeps running.
+  assign abort_take = abort_in && (in_epoch || !stop_q);
   assign resume_take = resume_in && in_epoch;
 
   // The epoch of the last StopReq taken stays current after a release, so a
@@ -276,7 +279,7 @@ module pls_quiesce_local
     if (settle_now) begin
       committed_q   <= abort_committed;
       debt_q        <= abort_debt;
-      stuck_valid_q <= stuck_valid;
+      stuck_valid_q <= stuck_valid && stop_q;  // a running socket has no stuck agent
       stuck_agent_q <= stuck_agent;
     end
   end
