@@ -486,7 +486,10 @@ cycle cannot read a stale one. StopAck also waits for an idle executor, and
 AbortAck for the executor's answer to that ``Abort``. The epoch of the last
 ``StopReq`` a socket took stays its own after a release, so a ``Flush``,
 ``Abort`` or ``Resume`` of that epoch that reaches a released socket counts as
-unexpected, and one of another epoch as stale.
+unexpected, and one of another epoch as stale. A released socket still answers
+an ``Abort`` with ``AbortAck`` and keeps running, because its local watchdog may
+have released it after its link dropped and the ``StopReq`` of that epoch was
+lost. Its ``AbortAck`` names no stuck agent.
 
 An abort can cut a flush phase short while some of the flushed writes are still
 in the fabric, so the sequencer does not count a flush as run until every
@@ -495,7 +498,15 @@ socket whose flush is still running answers it when that flush is done. The
 repeated flush is marked by a flag (``flush_again``) that the recovery unit
 sees. While it is set the sequencer takes no abort request, so an epoch never
 cycles between aborts and flushes, and the flush watchdog's request ends the
-phase with ``Resume``.
+phase with ``Resume``. The init phase's flush is marked the same way. A peer
+that restarts or loses its link during either flush loses its acknowledgement
+and is sent ``Flush`` again, which its messenger delivers after the link has
+resynchronised.
+
+An ``AbortAck`` with ``committed`` set from the holder's socket counts as the
+commit of the epoch when no ``Unlock`` came in, because link resynchronization
+can drop the ``Unlock``. It ends the wait for a cut-off holder like an
+``Unlock`` does.
 
 With ``GROUP_ENABLE`` the sequencer of the system master waits for its
 children only, and takes an ``Unlock`` of a relayed holder from the relay. A

@@ -29,6 +29,9 @@ module pls_quiesce_chk
     input seq_phase_e phase,
     input logic       tenure_valid,
 
+    input logic flush_again,
+    input logic abort_req,
+
     input logic         [NumStopAgents-1:0] stop,
     input logic         [NumStopAgents-1:0] flush,
     input logic         [NumStopAgents-1:0] agent_debt,
@@ -102,6 +105,7 @@ module pls_quiesce_chk
   logic         init_debt_q;  // an InitAck of the init phase carried debt
   logic         released_q;  // the init phase's Resume has left
   logic         peers_acked;
+  logic         init_debt_now;  // an InitAck with debt in this cycle
   timer_t       init_cycles_q;
   timer_t       init_low_q;
   timer_t       init_high_q;
@@ -115,6 +119,16 @@ module pls_quiesce_chk
   assign peers = (GROUP_ENABLE ? children & AllSockets : AllSockets) &
       ~(socket_mask_t'(1) << master_socket);
   assign peers_acked = (init_acked_q & peers) == peers;
+
+  always_comb begin
+    init_debt_now = 1'b0;
+    for (int s = 0; s < MaxSockets; s++) begin
+      if (rx_valid[s] && rx_msg[s].mtype == MsgInitAck && phase == PhaseInit && peers[s] &&
+          rx_msg[s].debt) begin
+        init_debt_now = 1'b1;
+      end
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -171,7 +185,7 @@ module pls_quiesce_chk
   assert property (is_master && $past(
       phase
   ) == PhaseInit && phase != PhaseInit |-> phase == ($past(
-      !peers_acked || init_debt_q
+      !peers_acked || init_debt_q || init_debt_now
   ) ? PhaseFlush : PhaseIdle))
   else $error("init phase ended without the flush it owes, or with one it does not owe");
 
@@ -248,8 +262,8 @@ module pls_quiesce_chk
   // CUT-OFF HOLDER
   // A Resume of an epoch whose holder was granted and then restarted or lost
   // its link waits two link timeouts, the hold limit and the tail, as latched,
-  // unless the holder's Unlock came in. Only a holder on a direct link of the
-  // master is followed.
+  // unless the holder's Unlock or committed AbortAck came in. Only a holder on
+  // a direct link of the master is followed.
   socket_t      holder_socket_q;
   logic         granted_q;
   logic         lost_q;
@@ -259,6 +273,7 @@ module pls_quiesce_chk
   int unsigned  holder_bound_q;
   logic         holder_restart;
   logic         holder_unlock;
+  logic         holder_abort_commit;
 
   assign holder_restart = tenure_open_q && holder_socket_q != master_socket &&
       (!GROUP_ENABLE || children[holder_socket_q]) &&
@@ -266,6 +281,9 @@ module pls_quiesce_chk
        (link_up_q[holder_socket_q] && !link_up[holder_socket_q]));
   assign holder_unlock = tenure_open_q && rx_valid[holder_socket_q] &&
       rx_msg[holder_socket_q].mtype == MsgUnlock && rx_msg[holder_socket_q].epoch == open_epoch_q;
+  assign holder_abort_commit = tenure_open_q && phase == PhaseAbort && rx_valid[holder_socket_q] &&
+      rx_msg[holder_socket_q].mtype == MsgAbortAck && rx_msg[holder_socket_q].committed &&
+      rx_msg[holder_socket_q].epoch == open_epoch_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -291,7 +309,7 @@ module pls_quiesce_chk
           since_grant_q <= 0;
         end
         if (granted_q && holder_restart) lost_q <= 1'b1;
-        if (holder_unlock) unlocked_q <= 1'b1;
+        if (holder_unlock || holder_abort_commit) unlocked_q <= 1'b1;
       end
     end
   end
@@ -300,6 +318,107 @@ module pls_quiesce_chk
   assert property (resume_all && tenure_open_q && granted_q && lost_q && !unlocked_q |->
                    since_grant_q >= holder_bound_q)
   else $error("Resume before a cut-off holder could have ended its operation");
+
+  // FLUSH AGAIN AFTER A RESTART
+  // A peer that restarts or loses its link during a flush that is never
+  // aborted is sent Flush again, and its FlushAck is awaited unless the flush
+  // watchdog expires. A restart in the cycle in which the sequencer ends the
+  // flush is covered by the Resume already queued, so it is taken only if the
+  // flush is still on in the next cycle.
+  socket_mask_t again_restart;
+  socket_mask_t again_pending_q;
+  socket_mask_t again_owed_q;
+  socket_mask_t again_sent_q;
+  logic         again_expired_q;
+  logic         again_on;
+
+  assign again_on = is_master && phase == PhaseFlush && flush_again;
+
+  for (genvar s = 0; s < MaxSockets; s++) begin : g_again
+    assign again_restart[s] = again_on && peers[s] &&
+        ((rx_valid[s] && rx_msg[s].mtype == MsgInit) || (link_up_q[s] && !link_up[s]));
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      again_pending_q <= '0;
+      again_owed_q    <= '0;
+      again_sent_q    <= '0;
+      again_expired_q <= 1'b0;
+    end else if (!again_on) begin
+      again_pending_q <= '0;
+      again_owed_q    <= '0;
+      again_sent_q    <= '0;
+      again_expired_q <= 1'b0;
+    end else begin
+      again_pending_q <= again_restart;
+      if (abort_req) again_expired_q <= 1'b1;
+      for (int s = 0; s < MaxSockets; s++) begin
+        if (again_pending_q[s]) begin
+          again_owed_q[s] <= 1'b1;
+          again_sent_q[s] <= 1'b0;
+        end else if (again_sent_q[s] && rx_valid[s] && rx_msg[s].mtype == MsgFlushAck) begin
+          again_owed_q[s] <= 1'b0;
+          again_sent_q[s] <= 1'b0;
+        end else if (seq_fire && seq_tx_flit.msg.mtype == MsgFlush && seq_tx_flit.dst[s]) begin
+          again_sent_q[s] <= again_owed_q[s];
+        end
+      end
+    end
+  end
+
+  a_flush_again_restart :
+  assert property (resume_all && again_owed_q != '0 |-> again_expired_q || $past(abort_req))
+  else $error("flush ended without the FlushAck of a peer restarted during it");
+
+  c_flush_again_restart :
+  cover property (seq_fire && seq_tx_flit.msg.mtype == MsgFlush && (seq_tx_flit.dst & again_owed_q) != '0);
+
+  // RUNNING SOCKET'S ABORT
+  // An Abort that reaches a running socket is answered with its AbortAck,
+  // unless the master's Init or a StopReq overtakes it. Cycles in which the
+  // messenger holds back the previous acknowledgement do not count.
+  localparam int unsigned RunningAnswerCycles = 64;
+
+  logic        running_abort_q;
+  epoch_t      running_epoch_q;
+  int unsigned running_age_q;
+  logic        local_fire;
+  logic        local_master_msg;
+
+  assign local_fire = local_tx_valid && local_tx_ready;
+  assign local_master_msg = rx_valid[local_master];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      running_abort_q <= 1'b0;
+      running_age_q   <= 0;
+    end else if (local_master_msg && rx_msg[local_master].mtype inside {MsgInit, MsgStopReq}) begin
+      running_abort_q <= 1'b0;
+    end else if (local_master_msg && rx_msg[local_master].mtype == MsgAbort && stop == '0) begin
+      running_abort_q <= 1'b1;
+      running_epoch_q <= rx_msg[local_master].epoch;
+      running_age_q   <= 0;
+    end else if (running_abort_q && local_fire && local_tx_flit.msg.mtype == MsgAbortAck &&
+                 local_tx_flit.msg.epoch == running_epoch_q) begin
+      running_abort_q <= 1'b0;
+    end else if (running_abort_q && !(local_tx_valid && !local_tx_ready)) begin
+      running_age_q <= running_age_q + 1;
+    end
+  end
+
+  a_running_abort :
+  assert property (running_abort_q |-> running_age_q < RunningAnswerCycles)
+  else $error("running socket did not answer an Abort");
+
+  a_running_stuck :
+  assert property (local_tx_valid && local_tx_flit.msg.mtype == MsgAbortAck && running_abort_q &&
+                   local_tx_flit.msg.epoch == running_epoch_q && stop == '0 |->
+                   !local_tx_flit.msg.stuck_valid)
+  else $error("running socket reported a stuck agent");
+
+  c_running_abort :
+  cover property (running_abort_q && local_fire && local_tx_flit.msg.mtype == MsgAbortAck);
 
   // HANDSHAKES
   a_seq_hold :
@@ -478,6 +597,8 @@ bind pls_quiesce pls_quiesce_chk #(
     .local_master    (GROUP_ENABLE ? local_master : master_socket),
     .children        (children),
     .timers          (timers),
+    .flush_again     (watch.flush_again),
+    .abort_req       (watch.abort_req),
     .rx_valid        (msg_rx.valid),
     .rx_msg          (msg_rx.msg),
     .seq_tx_valid    (seq_msg_tx.valid),
