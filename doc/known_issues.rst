@@ -148,7 +148,7 @@ Whole-block synthesis
 Tests not run or not yet passing
 --------------------------------
 
-* ``dv/tests/cases/known_failures.txt`` lists two lines of ``make test``.
+* ``dv/tests/cases/known_failures.txt`` lists three lines of ``make test``.
   ``init_timeout`` at 2 sockets expects the master's agents to be released
   at the init timeout in use. Since the init phase flushes every socket after
   a timeout, its ``Resume`` waits for the flush of the peer that is held in
@@ -166,6 +166,15 @@ Tests not run or not yet passing
   model ends a link drop only on an ``InitAck`` with ``ack_valid`` set, and
   in this run every ``InitAck`` of the messenger had ``ack_valid`` clear and
   named the answered ``Init`` in ``ack`` alone.
+* ``status_running_abort`` at 2 sockets is meant to show that a socket
+  released by its local watchdog answers the ``Abort`` of an epoch whose
+  ``StopReq`` it lost in a link drop. It fails on its own expectation that the
+  socket stays running until that epoch's ``Resume``. During the cut the
+  master's end of the link also goes down, and its ``Init`` stops the socket
+  again 39 cycles after the cut ends, as the port-level specification
+  requires. The stimulus must keep the master's end up, or the check must
+  allow that stop. The answer to the ``Abort`` has not been seen in a system
+  test yet.
 * ``make seeds`` has not run on the release RTL. Its last round, on commit
   ``9eaa3eb``, predates the MMIO access limit's bound, the tail floor and the
   group wiring. Each round ran the fixed list and 240 fresh lines (20 seeds

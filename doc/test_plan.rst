@@ -982,6 +982,15 @@ status_down_abort     As ``status_link_down``, after one completed lock of the
                       are answered ``RspFaultAbort``, and ``STALE_LOCAL``
                       must equal the count that the messages delivered to the
                       socket give under the reading below (0 here).
+status_running_abort  As ``status_down_abort``, with the master's
+                      ``TIMER_ABORT_ACK`` raised to 80,000 cycles after the
+                      first lock, and the cut ends only after the socket's
+                      local watchdog has released it. The
+                      ``Abort`` of the epoch whose ``StopReq`` was lost then
+                      reaches a running socket. The socket must answer it
+                      with ``AbortAck`` and stay running until that epoch's
+                      ``Resume``, which must leave before the abort-ack limit
+                      in use. The error log and counters are not read.
 status_stale_resume   As ``status_down_abort``, with the master's stop limit at
                       8,192 cycles and 15 replays before its end goes down. Once
                       the socket's end has gone down, its own link timeout is

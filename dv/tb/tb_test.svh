@@ -783,6 +783,7 @@ class tb_test;
       "status_stale": tb_test_status::run(this);
       "status_stale_intake": tb_test_status::run(this);
       "status_down_abort": tb_test_status::run(this);
+      "status_running_abort": tb_test_status::run(this);
       "status_stale_resume": tb_test_status::run(this);
       "status_stale_flush": tb_test_status::run(this);
       "status_local_watchdog": tb_test_status::run(this);

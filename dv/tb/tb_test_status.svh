@@ -35,6 +35,7 @@ class tb_test_status;
       "status_stale": test.stale();
       "status_stale_intake": test.stale_intake();
       "status_down_abort": test.down_abort();
+      "status_running_abort": test.running_abort();
       "status_stale_resume": test.stale_resume();
       "status_stale_flush": test.stale_flush();
       "status_local_watchdog": test.local_watchdog(1'b0);
@@ -1516,6 +1517,124 @@ class tb_test_status;
     check_all(what, irq_status, irq_mask);
     base.recovery.expect_lock_ok(env.clusters[socket][6], tb_mem_addr(RegionUncached, socket, 43, 0
                                  ), what);
+  endtask
+
+  // As down_abort, but the cut lasts until the socket's local watchdog has
+  // released it, so the Abort of the epoch whose StopReq was lost reaches a
+  // running socket. The master's abort-ack limit is raised above the local
+  // watchdog's init phase bound to keep that epoch open. The socket must answer
+  // with AbortAck and keep running, and the master must resume before its
+  // abort-ack limit.
+  task running_abort();
+    localparam int unsigned AbortAckLimit = 80000;
+    localparam int unsigned ReleaseBound = 100000;
+    string what;
+    int unsigned socket;
+    int unsigned waited;
+    int epoch;
+    longint cut_at;
+    longint due;
+    tb_cluster waiting;
+    tb_cluster holder;
+    what = "Abort to a running socket";
+    socket = base.non_master(0);
+    waiting = env.clusters[socket][4];
+    holder = env.clusters[cfg.master][7];
+    prepare();
+
+    write_reg(cfg.master, "TIMER_LINK", 4096);
+    base.recovery.expect_lock_ok(env.clusters[socket][2], tb_mem_addr(RegionUncached, socket, 40, 0
+                                 ), {what, ", first lock"});
+    env.wait_cycles(200);
+
+    // Written after the first lock, so that the local limit carried by its
+    // StopReq, which arms the socket's watchdog, stays at the default
+    write_reg(cfg.master, "TIMER_ABORT_ACK", AbortAckLimit);
+
+    // Cut until the socket's end goes down
+    env.model.link_lossy[socket] = 1'b1;
+    env.model.stale_allowed[socket] = 1'b1;
+    cfg.link_cut[socket][cfg.master] = 1'b1;
+    cfg.link_cut[cfg.master][socket] = 1'b1;
+    cut_at = env.cycle;
+    waiting.push_locked(
+        base.locked(
+        tb_mem_addr(RegionUncached, socket, 41, 0), AttrUncached, AmoAdd, Size8, 128'h5, '0));
+    waited = 0;
+    while (env.init_left[socket][cfg.master] < cut_at && waited < 30000 && !env.finished) begin
+      env.wait_cycles(1);
+      waited++;
+    end
+    if (env.init_left[socket][cfg.master] < cut_at) begin
+      env.error($sformatf("%s: socket %0d sent no Init within 30000 cycles of the cut", what, socket
+                ));
+      return;
+    end
+
+    // A lock of the master's own cluster, whose StopReq to the socket is lost
+    holder.push_locked(
+        base.locked(
+        tb_mem_addr(RegionUncached, cfg.master, 42, 0), AttrUncached, AmoAdd, Size8, 128'h6, '0));
+    epoch  = -1;
+    waited = 0;
+    while (epoch < 0 && waited < 2000 && !env.finished) begin
+      env.wait_cycles(1);
+      waited++;
+      if (env.model.stop_sent.exists(
+              env.model.open_epoch
+          ) && env.model.stop_sent[env.model.open_epoch][socket])
+        epoch = env.model.open_epoch;
+    end
+    if (epoch < 0) begin
+      env.error($sformatf("%s: the master sent no StopReq within 2000 cycles", what));
+      return;
+    end
+
+    // The cut ends once the socket's local watchdog has released it
+    waited = 0;
+    while (env.vif[socket].hs_stop != '0 && waited < ReleaseBound && !env.finished) begin
+      env.wait_cycles(1);
+      waited++;
+    end
+    if (env.vif[socket].hs_stop != '0) begin
+      env.error($sformatf("%s: socket %0d was not released by its local watchdog", what, socket));
+      return;
+    end
+    env.wait_cycles(20);
+    cfg.link_cut[socket][cfg.master] = 1'b0;
+    cfg.link_cut[cfg.master][socket] = 1'b0;
+    env.model.link_lossy[socket] = 1'b0;
+    $display("%s: StopReq %0d sent during the cut, socket %0d released, cut ended at %0d", what,
+             epoch, socket, env.cycle);
+
+    waited = 0;
+    while (!env.model.resume_time.exists(
+        epoch
+    ) && waited < 40000 && !env.finished) begin
+      env.wait_cycles(1);
+      waited++;
+      if (env.vif[socket].hs_stop != '0) begin
+        env.error($sformatf("%s: socket %0d stopped again before Resume %0d", what, socket, epoch));
+        return;
+      end
+    end
+    if (!env.model.resume_time.exists(epoch)) begin
+      env.error($sformatf("%s: epoch %0d never ended in Resume", what, epoch));
+      return;
+    end
+    if (!(env.model.abort_acked.exists(epoch) && env.model.abort_acked[epoch][socket]))
+      env.error($sformatf("%s: socket %0d never answered Abort %0d", what, socket, epoch));
+    due = env.model.abort_time[epoch] + env.model.abort_ack_limit_in_use(epoch);
+    if (env.model.resume_time[epoch] >= due)
+      env.error($sformatf(
+                "%s: Resume %0d at %0d, not before the abort-ack limit at %0d",
+                what,
+                epoch,
+                env.model.resume_time[epoch],
+                due
+                ));
+    env.wait_cycles(2000);
+    env.model.stale_allowed[socket] = 1'b0;
   endtask
 
   // The socket's link to the master is cut both ways while one of its
