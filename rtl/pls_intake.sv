@@ -193,9 +193,10 @@ module pls_intake
 
   // Restart is a level while the master link is down, so an entry whose
   // LockReq left during the outage is faulted as well. The master's Init is
-  // taken from the delivery port rather than rx_valid_q. The messenger drops
-  // its queued LockReqs in the cycle before that delivery and keeps one handed
-  // over in the delivery cycle, so that entry must stay waiting.
+  // taken from the delivery port rather than rx_valid_q. The messenger takes
+  // the Init one cycle before that delivery, drops the LockReqs it already
+  // held and keeps the one handed over in that cycle or later for the master's
+  // new incarnation. Those entries stay waiting.
   logic restart;
 
   assign restart = (msg_rx.valid[master_socket] && msg_rx.msg[master_socket].mtype == MsgInit) ||
@@ -218,6 +219,23 @@ module pls_intake
   logic       unlock_load;
   epoch_t     unlock_epoch_q;
   requester_t unlock_requester_q;
+
+  // LockReq handed to the messenger in the previous cycle. The loopback of a
+  // relay's own socket has no fence and keeps nothing across an Init.
+  logic       handed_q;
+  cluster_t   handed_cluster_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      handed_q <= 1'b0;
+    end else begin
+      handed_q <= lockreq_fire && master_socket != socket_id;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    handed_cluster_q <= tx_cluster_q;
+  end
 
   assign tx_free = !tx_valid_q || msg_tx.ready;
   assign unlock_load = unlock_owed_q && tx_free && !restart;
@@ -305,14 +323,16 @@ module pls_intake
       logic named;
       logic held;
       logic unsent;
+      logic kept;
       named = rx_cluster == cluster_t'(c);
       held = state_q[c] == EntSelected || state_q[c] == EntGranted;
       unsent = state_q[c] == EntSend && !(tx_lockreq && tx_cluster_q == cluster_t'(c));
+      kept = handed_q && handed_cluster_q == cluster_t'(c) && master_up;
       deny_hit[c] = rx_deny && named && state_q[c] == EntWait;
       select_hit[c] = rx_stop && named && state_q[c] == EntWait;
       grant_hit[c] = rx_grant && named && state_q[c] == EntSelected && epoch_q[c] == rx_epoch_q;
-      abort_hit[c]  = (restart && (held || state_q[c] == EntWait)) || (!master_up && unsent) ||
-          (rx_abort && held && epoch_q[c] == rx_epoch_q);
+      abort_hit[c]  = (restart && (held || (state_q[c] == EntWait && !kept))) ||
+          (!master_up && unsent) || (rx_abort && held && epoch_q[c] == rx_epoch_q);
     end
   end
 

@@ -173,6 +173,37 @@ module pls_intake_chk
       grant_since_init_q[msg_tx_flit.msg.epoch])
   else $error("Unlock of an epoch opened before the master's Init sent after InitAck");
 
+  // The messenger keeps a LockReq handed over in the cycle before the master's
+  // Init is delivered and sends it after the InitAck, so that request is not
+  // answered at the Init while the link is up.
+  logic     handed_q;
+  cluster_t handed_cluster_q;
+  logic     kept_q;
+  cluster_t kept_cluster_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      handed_q <= 1'b0;
+      kept_q   <= 1'b0;
+    end else begin
+      handed_q <= msg_tx_valid && msg_tx_ready && msg_tx_flit.msg.mtype == MsgLockReq &&
+          master_socket != socket_id;
+      kept_q <= handed_q && init_in && master_up;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    handed_cluster_q <= msg_tx_flit.msg.requester[ClusterW-1:0];
+    kept_cluster_q   <= handed_cluster_q;
+  end
+
+  a_init_keeps_lockreq :
+  assert property (@(posedge clk) disable iff (!rst_n) kept_q |-> !lock_rsp_valid[kept_cluster_q])
+  else $error("request answered at the master's Init with its LockReq kept for the InitAck");
+
+  c_init_keeps_lockreq :
+  cover property (@(posedge clk) disable iff (!rst_n) kept_q);
+
   a_tx_shape :
   assert property (@(posedge clk) disable iff (!rst_n)
       msg_tx_valid |-> msg_tx_flit.msg.mtype inside {MsgLockReq, MsgUnlock} &&
