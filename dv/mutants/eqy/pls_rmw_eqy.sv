@@ -29,6 +29,8 @@ module pls_rmw_eqy
     output paddr_t                      torn_addr1,
     output logic                        expired_valid,
     output paddr_t                      expired_addr,
+    output logic                        init_committed,
+    output logic                        init_debt,
     input  logic                        watchdog_release,
     output logic                        req_valid,
     input  logic                        req_ready,
@@ -73,6 +75,8 @@ module pls_rmw_eqy
   assign torn_addr1 = holder.torn_addr1;
   assign expired_valid = holder.expired_valid;
   assign expired_addr = holder.expired_addr;
+  assign init_committed = holder.init_committed;
+  assign init_debt = holder.init_debt;
   assign holder.watchdog_release = watchdog_release;
   assign req_valid = fb_req.valid;
   assign req = fb_req.flit;

@@ -48,7 +48,17 @@ module pls_xmsg_eqy
   assign send_room = linkstat.send_room;
 
   // The messenger before the link straps, read as the reference of the
-  // equivalence run, has no strap or relay inputs.
+  // equivalence run, has no strap, relay or restart inputs. The restart port
+  // gives the registers' link timeout and an InitAck without commit or debt,
+  // as in a copy that has taken no StopReq and has no operation.
+`ifndef PLS_XMSG_BEFORE_STRAPS
+  pls_restart_if restart ();
+
+  assign restart.link_limit = timers.link_timeout;
+  assign restart.init_committed = 1'b0;
+  assign restart.init_debt = 1'b0;
+`endif
+
   pls_xmsg #(
       .NUM_SOCKETS(NUM_SOCKETS)
   ) u_xmsg (
@@ -62,6 +72,7 @@ module pls_xmsg_eqy
       .link_peers   ('0),
       .restart_links('0),
       .hold_init_ack(1'b0),
+      .restart      (restart),
 `endif
       .msg_tx       (msg_tx),
       .msg_rx       (msg_rx),
