@@ -189,6 +189,30 @@ Tests not run or not yet passing
   the next ``StopReq`` reached the socket.
 * The group lines and the eight-socket lines of ``make long`` are not in CI
   (see Eight sockets).
+* ``make equiv`` no longer proves the messenger at two and four sockets
+  (``xmsg_s2`` and ``xmsg_s4``) equivalent to its RTL of commit ``3f10338``.
+  The restart rules of the interface specification changed the messenger in
+  four ways, and we keep both proofs failing rather than narrow them:
+
+  - ``lock_msg_t`` gained the ``link_limit`` field, so the link and producer
+    flits of the two designs differ in width. eqy cannot pair those ports and
+    stops in its combine step.
+  - From the master's ``Init``, or the drop of the link to the master, until
+    the socket's ``InitAck`` has left, every lock message toward the master
+    other than ``LockReq`` is dropped, and ``LockReq`` waits behind the
+    ``InitAck``.
+  - The ``InitAck`` to the master carries ``committed`` and ``debt``.
+  - The link timeout in use is the smaller of ``TIMER_LINK`` and the
+    ``link_limit`` of the last ``StopReq``, and it comes from the stop
+    controller.
+
+  The wrapper ``pls_xmsg_eqy`` now ties the restart port to ``TIMER_LINK``
+  and clear ``InitAck`` fields, and the design side builds again. By
+  reasoning, the second change alone would also fail the proof with equal flit
+  widths. That the link straps and the relay's controls leave the default
+  build's messenger unchanged is therefore proved only up to the restart
+  changes. No commit has the restart rules without the straps, and a new
+  reference commit cannot restore the proof.
 
 Weaknesses found by probes and reasoning
 ----------------------------------------
