@@ -24,6 +24,7 @@ package tb_pkg;
   `include "tb_test_recovery.svh"
   `include "tb_test_resync.svh"
   `include "tb_test_initphase.svh"
+  `include "tb_test_crossing.svh"
   `include "tb_apb.svh"
   `include "tb_test_regs.svh"
   `include "tb_test_status.svh"
