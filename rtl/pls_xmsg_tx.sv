@@ -332,9 +332,12 @@ module pls_xmsg_tx
       link_flit_d.seq       = next_q;
       link_flit_d.msg       = on_link(entry_q[slot(next_q)]);
       next_d                = next_q + 1'b1;
+      // The first InitAck names its Init in the acknowledgement field, which
+      // is marked valid even while our receiver is still down
       if (entry_q[slot(next_q)].mtype == MsgInitAck) begin
-        link_flit_d.ack = seq_t'(entry_q[slot(next_q)].epoch);
-        ack_sent_d      = link_flit_d.ack;
+        link_flit_d.ack_valid = 1'b1;
+        link_flit_d.ack       = seq_t'(entry_q[slot(next_q)].epoch);
+        ack_sent_d            = link_flit_d.ack;
       end
     end
 
