@@ -160,12 +160,14 @@ Tests not run or not yet passing
   defaults a socket can be released before the init phase's ``Resume``
   whenever its flush runs to the watchdog.
 * ``unreachable_holder`` at 4 sockets passes its checks of the cut-off
-  holder's wait, and then fails on its last lock, which the reference model
-  takes as a request lost to the link drop although the link between the
-  master and the holder's socket was resynchronized before the request. The
-  model ends a link drop only on an ``InitAck`` with ``ack_valid`` set, and
-  in this run every ``InitAck`` of the messenger had ``ack_valid`` clear and
-  named the answered ``Init`` in ``ack`` alone.
+  holder's wait, and then fails at its end. The reference model's final check
+  finds that epoch 3, the epoch of the test's last lock, was not closed by a
+  ``Resume`` to the three peers when the test ends, although that lock was
+  answered ``RspOk``. We have not found whether the master withholds that
+  ``Resume`` or the test ends before it leaves. An earlier failure of the same
+  line, in which the model kept the holder's link down because the messenger's
+  ``InitAck`` had ``ack_valid`` clear, is gone since the first ``InitAck``
+  carries ``ack_valid``.
 * ``make seeds`` has not run on the release RTL. Its last round, on commit
   ``9eaa3eb``, predates the MMIO access limit's bound, the tail floor and the
   group wiring. Each round ran the fixed list and 240 fresh lines (20 seeds
