@@ -148,7 +148,7 @@ Whole-block synthesis
 Tests not run or not yet passing
 --------------------------------
 
-* ``dv/tests/cases/known_failures.txt`` lists two lines of ``make test``.
+* ``dv/tests/cases/known_failures.txt`` lists one line of ``make test``.
   ``init_timeout`` at 2 sockets expects the master's agents to be released
   at the init timeout in use. Since the init phase flushes every socket after
   a timeout, its ``Resume`` waits for the flush of the peer that is held in
@@ -159,15 +159,6 @@ Tests not run or not yet passing
   stop, hold, flush and abort-ack limits but not the init phase, so with the
   defaults a socket can be released before the init phase's ``Resume``
   whenever its flush runs to the watchdog.
-* ``unreachable_holder`` at 4 sockets passes its checks of the cut-off
-  holder's wait, and then fails at its end. The reference model's final check
-  finds that epoch 3, the epoch of the test's last lock, was not closed by a
-  ``Resume`` to the three peers when the test ends, although that lock was
-  answered ``RspOk``. We have not found whether the master withholds that
-  ``Resume`` or the test ends before it leaves. An earlier failure of the same
-  line, in which the model kept the holder's link down because the messenger's
-  ``InitAck`` had ``ack_valid`` clear, is gone since the first ``InitAck``
-  carries ``ack_valid``.
 * ``make seeds`` has not run on the release RTL. Its last round, on commit
   ``9eaa3eb``, predates the MMIO access limit's bound, the tail floor and the
   group wiring. Each round ran the fixed list and 240 fresh lines (20 seeds

@@ -409,6 +409,17 @@ class tb_test_initphase;
              epoch, grant_at, lock.last_completion, resumed_at, bound);
     recovery.expect_lock_ok(writer, tb_mem_addr(RegionUncached, writer.socket, 20, 0), what);
     recovery.expect_lock_ok(requester, tb_mem_addr(RegionUncached, holder, 21, 0), what);
+
+    // The last Resume leaves a slow link round trip after the lock's answer
+    begin
+      int unsigned waited;
+      waited = 0;
+      for (int d = 0; d < cfg.num_sockets; d++)
+      while (env.model.link_open[d] && waited < 20000 && !env.finished) begin
+        env.wait_cycles(8);
+        waited += 8;
+      end
+    end
   endtask
 
   // STOP MESSAGE LOST TO A PEER WITH A LONGER LINK TIMEOUT
