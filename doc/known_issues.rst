@@ -148,20 +148,13 @@ Whole-block synthesis
 Tests not run or not yet passing
 --------------------------------
 
-* ``dv/tests/cases/known_failures.txt`` lists three lines of ``make test``.
+* ``dv/tests/cases/known_failures.txt`` lists two lines of ``make test``.
   ``init_timeout`` at 2 sockets expects the master's agents to be released
   at the init timeout in use. Since the init phase flushes every socket after
   a timeout, its ``Resume`` waits for the flush of the peer that is held in
   reset, which only the flush watchdog ends. The master's local watchdog now
   covers the init phase bound, and the init phase's ``Resume`` releases the
   agents 33,797 cycles after the reset, which the test does not expect yet.
-* ``unreachable_holder`` at 4 sockets passes its checks of the cut-off
-  holder's wait, and then fails on its last lock, which the reference model
-  takes as a request lost to the link drop although the link between the
-  master and the holder's socket was resynchronized before the request. The
-  model ends a link drop only on an ``InitAck`` with ``ack_valid`` set, and
-  in this run every ``InitAck`` of the messenger had ``ack_valid`` clear and
-  named the answered ``Init`` in ``ack`` alone.
 * ``status_running_abort`` at 2 sockets is meant to show that a socket
   released by its local watchdog answers the ``Abort`` of an epoch whose
   ``StopReq`` it lost in a link drop. It fails on its own expectation that the
@@ -222,6 +215,30 @@ Tests not run or not yet passing
   the next ``StopReq`` reached the socket.
 * The group lines and the eight-socket lines of ``make long`` are not in CI
   (see Eight sockets).
+* ``make equiv`` no longer proves the messenger at two and four sockets
+  (``xmsg_s2`` and ``xmsg_s4``) equivalent to its RTL of commit ``3f10338``.
+  The restart rules of the interface specification changed the messenger in
+  four ways, and we keep both proofs failing rather than narrow them:
+
+  - ``lock_msg_t`` gained the ``link_limit`` field, so the link and producer
+    flits of the two designs differ in width. eqy cannot pair those ports and
+    stops in its combine step.
+  - From the master's ``Init``, or the drop of the link to the master, until
+    the socket's ``InitAck`` has left, every lock message toward the master
+    other than ``LockReq`` is dropped, and ``LockReq`` waits behind the
+    ``InitAck``.
+  - The ``InitAck`` to the master carries ``committed`` and ``debt``.
+  - The link timeout in use is the smaller of ``TIMER_LINK`` and the
+    ``link_limit`` of the last ``StopReq``, and it comes from the stop
+    controller.
+
+  The wrapper ``pls_xmsg_eqy`` now ties the restart port to ``TIMER_LINK``
+  and clear ``InitAck`` fields, and the design side builds again. By
+  reasoning, the second change alone would also fail the proof with equal flit
+  widths. That the link straps and the relay's controls leave the default
+  build's messenger unchanged is therefore proved only up to the restart
+  changes. No commit has the restart rules without the straps, and a new
+  reference commit cannot restore the proof.
 
 Weaknesses found by probes and reasoning
 ----------------------------------------
