@@ -408,7 +408,7 @@ class tb_ref;
     m = master();
     return local_limit(
         timer[m]["TIMER_STOP"],
-        timer[m]["TIMER_HOLD"],
+        hold_limit_of_master(),
         timer[m]["TIMER_ABORT_ACK"],
         timer[m]["TIMER_FLUSH"],
         timer[m]["TIMER_LINK"]
