@@ -743,13 +743,18 @@ init_floor           A split lock from a cluster of a socket other than the
                      device, and the cluster's write lands after the lock's
                      writes and stays in the register.
 init_timeout         The master and a peer are reset in the same cycle, and the
-                     peer is held in reset for 20,000 cycles, so no ``InitAck``
+                     peer is held in reset for 40,000 cycles, so no ``InitAck``
                      can reach the master. The master's home slices must stay
                      stopped until the init timeout in use has passed since
-                     its reset (12,800 cycles at the reset values, taken from
-                     the reference model) and be released within 64 cycles
-                     after it. Both sockets lock once the peer is back.
-                     Two sockets only.
+                     its reset (29,696 cycles at the reset values, taken from
+                     the reference model). The expired timeout starts a flush
+                     phase that the peer cannot answer, so the slices are
+                     released within 64 cycles of the earlier of the flush
+                     limit's end and the master's own local watchdog. At the
+                     reset values that is the local watchdog (32,768 cycles),
+                     and the master's error log must then hold
+                     ``CauseLocalWatchdog``. Both sockets lock once the peer is
+                     back. Two sockets only.
 stop_offer           A cluster with nothing outstanding offers an uncached write
                      to the locked line from 4 cycles before to 3 cycles after
                      the stop arrives, while the fabric holds ready low. The

@@ -1044,17 +1044,25 @@ class tb_test_recovery;
   // MASTER RESET WITH A PEER IN RESET
   // The master and one peer are reset in the same cycle, and the peer is held
   // in reset well past the master's init timeout in use, so no InitAck can
-  // come. The master must release its own agents once that timeout has run
-  // from its reset, and not before. Both sockets lock again after the peer's
-  // reset.
+  // come. The master must not release its own agents before that timeout has
+  // run from its reset. The expired timeout starts a flush phase that the peer
+  // never answers, so the release comes at the end of the flush limit or from
+  // the master's own local watchdog, whichever is first. Both sockets lock
+  // again after the peer's reset.
   task init_timeout();
     localparam int unsigned PeerReset = 40000;  // above the init floor of 29,696
     localparam int unsigned ReleaseSlack = 64;
     string what;
     int unsigned peer;
     int unsigned limit;
+    int unsigned local_limit;
+    int unsigned latest;
     longint reset_at;
     longint released_at;
+    bit by_watchdog;
+    bit error;
+    logic [31:0] status;
+    logic [31:0] info;
     what = "master reset with a peer held in reset";
     peer = base.non_master(0);
     prepare();
@@ -1066,6 +1074,12 @@ class tb_test_recovery;
     env.reset_socket(cfg.master, 8);
     reset_at = env.reset_release[cfg.master];
     limit = env.model.init_limit_of_master();
+
+    // The master's registers hold their reset values here
+    local_limit = env.model.reset_value("TIMER_LOCAL");
+    latest = limit + env.model.reset_value("TIMER_FLUSH");
+    by_watchdog = local_limit < latest;
+    if (by_watchdog) latest = local_limit;
     while (env.vif[cfg.master].hs_stop == '0 && env.cycle < reset_at + 16 && !env.finished)
       env.wait_cycles(1);
     if (env.vif[cfg.master].hs_stop == '0) begin
@@ -1081,13 +1095,27 @@ class tb_test_recovery;
       env.error($sformatf("%s: the master never released its own agents", what));
       return;
     end
-    if (released_at < reset_at + limit || released_at > reset_at + limit + ReleaseSlack)
+    if (released_at < reset_at + limit || released_at > reset_at + latest + ReleaseSlack)
       env.error($sformatf(
-                "%s: the master released its agents %0d cycles after its reset, init timeout in use %0d",
+                "%s: the master released its agents %0d cycles after its reset, expected from %0d to %0d (init timeout in use, then the earlier of the flush limit and the local watchdog)",
                 what,
                 released_at - reset_at,
-                limit
+                limit,
+                latest
                 ));
+
+    // Interrupts are off after the reset, so the log itself is read
+    if (by_watchdog) begin
+      apb_access(cfg.master, 1'b0, RegErrStatus, '0, status, error);
+      if (!error) apb_access(cfg.master, 1'b0, RegErrInfo, '0, info, error);
+      if (!error && (!status[0] || info[2:0] != CauseLocalWatchdog))
+        env.error($sformatf(
+                  "%s: the master's first logged error is %s with cause %0d, expected its local watchdog",
+                  what,
+                  status[0] ? "valid" : "empty",
+                  info[2:0]
+                  ));
+    end
     if (!env.in_reset[peer])
       env.error($sformatf("%s: socket %0d left reset before the master's release", what, peer));
 
