@@ -40,7 +40,7 @@ case $unit in
     module=group
     ;;
   far) tests="ops errors random backpressure rate chain close same_cycle reset" ;;
-  xmsg) tests="deliver loss dup replay credits broadcast idle_ack link_down per_source init_wait both_restart restart_answer" ;;
+  xmsg) tests="deliver loss dup replay credits broadcast idle_ack link_down per_source init_wait both_restart restart_answer wrap_restart init_fence init_ack_fields link_limit" ;;
   xmsg8)
     tests="deliver replay loss broadcast credits link_down unused_port restart_links restart_answer hold_init_ack"
     module=xmsg
