@@ -237,18 +237,107 @@ class tb_test_resync;
                 fault_peer
                 ));
     cfg.fault_enable = 1'b0;
+    if (link_down) grant_before_reset();
+  endtask
+
+  // GRANT TAKEN JUST BEFORE THE MASTER'S RESET
+  // The master is reset as soon as the holder has its Grant, and the holder's
+  // link is cut both ways from then until just after the lock's write is
+  // issued. No Init reaches the holder before that write, its commit point,
+  // which comes after the tail floor but within the raised hold limit. The
+  // write itself is slow, so it lands after the tail floor and the flush limit
+  // that follows it. A write of the master's cluster to the same line, held at
+  // its port since the reset, must land after the lock's write.
+  task grant_before_reset();
+    localparam int unsigned HoldLimit = 16000;
+    localparam int unsigned ReadWait = 13500;
+    localparam int unsigned WriteWait = 5000;
+    localparam int unsigned CutLength = 14500;  // past the commit, short of the holder's own link loss
+    string what;
+    int unsigned peer;
+    int unsigned done;
+    int unsigned waited;
+    longint reset_at;
+    bit limit_set;
+    tb_cluster requester;
+    tb_cluster writer;
+    tb_lock lock;
+    paddr_t addr;
+    what = "holder cut off from the master's reset just after its Grant";
+    peer = base.non_master(0);
+    requester = env.clusters[peer][6];
+    writer = env.clusters[cfg.master][5];
+    addr = tb_mem_addr(RegionUncached, peer, 31, 0);
+    recovery.set_hold_limit(HoldLimit, limit_set);
+    if (!limit_set) return;
+
+    // Reset and cut at the Grant
+    done = requester.locks_done;
+    requester.push_locked(base.locked(addr, AttrUncached, AmoAdd, Size8, 128'h31, '0));
+    lock   = null;
+    waited = 0;
+    while ((lock == null || lock.grant_arrival < 0) && waited < 20000 && !env.finished) begin
+      env.wait_cycles(1);
+      waited++;
+      lock = holder_of(requester);
+    end
+    if (lock == null || lock.grant_arrival < 0) begin
+      env.error($sformatf("%s: no Grant reached socket %0d", what, peer));
+      return;
+    end
+    cut(peer, 1'b1);
+    cfg.rmw_write_latency = WriteWait;
+    fork
+      begin
+        tb_lock slow;
+        slow_read(requester, ReadWait, slow);
+      end
+    join_none
+    env.reset_socket(cfg.master, 8);
+    reset_at = env.reset_release[cfg.master];
+    issue_write(writer, addr);
+    while (env.cycle < reset_at + CutLength && !env.finished) env.wait_cycles(8);
+    cut(peer, 1'b0);
+
+    base.wait_locks(requester, done + 1, 40000);
+    wait_quiet(writer, 40000);
+    cfg.rmw_write_latency = 0;
+    $display("%s: Grant at %0d, master out of reset at %0d, lock's write at %0d, master's port took the write at %0d",
+             what, lock.grant_arrival, reset_at, lock.last_completion, writer.last_accept_cycle);
+    if (requester.locks_done != done + 1)
+      env.error($sformatf("%s: the lock got %0d answers, expected one", what,
+                          requester.locks_done - done));
+    if (!lock.write_issued)
+      env.error($sformatf("%s: the lock never wrote its line, though its write fell within the hold limit",
+                          what));
+    if (!writer.quiet())
+      env.error($sformatf("%s: the write of the master's cluster never completed", what));
+    else if (lock.write_issued && writer.last_accept_cycle <= lock.last_completion)
+      env.error($sformatf(
+                "%s: the master's cluster port took a write in cycle %0d, before the lock's write ended in cycle %0d",
+                what,
+                writer.last_accept_cycle,
+                lock.last_completion
+                ));
+    recovery.set_hold_limit(4096, limit_set);
+    env.wait_cycles(2000);
+    recovery.expect_lock_ok(requester, addr, what);
   endtask
 
   // COMMIT DEADLINE
   // The lock's read returns well past the small hold limit of the master, so
   // its write would come after the deadline. The core must get RspFaultAbort
-  // with nothing written and no Unlock.
+  // with nothing written and no Unlock. The master's link to the holder is cut
+  // from the Grant until after the read has returned, so that the master's
+  // Abort cannot end the operation first.
   task commit_deadline();
     localparam int unsigned HoldLimit = 1000;
     localparam int unsigned ReadWait = 3000;
+    localparam int unsigned CutLength = ReadWait + 500;
     string what;
     int unsigned peer;
     int unsigned done;
+    int unsigned waited;
     int epoch;
     bit limit_set;
     tb_cluster requester;
@@ -264,6 +353,26 @@ class tb_test_resync;
 
     done = requester.locks_done;
     requester.push_locked(base.locked(addr, AttrUncached, AmoAdd, Size8, 128'h15, '0));
+    lock   = null;
+    waited = 0;
+    while ((lock == null || lock.grant_arrival < 0) && waited < 20000 && !env.finished) begin
+      env.wait_cycles(1);
+      waited++;
+      lock = holder_of(requester);
+    end
+    if (lock == null || lock.grant_arrival < 0) begin
+      env.error($sformatf("%s: no Grant reached socket %0d", what, peer));
+      return;
+    end
+    // Only the master's direction is cut, so that the Grant is acknowledged
+    // and the epoch ends on the hold watchdog, not on a replay
+    cfg.link_cut[cfg.master][peer] = 1'b1;
+    fork
+      begin
+        env.wait_cycles(CutLength);
+        cfg.link_cut[cfg.master][peer] = 1'b0;
+      end
+    join_none
     slow_read(requester, ReadWait, lock);
     if (lock == null) begin
       env.error($sformatf("%s: the lock issued no read", what));
@@ -289,7 +398,8 @@ class tb_test_resync;
   // cluster of the master writes the locked line as soon as its port opens.
   task commit_deadline_cut();
     localparam int unsigned HoldLimit = 1000;
-    localparam int unsigned ReadWait = 18000;
+    // After the master's release for an unreachable holder, before the hardware maximum
+    localparam int unsigned ReadWait = 15500;
     string what;
     int unsigned peer;
     int unsigned done;
@@ -372,7 +482,7 @@ class tb_test_resync;
       end
       "init_floor_lost_init", "init_floor_link_down": begin
         foreach (cfg.link_latency_fixed[i, j]) cfg.link_latency_fixed[i][j] = 200;
-        cfg.max_cycles = 100000;
+        cfg.max_cycles = 180000;
       end
       "commit_deadline": begin
         cfg.scrub_permille = 0;
