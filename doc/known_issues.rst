@@ -136,8 +136,8 @@ Whole-block synthesis
 Tests not run or not yet passing
 --------------------------------
 
-* ``dv/tests/cases/known_failures.txt`` is empty, and no test of ``make test``
-  is listed as a known failure.
+* ``resync_lockreq`` (two sockets, seed 186) is the one known failure of
+  ``make test`` (see Master restart and the init phase).
 * ``make seeds`` has not run on the release RTL. Its last round, on commit
   ``9eaa3eb``, predates the MMIO access limit's bound, the tail floor and the
   group wiring. Each round ran the fixed list and 240 fresh lines (20 seeds
@@ -230,6 +230,33 @@ Master restart and the init phase
   reset or the master's ``Init``) keeps the epoch of its last ``StopReq``. A
   later message of the releasing epoch then counts as stale, not unexpected.
   The specification leaves this open, and no test aims at it.
+
+* At the reset values the master's own local watchdog (``TIMER_LOCAL``,
+  32,768 cycles) runs out before the flush that follows an expired init
+  timeout can end (the init floor of 29,696 cycles plus a flush limit of
+  4,096). The rule for ``local_timeout`` in the interface specification
+  (Recovery and timers) does not count the init phase. In ``init_timeout``
+  the watchdog releases the master's agents 32,769 cycles after its reset,
+  before the init phase's ``Resume``, so a flush still waiting on a peer no
+  longer holds them. The test expects this release, and it logs
+  ``CauseLocalWatchdog``.
+* ``resync_lockreq`` fails on the product RTL. A cluster of the peer offers a
+  locked request once per master reset, one cycle later each round, across
+  the arrival of the restarted master's ``Init``. With seed 186 a request taken
+  by the intake in cycle 6422, two cycles before the ``Init`` arrived, was
+  answered ``RspFaultAbort``, and its ``LockReq`` still left after the
+  ``InitAck`` and reached the master in cycle 6734. The interface
+  specification (Restart of one socket) answers ``RspFaultAbort`` only a
+  request whose ``LockReq`` left before the ``Init`` and queues one that leaves
+  after it at the restarted master. The test is listed as a known failure.
+* With the messenger's master fence removed (``fence_start`` held at 0), the
+  two-socket tests ``resync_old_unlock``, ``resync_old_stopack`` and
+  ``resync_lockreq`` still pass their own checks. Only the messenger's bound
+  checker and its ``init_fence`` unit test fail. The old message that the
+  system tests hold back on the wire is dropped by sequence number, because
+  a peer numbers on across the master's ``Init``. The executor sends no
+  ``Unlock`` after the ``Init``, and the intake keeps a ``LockReq`` of the
+  ``Init`` cycle waiting.
 
 Recovery and flush
 ~~~~~~~~~~~~~~~~~~

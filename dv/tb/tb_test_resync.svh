@@ -192,6 +192,85 @@ class tb_test_resync;
     recovery.expect_lock_ok(writer, tb_mem_addr(RegionUncached, peer, 29, 0), what);
   endtask
 
+  // LOCKREQ ACROSS THE MASTER'S INIT
+  // The master is reset once per round, and a cluster of the peer offers a
+  // locked request one cycle later in each round, across the cycle in which
+  // the restarted master's Init reaches the peer. A request taken before the
+  // Init whose LockReq has not left yet may be queued behind the InitAck, and
+  // it must then be served. Every request gets exactly one answer.
+  task lockreq_across_init();
+    localparam int unsigned Before = 16;  // offers before the Init's arrival
+    localparam int unsigned After = 8;
+    string what;
+    int unsigned peer;
+    int unsigned done;
+    int unsigned waited;
+    int unsigned crossed;
+    int unsigned served;
+    int unsigned index;
+    longint arrival;
+    longint offer_at;
+    tb_cluster requester;
+    tb_lock lock;
+    paddr_t addr;
+    what = "locked request taken across the master's Init";
+    peer = base.non_master(0);
+    requester = env.clusters[peer][7];
+    index = int'(requester_of(socket_t'(peer), cluster_t'(7)));
+    addr = tb_mem_addr(RegionUncached, peer, 30, 0);
+    crossed = 0;
+    served = 0;
+    recovery.prepare();
+
+    // Calibration: the Init's arrival after the end of the master's reset
+    env.reset_socket(cfg.master, 8);
+    while (env.model.master_init_at[peer] < env.reset_release[cfg.master] && !env.finished)
+      env.wait_cycles(1);
+    arrival = env.model.master_init_at[peer] - env.reset_release[cfg.master];
+    while (env.model.init_resume[peer] < 0 && !env.finished) env.wait_cycles(8);
+    env.wait_cycles(200);
+
+    for (int unsigned round = 0; round < Before + After && !env.finished; round++) begin
+      done = requester.locks_done;
+      env.reset_socket(cfg.master, 8);
+      offer_at = env.reset_release[cfg.master] + arrival - Before + round;
+      while (env.cycle < offer_at && !env.finished) env.wait_cycles(1);
+      requester.push_locked(base.locked(addr, AttrUncached, AmoAdd, Size8, 128'h40 + round, '0));
+
+      // Keep the model's record of the request before it is retired
+      lock = null;
+      waited = 0;
+      while (lock == null && waited < 20000 && !env.finished) begin
+        env.wait_cycles(1);
+        waited++;
+        if (env.model.active.exists(index)) lock = env.model.active[index];
+      end
+      base.wait_locks(requester, done + 1, 30000);
+      while (env.model.init_resume[peer] < 0 && !env.finished) env.wait_cycles(8);
+      while (env.model.open_epoch >= 0 && !env.finished) env.wait_cycles(8);
+      env.wait_cycles(200);
+
+      if (requester.locks_done != done + 1) begin
+        env.error($sformatf("%s: round %0d left the locked request of cluster %0d.7 with %0d answers",
+                            what, round, peer, requester.locks_done - done));
+        return;
+      end
+      if (lock != null)
+        $display("%s: round %0d offered at %0d, taken at %0d, Init at the peer at %0d, LockReq %0s, answered %s",
+                 what, round, offer_at, lock.accept_cycle, env.model.master_init_at[peer],
+                 lock.lockreq_sent ? "sent" : "not sent", requester.last_lock_rsp.status.name());
+      if (lock != null && lock.accept_cycle < env.model.master_init_at[peer] && lock.lockreq_sent &&
+          !lock.lost) begin
+        crossed++;
+        if (requester.last_lock_rsp.status == RspOk) served++;
+      end
+    end
+    $display("%s: Init reaches socket %0d %0d cycles after the master's reset, %0d LockReq queued across it, %0d served",
+             what, peer, arrival, crossed, served);
+    if (crossed == 0)
+      env.error($sformatf("%s: no round queued a LockReq across the master's Init", what));
+  endtask
+
   // MASTER'S INIT LOST OR LINK DOWN IN A COMMITTED TAIL
   // The init_floor scenario, with the master's first Init to the committed
   // peer dropped, or with that link cut in both directions from the master's
@@ -475,7 +554,7 @@ class tb_test_resync;
   // CONFIGURATION
   function void configure();
     case (cfg.test_name)
-      "resync_old_unlock", "resync_old_stopack": begin
+      "resync_old_unlock", "resync_old_stopack", "resync_lockreq": begin
         foreach (cfg.link_latency_fixed[i, j]) cfg.link_latency_fixed[i][j] = 100;
         cfg.scrub_permille = 0;
         cfg.max_cycles = 150000;
@@ -500,6 +579,7 @@ class tb_test_resync;
     case (cfg.test_name)
       "resync_old_unlock": resync_old(MsgUnlock);
       "resync_old_stopack": resync_old(MsgStopAck);
+      "resync_lockreq": lockreq_across_init();
       "init_floor_lost_init": init_floor_fault(1'b0);
       "init_floor_link_down": init_floor_fault(1'b1);
       "commit_deadline": commit_deadline();
