@@ -249,6 +249,16 @@ Master restart and the init phase
   specification (Restart of one socket) answers ``RspFaultAbort`` only a
   request whose ``LockReq`` left before the ``Init`` and queues one that leaves
   after it at the restarted master. The test is listed as a known failure.
+* A variant of ``init_floor_link_down`` whose cut lasted 18,000 cycles from
+  the master's reset (seed 183, tried once and not in the test list) failed on
+  the reference model with "socket 0 accepted a new request while stopped".
+  Both ends had taken the link down. The peer's ``InitAck`` reached the master
+  near cycle 35,920, the master's own cluster port took a write in cycle
+  35,927, and the init phase's ``Resume`` left for the peer in cycle 35,956. The
+  specification does not say whether the master may open its own ports before
+  that ``Resume`` has left on a link that has just come back. The committed
+  test cuts the link for 14,500 cycles, which the holder's commit needs, and
+  does not reach this.
 * With the messenger's master fence removed (``fence_start`` held at 0), the
   two-socket tests ``resync_old_unlock``, ``resync_old_stopack`` and
   ``resync_lockreq`` still pass their own checks. Only the messenger's bound
