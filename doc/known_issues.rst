@@ -273,6 +273,43 @@ Master restart and the init phase
   later message of the releasing epoch then counts as stale, not unexpected.
   The specification leaves this open, and no test aims at it.
 
+* At the reset values the master's own local watchdog (``TIMER_LOCAL``,
+  32,768 cycles) runs out before the flush that follows an expired init
+  timeout can end (the init floor of 29,696 cycles plus a flush limit of
+  4,096). The rule for ``local_timeout`` in the interface specification
+  (Recovery and timers) does not count the init phase. In ``init_timeout``
+  the watchdog releases the master's agents 32,769 cycles after its reset,
+  before the init phase's ``Resume``, so a flush still waiting on a peer no
+  longer holds them. The test expects this release, and it logs
+  ``CauseLocalWatchdog``.
+* ``resync_lockreq`` fails on the product RTL. A cluster of the peer offers a
+  locked request once per master reset, one cycle later each round, across
+  the arrival of the restarted master's ``Init``. With seed 186 a request taken
+  by the intake in cycle 6422, two cycles before the ``Init`` arrived, was
+  answered ``RspFaultAbort``, and its ``LockReq`` still left after the
+  ``InitAck`` and reached the master in cycle 6734. The interface
+  specification (Restart of one socket) answers ``RspFaultAbort`` only a
+  request whose ``LockReq`` left before the ``Init`` and queues one that leaves
+  after it at the restarted master. The test is listed as a known failure.
+* A variant of ``init_floor_link_down`` whose cut lasted 18,000 cycles from
+  the master's reset (seed 183, tried once and not in the test list) failed on
+  the reference model with "socket 0 accepted a new request while stopped".
+  Both ends had taken the link down. The peer's ``InitAck`` reached the master
+  near cycle 35,920, the master's own cluster port took a write in cycle
+  35,927, and the init phase's ``Resume`` left for the peer in cycle 35,956. The
+  specification does not say whether the master may open its own ports before
+  that ``Resume`` has left on a link that has just come back. The committed
+  test cuts the link for 14,500 cycles, which the holder's commit needs, and
+  does not reach this.
+* With the messenger's master fence removed (``fence_start`` held at 0), the
+  two-socket tests ``resync_old_unlock``, ``resync_old_stopack`` and
+  ``resync_lockreq`` still pass their own checks. Only the messenger's bound
+  checker and its ``init_fence`` unit test fail. The old message that the
+  system tests hold back on the wire is dropped by sequence number, because
+  a peer numbers on across the master's ``Init``. The executor sends no
+  ``Unlock`` after the ``Init``, and the intake keeps a ``LockReq`` of the
+  ``Init`` cycle waiting.
+
 Recovery and flush
 ~~~~~~~~~~~~~~~~~~
 
