@@ -261,8 +261,9 @@ class tb_test_resync;
 
     // New epoch of the same number, held by the master's cluster
     new_done = holder.locks_done;
-    holder.push_locked(base.locked(tb_mem_addr(RegionUncached, cfg.master, 31, 0), AttrUncached,
-                                   AmoAdd, Size8, 128'h5, '0));
+    holder.push_locked(
+        base.locked(
+        tb_mem_addr(RegionUncached, cfg.master, 31, 0), AttrUncached, AmoAdd, Size8, 128'h5, '0));
     waited = 0;
     while (env.model.open_epoch < 0 && waited < 20000 && !env.finished) begin
       env.wait_cycles(1);
@@ -302,8 +303,8 @@ class tb_test_resync;
     if (link.released != 0) env.error($sformatf("%s: the old Unlock was released", what));
     recovery.expect_lock_answer(holder, new_done, RspFaultAbort, what);
     if (lock.write_issued)
-      env.error($sformatf("%s: the executor of the aborted epoch %0d wrote its line", what,
-                          old_epoch));
+      env.error($sformatf(
+                "%s: the executor of the aborted epoch %0d wrote its line", what, old_epoch));
     if (!env.model.aborted.exists(old_epoch))
       env.error($sformatf("%s: epoch %0d of the restarted master was not aborted", what, old_epoch
                 ));
@@ -375,7 +376,7 @@ class tb_test_resync;
       requester.push_locked(base.locked(addr, AttrUncached, AmoAdd, Size8, 128'h40 + round, '0));
 
       // Keep the model's record of the request before it is retired
-      lock = null;
+      lock   = null;
       waited = 0;
       while (lock == null && waited < 20000 && !env.finished) begin
         env.wait_cycles(1);
@@ -388,22 +389,35 @@ class tb_test_resync;
       env.wait_cycles(200);
 
       if (requester.locks_done != done + 1) begin
-        env.error($sformatf("%s: round %0d left the locked request of cluster %0d.7 with %0d answers",
-                            what, round, peer, requester.locks_done - done));
+        env.error($sformatf(
+                  "%s: round %0d left the locked request of cluster %0d.7 with %0d answers",
+                  what,
+                  round,
+                  peer,
+                  requester.locks_done - done
+                  ));
         return;
       end
       if (lock != null)
-        $display("%s: round %0d offered at %0d, taken at %0d, Init at the peer at %0d, LockReq %0s, answered %s",
-                 what, round, offer_at, lock.accept_cycle, env.model.master_init_at[peer],
-                 lock.lockreq_sent ? "sent" : "not sent", requester.last_lock_rsp.status.name());
+        $display(
+            "%s: round %0d offered at %0d, taken at %0d, Init at the peer at %0d, LockReq %0s, answered %s",
+            what,
+            round,
+            offer_at,
+            lock.accept_cycle,
+            env.model.master_init_at[peer],
+            lock.lockreq_sent ? "sent" : "not sent",
+            requester.last_lock_rsp.status.name()
+        );
       if (lock != null && lock.accept_cycle < env.model.master_init_at[peer] && lock.lockreq_sent &&
           !lock.lost) begin
         crossed++;
         if (requester.last_lock_rsp.status == RspOk) served++;
       end
     end
-    $display("%s: Init reaches socket %0d %0d cycles after the master's reset, %0d LockReq queued across it, %0d served",
-             what, peer, arrival, crossed, served);
+    $display(
+        "%s: Init reaches socket %0d %0d cycles after the master's reset, %0d LockReq queued across it, %0d served",
+        what, peer, arrival, crossed, served);
     if (crossed == 0)
       env.error($sformatf("%s: no round queued a LockReq across the master's Init", what));
   endtask
@@ -518,14 +532,16 @@ class tb_test_resync;
     base.wait_locks(requester, done + 1, 40000);
     wait_quiet(writer, 40000);
     cfg.rmw_write_latency = 0;
-    $display("%s: Grant at %0d, master out of reset at %0d, lock's write at %0d, master's port took the write at %0d",
-             what, lock.grant_arrival, reset_at, lock.last_completion, writer.last_accept_cycle);
+    $display(
+        "%s: Grant at %0d, master out of reset at %0d, lock's write at %0d, master's port took the write at %0d",
+        what, lock.grant_arrival, reset_at, lock.last_completion, writer.last_accept_cycle);
     if (requester.locks_done != done + 1)
-      env.error($sformatf("%s: the lock got %0d answers, expected one", what,
-                          requester.locks_done - done));
+      env.error($sformatf(
+                "%s: the lock got %0d answers, expected one", what, requester.locks_done - done));
     if (!lock.write_issued)
-      env.error($sformatf("%s: the lock never wrote its line, though its write fell within the hold limit",
-                          what));
+      env.error(
+          $sformatf(
+          "%s: the lock never wrote its line, though its write fell within the hold limit", what));
     if (!writer.quiet())
       env.error($sformatf("%s: the write of the master's cluster never completed", what));
     else if (lock.write_issued && writer.last_accept_cycle <= lock.last_completion)
