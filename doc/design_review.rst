@@ -245,6 +245,138 @@ it.
        ``TIMER_ACCESS``.
      - ``abort_tail``
 
+Review of the restart rules
+---------------------------
+
+Reading the known issues of the design then released showed two faults in the
+master's restart (C1, C2). The fix was reviewed once by a reviewer who had only
+the requirements and the plan. It found a fault in the first form of the fix
+(R3) and four more (R1, R2, R4, R5). The rules of the specification's section
+Restart of the master fix all seven in the four-socket build. Their form at
+each level of the eight-socket hierarchy is not built yet (see the known
+issues). Every covering test below was run once on a copy of the RTL with its
+rule taken out. Those copies are deliberate test bugs, listed with their
+results in ``dv/mutants/nofix.tsv`` and never applied to the product.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 38 7 30 20
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covering test or run
+   * - C1
+     - A peer's ``Unlock`` of epoch 1 is lost just before the master resets.
+       The init timeout expires, the master opens its new epoch 1 with its
+       holder on that peer, and the replayed old ``Unlock`` is taken as the
+       new epoch's commit, so ``Resume`` releases every agent during the hold.
+       A stale ``StopAck`` counts a running socket as stopped in the same way.
+     - high
+     - Link resynchronization. After its reset a receiver takes only the
+       peer's ``Init`` or the ``InitAck`` of its own ``Init``, and numbering
+       restarts there. A peer drops its queued and replayed messages toward
+       the master at the master's ``Init`` and sends nothing of an epoch
+       opened before it.
+     - ``resync_old_unlock`` and ``resync_old_stopack`` at 2 sockets hold the
+       old message across the restart into a new epoch of the same number.
+       ``init_crossing`` and ``resync_lockreq`` move a ``LockReq`` across the
+       ``Init``. Without the peer's fence the messenger's checker stops both
+       ``resync_old`` tests, but their own checks pass, because the
+       receiver's rule alone keeps the old messages out. The messenger unit
+       test ``init_fence`` fails on its own check without the fence
+       (NF-C1-1 to NF-C1-4).
+   * - C2
+     - The master's ``Init`` to a peer whose executor holds a ``Grant`` and
+       has not committed is lost and replayed. The executor commits up to one
+       link timeout later than the init floor covers, the floor expires in
+       its tail, and another agent writes the line between its read and
+       write. If the link goes down the ``Init`` never arrives.
+     - high
+     - Commit deadline from the hold limit carried in ``Grant``, clamped to
+       16,384 cycles. The init floor is the link timeout, the hold maximum,
+       six access maxima and the link timeout (29,696 cycles by default).
+     - ``init_floor_link_down`` (the holder cut off after its ``Grant``,
+       commits late, and its write is slow) fails without the raised floor
+       with a master write inside the hold (NF-C2-2). ``commit_deadline``
+       fails without the deadline: the core gets ``RspOk`` and the line is
+       written (NF-C2-3). ``init_floor_lost_init`` passes without either
+       fix, because the peer answers the replayed ``Init`` only after its
+       tail (NF-C2-1, NF-C2-4), so it does not cover C2 alone.
+   * - R1
+     - A peer finishes a committed MMIO tail after the master's reset. Its
+       completion passed posted writes held at another root port, ``InitAck``
+       carries no debt and the init phase has no flush, so the core gets its
+       result and reads stale DMA data.
+     - high
+     - ``InitAck`` carries ``committed`` and ``debt``. The executor keeps the
+       result until ``Resume``, and the init phase flushes when an
+       ``InitAck`` reports debt and at every socket when the init timeout
+       expires.
+     - ``init_debt_flush`` at 2 sockets (and at 4 in ``make long``) fails
+       without the debt in ``InitAck`` and the init flush, and without the
+       flush alone: the core gets its result with 4 older posted writes not
+       yet visible (NF-R1-1, NF-R1-2).
+   * - R2
+     - During the master's init phase a third socket restarts. No epoch is
+       open, so the master sends it ``Resume`` at once, and its agents write a
+       register that a peer read in its committed tail.
+     - high
+     - The master releases no socket before the init phase's ``Resume``, a
+       socket that restarts during the init phase included.
+     - ``init_third_restart`` at 4 sockets, seeds 302 and 307, fails without
+       the rule: a cluster of the third socket writes the second MMIO line
+       before the lock's last write (NF-R2-1, NF-R2-2).
+   * - R3
+     - The first fix of C2 let the executor commit up to the hardware maximum
+       of the hold limit after ``Grant``. With a programmed hold limit far
+       below it, the local watchdogs release their sockets while a holder
+       cut off from the master can still commit.
+     - high
+     - ``Grant`` carries the master's latched hold limit, and the executor's
+       deadline is that limit. Only the init floor uses the hardware maximum.
+     - ``commit_deadline_cut`` at 2 sockets (small hold limit, the holder's
+       link cut after ``Grant``, its read slow) fails with the deadline at
+       the maximum: the commit lands after the master's own write (NF-R3-1).
+   * - R4
+     - Another socket's restart aborts an epoch while the holder's link
+       fails. The master declares that link down, excuses the holder and
+       releases everyone else at the abort-ack limit, and the holder, which
+       heard nothing, commits later and writes the line.
+     - high
+     - When the holder's socket is excused, ``Resume`` waits until its
+       ``Grant`` plus the link timeout, its hold limit, six access maxima and
+       the link timeout.
+     - ``unreachable_holder`` at 4 sockets, seeds 303 and 308 (slow read),
+       fails without the wait: ``Resume`` leaves 4,180 cycles before the
+       bound, and with the slow read a cluster's write lands before the
+       lock's (NF-R4-1).
+   * - R5
+     - The peer's sequence numbers have wrapped to 0 when the master resets.
+       The restarted receiver, expecting 0, takes the old ``StopAck`` and
+       ``Unlock`` and then drops the peer's new ``InitAck`` and ``LockReq``
+       as duplicates. The request is never answered.
+     - high (hang)
+     - Link resynchronization, as C1.
+     - The messenger model's ``link_wrap`` configurations start each stream at
+       any sequence number (``make model``), and fail at 1,451 states with a
+       receiver that expects 0 after its reset. The messenger unit test
+       ``wrap_restart`` fails on its own check without the receiver's rule
+       (NF-R5-1).
+
+Checking the restart rules in the flat lock model found one more case
+(counterexample 8 of the model notes). A socket commits epoch 1 and its
+``Unlock`` is lost in the master's restart. The restarted master opens a new
+epoch 1, loses that epoch's ``StopReq`` to the socket in a link drop and aborts
+it, and the socket's ``AbortAck(1)`` reports the old commit, which the master
+takes as the commit of the new epoch. The executor now forgets a sent
+``Unlock`` when it takes ``StopReq`` or the master's ``Init``. The test
+``restart_old_commit`` at 2 sockets fails without that change, on the
+reference model's check of ``committed`` (NF-CE8-1). No port of the block shows
+the wrong commit in that test, because the master's own cluster is answered
+before its ``Grant`` either way.
+
 Review of the eight-socket plan
 -------------------------------
 
@@ -257,8 +389,8 @@ concerns the two-bank arbiter, which is built and tested at eight sockets. H2,
 H3 and H5 concern the relay. The relay is built and passes its unit tests. On
 the two-groups-of-two build, ``group_init_floor`` covers the relayed form of
 H1, ``group_deny_burst`` covers H2 and ``group_lockreq_burst`` covers H3, and
-all three pass on the relay's RTL as merged at commit 0f4a4c8. H5's fix is not
-built, and its covering line ``group_link_timeout`` fails.
+all three pass on the relay's RTL as merged at commit 0f4a4c8. H5's fix is
+built in both builds, and its covering lines pass.
 
 .. list-table::
    :header-rows: 1
@@ -353,8 +485,13 @@ built, and its covering line ``group_link_timeout`` fails.
      - low
      - ``StopReq`` carries the master's latched link timeout, and every copy
        uses the smaller of that and its own register on its links.
-     - ``group_link_timeout`` on the two-groups-of-two build: the relay's
-       ``TIMER_LINK`` is twice the stop timeout and its first ``StopReq`` to
-       socket 3 is lost. It fails, as it must until the fix is built. The
-       relay replays 8,194 cycles after the loss, sends no ``Fault``, and the
-       epoch aborts with ``CauseStopTimeout``.
+     - ``group_link_timeout`` on the two-groups-of-two build (``make
+       group``): the relay's ``TIMER_LINK`` is twice the stop timeout and its
+       first ``StopReq`` to socket 3 is lost. Before the fix the relay
+       replayed 8,194 cycles after the loss and the epoch aborted with
+       ``CauseStopTimeout``. It passes with the fix. ``link_limit_stopreq`` at
+       4 sockets (seeds 304 and 305) gives a peer a ``TIMER_LINK`` above the
+       master's and loses a ``StopReq`` and a ``StopAck``, and the log must
+       name link loss. Without the carried limit the lost ``StopAck`` is
+       replayed 8,194 cycles late and the epoch aborts with
+       ``CauseStopTimeout`` (NF-H5-1).
