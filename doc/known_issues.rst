@@ -155,13 +155,15 @@ Tests not run or not yet passing
   reset, which only the flush watchdog ends. The master's local watchdog now
   covers the init phase bound, and the init phase's ``Resume`` releases the
   agents 33,797 cycles after the reset, which the test does not expect yet.
-* ``unreachable_holder`` at 4 sockets passes its checks of the cut-off
-  holder's wait, and then fails on its last lock, which the reference model
-  takes as a request lost to the link drop although the link between the
-  master and the holder's socket was resynchronized before the request. The
-  model ends a link drop only on an ``InitAck`` with ``ack_valid`` set, and
-  in this run every ``InitAck`` of the messenger had ``ack_valid`` clear and
-  named the answered ``Init`` in ``ack`` alone.
+* ``status_running_abort`` at 2 sockets is meant to show that a socket
+  released by its local watchdog answers the ``Abort`` of an epoch whose
+  ``StopReq`` it lost in a link drop. It fails on its own expectation that the
+  socket stays running until that epoch's ``Resume``. During the cut the
+  master's end of the link also goes down, and its ``Init`` stops the socket
+  again 39 cycles after the cut ends, as the port-level specification
+  requires. The stimulus must keep the master's end up, or the check must
+  allow that stop. The answer to the ``Abort`` has not been seen in a system
+  test yet.
 * ``make seeds`` has not run on the release RTL. Its last round, on commit
   ``9eaa3eb``, predates the MMIO access limit's bound, the tail floor and the
   group wiring. Each round ran the fixed list and 240 fresh lines (20 seeds
@@ -213,6 +215,30 @@ Tests not run or not yet passing
   the next ``StopReq`` reached the socket.
 * The group lines and the eight-socket lines of ``make long`` are not in CI
   (see Eight sockets).
+* ``make equiv`` no longer proves the messenger at two and four sockets
+  (``xmsg_s2`` and ``xmsg_s4``) equivalent to its RTL of commit ``3f10338``.
+  The restart rules of the interface specification changed the messenger in
+  four ways, and we keep both proofs failing rather than narrow them:
+
+  - ``lock_msg_t`` gained the ``link_limit`` field, so the link and producer
+    flits of the two designs differ in width. eqy cannot pair those ports and
+    stops in its combine step.
+  - From the master's ``Init``, or the drop of the link to the master, until
+    the socket's ``InitAck`` has left, every lock message toward the master
+    other than ``LockReq`` is dropped, and ``LockReq`` waits behind the
+    ``InitAck``.
+  - The ``InitAck`` to the master carries ``committed`` and ``debt``.
+  - The link timeout in use is the smaller of ``TIMER_LINK`` and the
+    ``link_limit`` of the last ``StopReq``, and it comes from the stop
+    controller.
+
+  The wrapper ``pls_xmsg_eqy`` now ties the restart port to ``TIMER_LINK``
+  and clear ``InitAck`` fields, and the design side builds again. By
+  reasoning, the second change alone would also fail the proof with equal flit
+  widths. That the link straps and the relay's controls leave the default
+  build's messenger unchanged is therefore proved only up to the restart
+  changes. No commit has the restart rules without the straps, and a new
+  reference commit cannot restore the proof.
 
 Weaknesses found by probes and reasoning
 ----------------------------------------
@@ -246,6 +272,43 @@ Master restart and the init phase
   reset or the master's ``Init``) keeps the epoch of its last ``StopReq``. A
   later message of the releasing epoch then counts as stale, not unexpected.
   The specification leaves this open, and no test aims at it.
+
+* At the reset values the master's own local watchdog (``TIMER_LOCAL``,
+  32,768 cycles) runs out before the flush that follows an expired init
+  timeout can end (the init floor of 29,696 cycles plus a flush limit of
+  4,096). The rule for ``local_timeout`` in the interface specification
+  (Recovery and timers) does not count the init phase. In ``init_timeout``
+  the watchdog releases the master's agents 32,769 cycles after its reset,
+  before the init phase's ``Resume``, so a flush still waiting on a peer no
+  longer holds them. The test expects this release, and it logs
+  ``CauseLocalWatchdog``.
+* ``resync_lockreq`` fails on the product RTL. A cluster of the peer offers a
+  locked request once per master reset, one cycle later each round, across
+  the arrival of the restarted master's ``Init``. With seed 186 a request taken
+  by the intake in cycle 6422, two cycles before the ``Init`` arrived, was
+  answered ``RspFaultAbort``, and its ``LockReq`` still left after the
+  ``InitAck`` and reached the master in cycle 6734. The interface
+  specification (Restart of one socket) answers ``RspFaultAbort`` only a
+  request whose ``LockReq`` left before the ``Init`` and queues one that leaves
+  after it at the restarted master. The test is listed as a known failure.
+* A variant of ``init_floor_link_down`` whose cut lasted 18,000 cycles from
+  the master's reset (seed 183, tried once and not in the test list) failed on
+  the reference model with "socket 0 accepted a new request while stopped".
+  Both ends had taken the link down. The peer's ``InitAck`` reached the master
+  near cycle 35,920, the master's own cluster port took a write in cycle
+  35,927, and the init phase's ``Resume`` left for the peer in cycle 35,956. The
+  specification does not say whether the master may open its own ports before
+  that ``Resume`` has left on a link that has just come back. The committed
+  test cuts the link for 14,500 cycles, which the holder's commit needs, and
+  does not reach this.
+* With the messenger's master fence removed (``fence_start`` held at 0), the
+  two-socket tests ``resync_old_unlock``, ``resync_old_stopack`` and
+  ``resync_lockreq`` still pass their own checks. Only the messenger's bound
+  checker and its ``init_fence`` unit test fail. The old message that the
+  system tests hold back on the wire is dropped by sequence number, because
+  a peer numbers on across the master's ``Init``. The executor sends no
+  ``Unlock`` after the ``Init``, and the intake keeps a ``LockReq`` of the
+  ``Init`` cycle waiting.
 
 Recovery and flush
 ~~~~~~~~~~~~~~~~~~

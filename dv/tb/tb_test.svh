@@ -6,6 +6,7 @@ class tb_test;
   tb_test_recovery recovery;
   tb_test_resync resync;
   tb_test_initphase initphase;
+  tb_test_crossing crossing;
   tb_test_regs regs;
   tb_test_corner corner;
   tb_test_group group;
@@ -18,6 +19,7 @@ class tb_test;
     recovery = new(this);
     resync = new(this);
     initphase = new(this);
+    crossing = new(this);
     regs = new(this);
     corner = new(this);
     group = new(this);
@@ -759,12 +761,13 @@ class tb_test;
       "init_floor": recovery.init_floor();
       "init_timeout": recovery.init_timeout();
       "resync_old_unlock", "resync_old_stopack", "init_floor_lost_init", "init_floor_link_down",
-          "commit_deadline", "commit_deadline_cut", "restart_old_commit":
+          "commit_deadline", "commit_deadline_cut", "restart_old_commit", "resync_lockreq":
       resync.run_test();
       "init_debt_flush": initphase.init_debt_flush();
       "init_third_restart": initphase.init_third_restart();
       "unreachable_holder": initphase.unreachable_holder();
       "link_limit_stopreq": initphase.link_limit_stopreq();
+      "init_crossing": crossing.init_crossing();
       "fairness": regs.fairness();
       "regs_reset_rw": regs.regs_reset_rw();
       "regs_refused": regs.regs_refused();
@@ -783,6 +786,7 @@ class tb_test;
       "status_stale": tb_test_status::run(this);
       "status_stale_intake": tb_test_status::run(this);
       "status_down_abort": tb_test_status::run(this);
+      "status_running_abort": tb_test_status::run(this);
       "status_stale_resume": tb_test_status::run(this);
       "status_stale_flush": tb_test_status::run(this);
       "status_local_watchdog": tb_test_status::run(this);
