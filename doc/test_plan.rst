@@ -2571,6 +2571,12 @@ and M27 was placed by ``git diff``. The five rows that run (M13 is waived) and
 M90 and M91 were run again after that change, and every row but M91 was killed
 by its test.
 
+The later changes to the messenger, the intake, the sequencer and the local
+stop controller moved M03, M06, M10, M11, M13, M18, M27, M37, M38, M43, M67,
+M78, M80, M85, M86 and M91, and M27 was placed by ``git diff``. Those rows but
+M13 and M67, with M77, were run again on that RTL, and every row but M91 was
+killed by its test.
+
 ``dv/mutants/planted.tsv`` has the same format and holds faults placed by hand to
 show that a named unit test catches them. It is run with ``MUTANT_TABLE`` set to
 that file. Every row was killed by its unit test.
