@@ -1308,13 +1308,16 @@ class tb_ref;
 
   // A message that a test held across a restart belongs to the old session,
   // and a receiver that follows the resynchronization rules never delivers it.
+  // An InitAck names its Init in the ack field alone. A master whose own Init
+  // crossed the socket's is still waiting with its receiver down, so it answers
+  // with ack_valid clear.
   function void on_rx(int unsigned source, int unsigned destination, link_flit_t flit);
     if (!flit.msg_valid) return;
     if (env.links[source][destination].delivered_held) return;
     if (source == cfg.up_of(
             destination
         ) && link_down[destination] && flit.msg.mtype == MsgInitAck && !flit.replayed &&
-            flit.ack_valid && answers_init(
+            answers_init(
             flit.ack, down_init_seq[destination]
         )) begin
       link_down[destination]  = 1'b0;
