@@ -1044,17 +1044,20 @@ class tb_test_recovery;
   // MASTER RESET WITH A PEER IN RESET
   // The master and one peer are reset in the same cycle, and the peer is held
   // in reset well past the master's init timeout in use, so no InitAck can
-  // come. The master must release its own agents once that timeout has run
-  // from its reset, and not before. Both sockets lock again after the peer's
-  // reset.
+  // come. The expired init timeout owes a flush at every socket, which the
+  // peer never answers, so the master must release its own agents at the
+  // flush watchdog after that timeout, and not before. Both sockets lock again
+  // after the peer's reset.
   task init_timeout();
-    localparam int unsigned PeerReset = 40000;  // above the init floor of 29,696
+    localparam int unsigned PeerReset = 40000;  // above the init floor and the flush limit
     localparam int unsigned ReleaseSlack = 64;
     string what;
     int unsigned peer;
     int unsigned limit;
+    int unsigned flush_limit;
     longint reset_at;
     longint released_at;
+    longint due;
     what = "master reset with a peer held in reset";
     peer = base.non_master(0);
     prepare();
@@ -1066,6 +1069,8 @@ class tb_test_recovery;
     env.reset_socket(cfg.master, 8);
     reset_at = env.reset_release[cfg.master];
     limit = env.model.init_limit_of_master();
+    flush_limit = env.model.timer[cfg.master]["TIMER_FLUSH"];
+    due = reset_at + limit + flush_limit;
     while (env.vif[cfg.master].hs_stop == '0 && env.cycle < reset_at + 16 && !env.finished)
       env.wait_cycles(1);
     if (env.vif[cfg.master].hs_stop == '0) begin
@@ -1075,18 +1080,21 @@ class tb_test_recovery;
     while (env.vif[cfg.master].hs_stop != '0 && env.cycle < reset_at + 2 * limit && !env.finished)
       env.wait_cycles(1);
     released_at = env.cycle;
-    $display("%s: master out of reset at %0d, released at %0d, init timeout in use %0d", what,
-             reset_at, released_at, limit);
+    $display(
+        "%s: master out of reset at %0d, released at %0d, init timeout in use %0d, flush limit %0d",
+        what, reset_at, released_at, limit, flush_limit);
     if (env.vif[cfg.master].hs_stop != '0) begin
       env.error($sformatf("%s: the master never released its own agents", what));
       return;
     end
-    if (released_at < reset_at + limit || released_at > reset_at + limit + ReleaseSlack)
+    if (released_at < due || released_at > due + ReleaseSlack)
       env.error($sformatf(
-                "%s: the master released its agents %0d cycles after its reset, init timeout in use %0d",
+                "%s: the master released its agents %0d cycles after its reset, expected %0d (init timeout in use %0d and flush limit %0d)",
                 what,
                 released_at - reset_at,
-                limit
+                limit + flush_limit,
+                limit,
+                flush_limit
                 ));
     if (!env.in_reset[peer])
       env.error($sformatf("%s: socket %0d left reset before the master's release", what, peer));
