@@ -5,6 +5,8 @@ class tb_test_initphase;
   localparam int unsigned ReadWait = 600;  // locked MMIO read of the debt test
   localparam int unsigned ResumeSlack = 8;  // Resume queued to Resume on the link
   localparam int unsigned ReplaySlack = 64;  // link timer expiry to the replay on the wire
+  localparam int unsigned SlowHoldLimit = 12000;
+  localparam int unsigned ReadRelease = 1500;  // slow read returns this long before the deadline
 
   tb_env env;
   tb_cfg cfg;
@@ -60,12 +62,27 @@ class tb_test_initphase;
     return first;
   endfunction
 
+  function bit tail_over(tb_lock lock, int unsigned holder, int epoch);
+    return lock.complete && env.model.rmw_open[holder] == 0 && first_resume(epoch) >= 0;
+  endfunction
+
   task raise_access_limit(int unsigned socket, output bit done);
     logic [31:0] rdata;
     bit error;
     recovery.apb_access(socket, 1'b1, RegTimerAccess, 32'(AccessLimit), rdata, error);
     if (error) env.error("the access limit cannot be raised over APB");
     done = !error;
+  endtask
+
+  // The test's last Resume trails its lock's answer by a link latency, which is
+  // longer than the settling time at the end of a test on 200-cycle links.
+  task wait_epoch_closed();
+    int unsigned waited;
+    waited = 0;
+    while (env.model.open_epoch >= 0 && waited < 4000 && !env.finished) begin
+      env.wait_cycles(8);
+      waited += 8;
+    end
   endtask
 
   task wait_quiet_cluster(tb_cluster cluster, int unsigned limit);
@@ -189,7 +206,10 @@ class tb_test_initphase;
     longint tail_end;
     longint phase_end;
     bit done_setup;
+    int unsigned delay;
+    bit delayed;
     string what;
+    delayed = $value$plusargs("restart_delay=%d", delay);
     what = "third socket reset during the master's init phase";
     if (cfg.num_sockets < 3) begin
       env.error($sformatf("%s: needs at least three sockets", what));
@@ -218,18 +238,23 @@ class tb_test_initphase;
       return;
     end
 
-    // Master reset, then the third socket once it has answered
+    // Master reset, then the third socket after a given delay or once it has
+    // answered
     env.reset_socket(cfg.master, 8);
-    waited = 0;
-    while (env.model.init_ack_cycle[third] < 0 && waited < 4000 && !env.finished) begin
-      env.wait_cycles(1);
-      waited++;
+    if (delayed) begin
+      env.wait_cycles(delay);
+    end else begin
+      waited = 0;
+      while (env.model.init_ack_cycle[third] < 0 && waited < 4000 && !env.finished) begin
+        env.wait_cycles(1);
+        waited++;
+      end
+      if (env.model.init_ack_cycle[third] < 0) begin
+        env.error($sformatf("%s: socket %0d never answered the master's Init", what, third));
+        return;
+      end
+      env.wait_cycles(200);
     end
-    if (env.model.init_ack_cycle[third] < 0) begin
-      env.error($sformatf("%s: socket %0d never answered the master's Init", what, third));
-      return;
-    end
-    env.wait_cycles(200);
     for (int d = 0; d < cfg.num_sockets; d++)
       if (env.model.init_resume[d] >= 0) begin
         env.error($sformatf(
@@ -293,6 +318,7 @@ class tb_test_initphase;
     $display("%s: tail ended at %0d, InitAck of socket %0d at %0d, Resume to socket %0d at %0d",
              what, tail_end, peer, phase_end, third, env.model.init_resume[third]);
     recovery.expect_lock_ok(writer, tb_mem_addr(RegionUncached, third, 19, 0), what);
+    wait_epoch_closed();
   endtask
 
   // HOLDER CUT OFF AFTER ITS GRANT
@@ -314,9 +340,15 @@ class tb_test_initphase;
     longint grant_at;
     longint bound;
     longint resumed_at;
+    longint delivered_at;
+    fab_req_t req;
+    line_addr_t stalled;
     bit done_setup;
+    bit slow;
     string what;
+    slow = $test$plusargs("slow_read");
     what = "holder cut off after its Grant while another socket restarts";
+    if (slow) what = {what, ", its first read slow"};
     if (cfg.num_sockets < 3) begin
       env.error($sformatf("%s: needs at least three sockets", what));
       return;
@@ -332,15 +364,29 @@ class tb_test_initphase;
     raise_access_limit(holder, done_setup);
     if (!done_setup) return;
 
-    // Grant, then the first MMIO read of a split lock
+    // Grant, then the first MMIO read of a split lock. With a slow read the
+    // first line is uncached and stays at its home until shortly before the
+    // commit deadline.
     done = requester.locks_done;
     recovery.device_latencies(DeviceWait);
-    requester.push_locked(base.locked(
-                          tb_mmio_addr(holder, 1, 4, 60), AttrMmio, AmoAdd, Size8, 128'h0303, '0));
+    req = base.locked(tb_mmio_addr(holder, 1, 4, 60), AttrMmio, AmoAdd, Size8, 128'h0303, '0);
+    if (slow) begin
+      recovery.set_hold_limit(SlowHoldLimit, done_setup);
+      if (!done_setup) return;
+      req = base.locked(tb_mem_addr(RegionUncached, holder, 63, 60), AttrUncached, AmoAdd, Size8,
+                        128'h0303, '0);
+      req.attr_hi = AttrMmio;
+      second_line = tb_mmio_addr(holder, 1, 0, 0);
+      req.page_hi = second_line[PaW-1:PageOffsetW];
+      stalled = tb_line_of(req.addr);
+      env.line_stalled[stalled] = 1'b1;
+    end
+    requester.push_locked(req);
     grant_at = -1;
     lock = null;
     waited = 0;
-    while ((lock == null || !lock.mmio_read_issued) && waited < 4000 && !env.finished) begin
+    while (!(lock != null && grant_at >= 0 && (slow || lock.mmio_read_issued)) && waited < 4000 &&
+           !env.finished) begin
       link_flit_t flit;
       env.wait_cycles(1);
       waited++;
@@ -353,8 +399,13 @@ class tb_test_initphase;
     end
     if (lock == null || grant_at < 0) begin
       env.error($sformatf("%s: no Grant and MMIO read within 4000 cycles", what));
+      if (slow) env.line_stalled.delete(stalled);
       return;
     end
+
+    // Cut only once the Grant is in
+    delivered_at = grant_at + cfg.link_latency_fixed[cfg.master][holder];
+    while (env.cycle < delivered_at + 4 && !env.finished) env.wait_cycles(1);
     epoch = lock.epoch;
     hold_in_use = env.model.timer[cfg.master]["TIMER_HOLD"];
     if (hold_in_use > HoldLimitMax) hold_in_use = HoldLimitMax;
@@ -366,12 +417,17 @@ class tb_test_initphase;
     cfg.link_cut[cfg.master][holder] = 1'b1;
     env.reset_socket(other, 8);
     written = recovery.issue_mmio_write(writer, second_line);
+    if (slow) begin
+      while (env.cycle < delivered_at + SlowHoldLimit - ReadRelease && !env.finished)
+      env.wait_cycles(1);
+      env.line_stalled.delete(stalled);
+    end
 
     // Tail ends and the others resume, then the link comes back
-    waited  = 0;
-    while (!(lock.complete && first_resume(
-        epoch
-    ) >= 0) && waited < 40000 && !env.finished) begin
+    waited = 0;
+    while (!tail_over(
+        lock, holder, epoch
+    ) && waited < 40000 && !env.finished) begin
       env.wait_cycles(8);
       waited += 8;
     end
@@ -382,6 +438,7 @@ class tb_test_initphase;
     base.wait_locks(requester, done + 1, 40000);
     wait_quiet_cluster(writer, 30000);
     recovery.device_latencies(0);
+    if (slow) recovery.set_hold_limit(4096, done_setup);
     env.wait_cycles(500);
 
     // Resume not before the bound, and the write after the lock's
@@ -409,51 +466,39 @@ class tb_test_initphase;
              epoch, grant_at, lock.last_completion, resumed_at, bound);
     recovery.expect_lock_ok(writer, tb_mem_addr(RegionUncached, writer.socket, 20, 0), what);
     recovery.expect_lock_ok(requester, tb_mem_addr(RegionUncached, holder, 21, 0), what);
+    wait_epoch_closed();
   endtask
 
   // STOP MESSAGE LOST TO A PEER WITH A LONGER LINK TIMEOUT
-  // A lost StopAck shows the link limit at work, because the peer replays it.
-  task link_limit_stopreq();
-    int unsigned type_code;
-    int unsigned peer;
-    int unsigned peer_timeout;
+  // One lock of the requester with the configured message lost once, its
+  // replay and the abort on link loss
+  task lose_one(msg_type_e lost_type, int unsigned source, int unsigned destination,
+                int unsigned peer, int unsigned peer_timeout, tb_cluster requester, int row,
+                string what);
     int unsigned in_use;
     int unsigned replays_before;
     int unsigned waited;
     int unsigned stop_requests;
-    tb_cluster requester;
+    int unsigned done;
+    int unsigned dropped_before;
     tb_link lost_link;
     rsp_status_e status;
     int epoch;
     longint lost_at;
     longint replayed_at;
-    string what;
-    if (!$value$plusargs("fault_type=%d", type_code)) type_code = MsgStopReq;
-    peer = base.non_master(0);
-    requester = env.clusters[base.non_master(1)][6];
-    peer_timeout = 2 * cfg.stop_timeout;
-    cfg.fault_type = msg_type_e'(type_code);
-    if (cfg.fault_type == MsgStopAck) begin
-      cfg.fault_source = peer;
-      cfg.fault_destination = cfg.master;
-    end else begin
-      cfg.fault_source = cfg.master;
-      cfg.fault_destination = peer;
-    end
-    lost_link = env.links[cfg.fault_source][cfg.fault_destination];
-    what = $sformatf("%s lost on the link of a peer with a longer link timeout",
-                     cfg.fault_type.name());
-    env.keep_rx[peer] = 1'b1;
-    recovery.prepare();
-    base.regs.write_reg(peer, "TIMER_LINK", peer_timeout);
-    cfg.fault_enable = 1'b1;
+    cfg.fault_type = lost_type;
+    cfg.fault_source = source;
+    cfg.fault_destination = destination;
     cfg.fault_occurrence = 1;
-    env.wait_cycles(200);
+    cfg.fault_enable = 1'b1;
+    lost_link = env.links[source][destination];
+    dropped_before = lost_link.dropped;
 
     // Lost message and its replay
+    done = requester.locks_done;
     requester.push_locked(base.locked(
                           tb_mem_addr(
-                              RegionUncached, requester.socket, 2, 0
+                              RegionUncached, requester.socket, row, 0
                           ),
                           AttrUncached,
                           AmoAdd,
@@ -463,27 +508,23 @@ class tb_test_initphase;
                           ));
     lost_at = -1;
     replayed_at = -1;
-    replays_before = env.model.replays_on_link[cfg.fault_source][cfg.fault_destination];
+    replays_before = env.model.replays_on_link[source][destination];
     waited = 0;
     while (replayed_at < 0 && waited < 3 * peer_timeout && !env.finished) begin
       env.wait_cycles(1);
       waited++;
-      if (lost_at < 0 && lost_link.dropped != 0) lost_at = env.cycle;
-      if (lost_at >= 0 && env.model.replays_on_link[cfg.fault_source][cfg.fault_destination] !=
-          replays_before)
+      if (lost_at < 0 && lost_link.dropped != dropped_before) lost_at = env.cycle;
+      if (lost_at >= 0 && env.model.replays_on_link[source][destination] != replays_before)
         replayed_at = env.cycle;
     end
-    base.wait_locks(requester, 1, 40000);
+    base.wait_locks(requester, done + 1, 40000);
+    cfg.fault_enable = 1'b0;
     status = requester.last_lock_rsp.status;
-    epoch  = int'(lost_link.fault_epoch);
+    epoch = int'(lost_link.fault_epoch);
     if (lost_at < 0) begin
-      env.error($sformatf(
-                "%s: no %s left socket %0d for socket %0d",
-                what,
-                cfg.fault_type.name(),
-                cfg.fault_source,
-                cfg.fault_destination
-                ));
+      env.error(
+          $sformatf(
+          "%s: no %s left socket %0d for socket %0d", what, lost_type.name(), source, destination));
       return;
     end
 
@@ -525,8 +566,44 @@ class tb_test_initphase;
     recovery.expect_resumed(epoch, what);
     recovery.expect_logged(cfg.master, CauseLinkLoss, epoch, -1, what);
     $display("%s: lost at %0d, replayed at %0d, epoch %0d", what, lost_at, replayed_at, epoch);
+  endtask
 
-    cfg.fault_enable = 1'b0;
+  // Only the master sends StopReq, and it replays one on its own link timeout,
+  // so a lost StopReq is followed by a lost StopAck of the peer in the next
+  // epoch. The peer replays that StopAck on its link timeout in use.
+  task link_limit_stopreq();
+    int unsigned type_code;
+    int unsigned peer;
+    int unsigned peer_timeout;
+    tb_cluster requester;
+    msg_type_e lost_type;
+    logic [31:0] rdata;
+    bit error;
+    string what;
+    if (!$value$plusargs("fault_type=%d", type_code)) type_code = MsgStopReq;
+    lost_type = msg_type_e'(type_code);
+    peer = base.non_master(0);
+    requester = env.clusters[base.non_master(1)][6];
+    peer_timeout = 2 * cfg.stop_timeout;
+    what = $sformatf("%s lost on the link of a peer with a longer link timeout", lost_type.name());
+    env.keep_rx[peer] = 1'b1;
+    recovery.prepare();
+    base.regs.write_reg(peer, "TIMER_LINK", peer_timeout);
+    env.wait_cycles(200);
+
+    if (lost_type == MsgStopAck)
+      lose_one(lost_type, peer, cfg.master, peer, peer_timeout, requester, 2, what);
+    else lose_one(lost_type, cfg.master, peer, peer, peer_timeout, requester, 2, what);
+
+    // Second epoch with the peer's StopAck lost
+    if (lost_type == MsgStopReq) begin
+      env.wait_cycles(500);
+      recovery.apb_access(cfg.master, 1'b1, RegErrStatus, 32'h1, rdata, error);
+      recovery.apb_access(cfg.master, 1'b1, RegIrqStatus, 32'h3, rdata, error);
+      what = "StopAck lost after a lost StopReq on the link of a peer with a longer link timeout";
+      lose_one(MsgStopAck, peer, cfg.master, peer, peer_timeout, requester, 4, what);
+    end
+
     recovery.expect_lock_ok(requester, tb_mem_addr(RegionUncached, requester.socket, 3, 0), what);
     recovery.expect_lock_ok(env.clusters[peer][6], tb_mem_addr(RegionUncached, peer, 3, 0), what);
   endtask
