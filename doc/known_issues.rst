@@ -136,8 +136,15 @@ Whole-block synthesis
 Tests not run or not yet passing
 --------------------------------
 
-* ``dv/tests/cases/known_failures.txt`` is empty, and no test of ``make test``
-  is listed as a known failure.
+* ``init_timeout`` (2 sockets, seed 168) fails and is listed in
+  ``dv/tests/cases/known_failures.txt``. The master is reset with a peer held
+  in reset for 40,000 cycles. The init timeout in use expires, so the init
+  phase owes a flush at every socket, which the peer never answers. The test
+  expects the master's own agents to be released by the init phase's
+  ``Resume`` at the flush watchdog, 33,792 cycles after the reset. They are
+  released 32,769 cycles after it, one cycle after the default
+  ``TIMER_LOCAL`` has run, which matches a release by the master's own local
+  watchdog (see Master restart and the init phase).
 * ``make seeds`` has not run on the release RTL. Its last round, on commit
   ``9eaa3eb``, predates the MMIO access limit's bound, the tail floor and the
   group wiring. Each round ran the fixed list and 240 fresh lines (20 seeds
@@ -221,11 +228,24 @@ Master restart and the init phase
   controller's checker taken out. It failed: a cluster of the master's socket
   wrote the second MMIO line between the lock's read and its write at cycle
   7,798.
-* The low-severity fault H5 of the design review holds in the four-socket
-  build too. A peer whose ``TIMER_LINK`` is above the master's reports a lost
-  ``StopReq``, ``Grant`` or ``Flush`` after the master's watchdog has fired, so
-  the log names a timeout, not link loss. Its fix (``StopReq`` carrying the
-  master's link timeout) is part of the eight-socket work and is not built.
+* The default ``TIMER_LOCAL`` (32,768) is below the init floor plus the flush
+  limit (29,696 + 4,096 = 33,792 cycles with the defaults). When the init
+  timeout expires, the flush that the init phase then owes runs while the
+  master's local watchdog, armed at its reset, is still counting, and the
+  watchdog releases the master's agents before the init phase's ``Resume``.
+  By reasoning, a peer that answered ``InitAck`` at once and waits for that
+  ``Resume`` is released by its own local watchdog in the same way. The rule
+  for ``local_timeout`` in the specification covers the limits of an epoch but
+  not the init wait.
+* The design review's H5 is fixed in the four-socket build. ``StopReq``
+  carries the master's link timeout, and every copy uses the smaller of that
+  and its own. ``link_limit_stopreq`` (4 sockets) gives a peer a
+  ``TIMER_LINK`` of 8,192 against the master's 512. With a lost ``StopAck``
+  (seed 305) the peer replays it 514 cycles after the loss and the master logs
+  ``CauseLinkLoss``. A lost ``StopReq`` (seed 304) is replayed by the master
+  on its own link timeout and cannot show the fault, so that line loses the
+  peer's ``StopAck`` in the next epoch as well. Both lines fail on a copy of
+  the RTL whose copies ignore the carried limit.
 * A socket released by a ``Resume`` taken while it accepts any epoch (after a
   reset or the master's ``Init``) keeps the epoch of its last ``StopReq``. A
   later message of the releasing epoch then counts as stale, not unexpected.
@@ -370,14 +390,13 @@ straps naming one group, which runs the one-level rules.
   and the system tests of the two-level model's counterexamples G1 to G5 and
   of the design review's H1 to H3. On commit ``133f8c4`` 21 passed and
   ``group_link_timeout`` failed, in 9 minutes and 1,079 s of processor time
-  with the build.
-* ``group_link_timeout`` fails, as it must until the fix of the design review's
-  H5 is built. A relay whose ``TIMER_LINK`` is above the system master's
-  replays a lost ``StopReq`` after its own link timeout (8,194 cycles after the
-  loss) and sends no ``Fault``, and the epoch aborts with
-  ``CauseStopTimeout``. The fix (``StopReq`` carrying the master's link
-  timeout) changes the four-socket build too, so it waits for the release to be
-  stated.
+  with the build. On the RTL of commit ``a127528``, which has the fix of the
+  design review's H5, all 22 passed.
+* ``group_link_timeout`` passes with the fix of H5. The relay's ``TIMER_LINK``
+  is 8,192 against the system master's 512, and the relay replays the lost
+  ``StopReq`` 514 cycles after the loss, so the epoch aborts with
+  ``CauseLinkLoss``. Before the fix the replay came 8,194 cycles after the
+  loss and the epoch aborted with ``CauseStopTimeout``.
 * The group lines are not in CI. CI's four-socket testbench is built with
   ``GROUP_ENABLE`` at 0, the release's build, so the group straps cannot be set
   on it. A grouped build of its own with these lines would add about 1,079 s of
