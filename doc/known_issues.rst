@@ -63,8 +63,20 @@ routed layout.
   global routing with 633 overflowing edges. The overflow lies along the die's
   edges, where its 7,388 port bits sit on every track of a 132.57 um die. Its
   best figures are those after clock tree synthesis: +139 ps setup and
-  +0.03 ps hold slack. We have not tried a larger die with pins on every second
-  track.
+  +0.03 ps hold slack.
+
+  Two later attempts, on commit ``49f838b`` at full size with a pin on every
+  second track, set a 204.12 um die for the 7,388 port bits (40,487 cells).
+  Both passed global routing with no overflow, at +122.20 ps setup slack at the
+  slow corner, +3.30 ps hold slack at the fast corner and TNS 0, and both were
+  stopped in the first iteration of detailed routing to keep the machine
+  alive. With 4 threads the router reached 23.4 GB after 14.5 minutes, with
+  11,619 violations after its first pass. With 2 threads, continued from the
+  same global route, it reached 19.1 GB after 10 minutes. The router's memory
+  grows with the routed data, not with its threads. The shim has no routed
+  layout. Its best figures are those after global routing given above. A
+  shallower hold buffer (fewer ``fakeregfile_32x46`` macros) has not been
+  tried.
 * Far-atomics engine (``make pnr DESIGN=pls_far``, commit ``3f10338``). The
   first attempt, with 6 threads, was killed by the machine's memory in
   detailed routing, with the router at 20.9 GB of the 24 GB. The second
@@ -136,15 +148,15 @@ Whole-block synthesis
 Tests not run or not yet passing
 --------------------------------
 
-* ``init_timeout`` (2 sockets, seed 168) fails and is listed in
-  ``dv/tests/cases/known_failures.txt``. The master is reset with a peer held
-  in reset for 40,000 cycles. The init timeout in use expires, so the init
-  phase owes a flush at every socket, which the peer never answers. The test
-  expects the master's own agents to be released by the init phase's
-  ``Resume`` at the flush watchdog, 33,792 cycles after the reset. They are
-  released 32,769 cycles after it, one cycle after the default
-  ``TIMER_LOCAL`` has run, which matches a release by the master's own local
-  watchdog (see Master restart and the init phase).
+* ``dv/tests/cases/known_failures.txt`` lists one line of ``make test``.
+  ``init_timeout`` at 2 sockets holds a peer in reset past the master's init
+  timeout in use. The init phase then flushes every socket, only the flush
+  watchdog ends the flush of the peer in reset, and the test expects the init
+  phase's ``Resume`` to release the master's agents 33,792 cycles after the
+  reset. The port-level specification raises the master's local watchdog to
+  the init phase bound for this. The master's agents are released at 32,769
+  cycles instead, one cycle after the default ``TIMER_LOCAL`` has run, so the
+  RTL does not yet raise its local watchdog in the init phase.
 * ``make seeds`` has not run on the release RTL. Its last round, on commit
   ``9eaa3eb``, predates the MMIO access limit's bound, the tail floor and the
   group wiring. Each round ran the fixed list and 240 fresh lines (20 seeds
@@ -220,23 +232,11 @@ Master restart and the init phase
   loss delays it until the restarted master holds an epoch of the same number
   with its holder on that socket, the master would take it as that epoch's
   commit. No test reaches this.
-* The init floor assumes that the master's ``Init`` reaches each peer without
-  loss. A lost and replayed ``Init`` lets a peer's executor commit up to one
-  link timeout later, which the floor does not cover.
 * ``init_floor`` was run once on a copy of the RTL whose init limit was
   ``TIMER_INIT`` alone (no floor), with the floor assertion of the stop
   controller's checker taken out. It failed: a cluster of the master's socket
   wrote the second MMIO line between the lock's read and its write at cycle
   7,798.
-* The default ``TIMER_LOCAL`` (32,768) is below the init floor plus the flush
-  limit (29,696 + 4,096 = 33,792 cycles with the defaults). When the init
-  timeout expires, the flush that the init phase then owes runs while the
-  master's local watchdog, armed at its reset, is still counting, and the
-  watchdog releases the master's agents before the init phase's ``Resume``.
-  By reasoning, a peer that answered ``InitAck`` at once and waits for that
-  ``Resume`` is released by its own local watchdog in the same way. The rule
-  for ``local_timeout`` in the specification covers the limits of an epoch but
-  not the init wait.
 * The design review's H5 is fixed in the four-socket build. ``StopReq``
   carries the master's link timeout, and every copy uses the smaller of that
   and its own. ``link_limit_stopreq`` (4 sockets) gives a peer a
@@ -388,15 +388,21 @@ straps naming one group, which runs the one-level rules.
   link and between the group masters, restarts of a member, of the relay's
   copy and of the system master, exhausted credits, the relay's link timeout,
   and the system tests of the two-level model's counterexamples G1 to G5 and
-  of the design review's H1 to H3. On commit ``133f8c4`` 21 passed and
-  ``group_link_timeout`` failed, in 9 minutes and 1,079 s of processor time
-  with the build. On the RTL of commit ``a127528``, which has the fix of the
-  design review's H5, all 22 passed.
-* ``group_link_timeout`` passes with the fix of H5. The relay's ``TIMER_LINK``
-  is 8,192 against the system master's 512, and the relay replays the lost
-  ``StopReq`` 514 cycles after the loss, so the epoch aborts with
-  ``CauseLinkLoss``. Before the fix the replay came 8,194 cycles after the
-  loss and the epoch aborted with ``CauseStopTimeout``.
+  of the design review's H1 to H3. On commit ``a127528`` all 22 passed, in 13
+  minutes and 1,026 s of processor time with the build, on a shared machine.
+* ``group_link_timeout`` passes since ``StopReq`` carries the master's link
+  timeout. The relay forwards the message whole, so its members and its own
+  copy cap their link timeout as the other copies do.
+* By reasoning, the relay's init wait (6 x 2,048 + ``link_timeout``) leaves
+  out the hold maximum. A relayed member that took a ``Grant`` just before the
+  system master's reset and never hears the relay's ``Init`` may commit up to
+  16,384 cycles later, after the relay has answered ``InitAck`` and the system
+  master has sent the init phase's ``Resume``. No test reaches this.
+* With two groups the system master's init floor in the RTL and in the stop
+  controller's checker is 16,384 + 6 x 2,048 + 4 x ``link_timeout``. The
+  table of the eight-socket timers in the port-level specification still
+  gives 6 x 2,048 + 3 x ``link_timeout``, the floor from before the hold
+  maximum was added.
 * The group lines are not in CI. CI's four-socket testbench is built with
   ``GROUP_ENABLE`` at 0, the release's build, so the group straps cannot be set
   on it. A grouped build of its own with these lines would add about 1,079 s of
