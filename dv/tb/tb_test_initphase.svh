@@ -470,8 +470,7 @@ class tb_test_initphase;
   endtask
 
   // STOP MESSAGE LOST TO A PEER WITH A LONGER LINK TIMEOUT
-  // One lock of the requester with the configured message lost once, its
-  // replay and the abort on link loss
+  // One lock with one message lost, its replay and the abort on link loss
   task lose_one(msg_type_e lost_type, int unsigned source, int unsigned destination,
                 int unsigned peer, int unsigned peer_timeout, tb_cluster requester, int row,
                 string what);
