@@ -149,14 +149,14 @@ Tests not run or not yet passing
 --------------------------------
 
 * ``dv/tests/cases/known_failures.txt`` lists one line of ``make test``.
-  ``init_timeout`` at 2 sockets holds a peer in reset past the master's init
-  timeout in use. The init phase then flushes every socket, only the flush
-  watchdog ends the flush of the peer in reset, and the test expects the init
-  phase's ``Resume`` to release the master's agents 33,792 cycles after the
-  reset. The port-level specification raises the master's local watchdog to
-  the init phase bound for this. The master's agents are released at 32,769
-  cycles instead, one cycle after the default ``TIMER_LOCAL`` has run, so the
-  RTL does not yet raise its local watchdog in the init phase.
+  ``status_stale_resume`` at 2 sockets expects the local watchdog to release
+  a socket whose link to the master stays cut, counted from the first drop.
+  The socket's link timeout in use is the master's 512, so its end declares
+  the link down again every few thousand cycles, and each drop is taken as the
+  master's ``Init``, which restarts the local watchdog with the init phase
+  bound. The socket is therefore not released while the cut lasts. The
+  port-level specification gives this, and it leaves a socket cut off from
+  the master stopped for as long as the cut lasts.
 * ``make seeds`` has not run on the release RTL. Its last round, on commit
   ``9eaa3eb``, predates the MMIO access limit's bound, the tail floor and the
   group wiring. Each round ran the fixed list and 240 fresh lines (20 seeds
@@ -320,7 +320,9 @@ Mutants
 * M67 (the master's init counter standing still) is killed only by
   ``init_timeout``, through ``a_init_bounded`` of the stop controller's
   checker. M68 (the tail floor read as its maximum) is killed only by
-  ``status_stale_resume``, through the recovery checker. ``abort_tail`` passes
+  ``status_stale_resume``, through the recovery checker. Since the local watchdog
+  covers the init phase, ``status_stale_resume`` fails without the mutant
+  too, so M68 has no kill that tells it apart. ``abort_tail`` passes
   with M68.
 * The mutants M13 and M51 are waived, each with its reason in the table.
   Neither was proved equivalent. Only 2 of the 6 rows of the regulator's draw
