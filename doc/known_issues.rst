@@ -148,15 +148,8 @@ Whole-block synthesis
 Tests not run or not yet passing
 --------------------------------
 
-* ``dv/tests/cases/known_failures.txt`` lists one line of ``make test``.
-  ``status_stale_resume`` at 2 sockets expects the local watchdog to release
-  a socket whose link to the master stays cut, counted from the first drop.
-  The socket's link timeout in use is the master's 512, so its end declares
-  the link down again every few thousand cycles, and each drop is taken as the
-  master's ``Init``, which restarts the local watchdog with the init phase
-  bound. The socket is therefore not released while the cut lasts. The
-  port-level specification gives this, and it leaves a socket cut off from
-  the master stopped for as long as the cut lasts.
+* ``dv/tests/cases/known_failures.txt`` is empty, and no test of ``make test``
+  is listed as a known failure.
 * ``make seeds`` has not run on the release RTL. Its last round, on commit
   ``9eaa3eb``, predates the MMIO access limit's bound, the tail floor and the
   group wiring. Each round ran the fixed list and 240 fresh lines (20 seeds
@@ -320,9 +313,7 @@ Mutants
 * M67 (the master's init counter standing still) is killed only by
   ``init_timeout``, through ``a_init_bounded`` of the stop controller's
   checker. M68 (the tail floor read as its maximum) is killed only by
-  ``status_stale_resume``, through the recovery checker. Since the local watchdog
-  covers the init phase, ``status_stale_resume`` fails without the mutant
-  too, so M68 has no kill that tells it apart. ``abort_tail`` passes
+  ``status_stale_resume``, through the recovery checker. ``abort_tail`` passes
   with M68.
 * The mutants M13 and M51 are waived, each with its reason in the table.
   Neither was proved equivalent. Only 2 of the 6 rows of the regulator's draw
@@ -492,10 +483,6 @@ straps naming one group, which runs the one-level rules.
   bound rests on the order proof and the unit test (longest wait 128 tenures
   with all 128 requesters saturating). Its ``Deny`` scan and tenant mux over
   128 slots were synthesized and timed only in the arbiter alone (commit
-  ``21c5286``, ``make synth DESIGN=pls_arb8``), where the scan is the worst
-  register-to-register path at +1,753 ps. They have not been laid out, nor
-  timed inside an eight-socket ``pls_top``.
-* The two-bank branch of the arbiter repeats the one-bank branch's deny and
-  arrival logic, which stays as it is until the release is stated.
-* The interface specification's Arbitration section still gives the
-  four-socket rules only.
+  ``abe75a1``, ``make synth DESIGN=pls_arb8``), where the scan is the worst
+  path at +1,688 ps. They have not been laid out, nor timed inside an
+  eight-socket ``pls_top``.

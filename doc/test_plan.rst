@@ -1258,9 +1258,15 @@ specification's Abort section:
   written only to the cacheable lines of such a lock.
 * ``RspOk`` only for a complete operation, and with order debt only after
   ``Resume`` has reached the holder's socket.
-* Every peer's ``AbortAck`` says committed exactly when that socket sent the
-  epoch's ``Unlock``, and carries debt when its executor took a completion with
-  debt or one of its root ports delivered one.
+* Every peer's ``AbortAck(E)`` says committed exactly when its executor passed
+  its commit point, or ended an operation that had passed it, in epoch E since
+  the socket last took ``StopReq``, the master's ``Init`` or the drop of its
+  link to the master, or left reset. Every peer's ``InitAck`` follows the same
+  rule for an operation of any epoch. The end of the operation stands for its
+  ``Unlock``, which the messenger may drop. A commit or end within 16 cycles
+  of that start is not judged either way, and the model counts such answers.
+* Every peer's ``AbortAck`` carries debt when its executor took a completion
+  with debt or one of its root ports delivered one.
 * An epoch with order debt has a flush before its ``Resume``. Without an abort,
   every peer has answered ``FlushAck`` by then. After an abort in which every
   peer's ``AbortAck`` arrived, a ``Flush`` leaves after the last ``AbortAck``,
@@ -1328,7 +1334,28 @@ Each counterexample of the lock protocol model notes becomes a directed test.
 4   A stale ``Init`` brings up a restarted end         planned (pls_xmsg)
 5   The replay buffer fills with ``InitAck`` messages  planned (pls_xmsg)
 6   An ``InitAck`` answers the wrong ``Init``          planned (pls_xmsg)
+8   A commit of the master's earlier copy reported in  restart_old_commit
+    its new epoch of the same number
 === ================================================== ==========================
+
+``restart_old_commit`` runs at two sockets. Socket 1 commits the first epoch
+and its ``Unlock`` is held on the link while the master is reset. From socket
+1's ``InitAck`` on, every message from the master to socket 1 is lost while the
+acknowledgements still pass, so the init phase's ``Resume`` and the
+``StopReq`` of the new epoch of the same number, held by a cluster of the
+master, never arrive. The master aborts that epoch and declares its end of the
+link down. Once messages pass again, socket 1 takes the master's ``Init`` and
+then the ``Abort``. Its ``AbortAck`` must say committed clear, the master's
+cluster gets ``RspFaultAbort`` with nothing written, ``Resume`` of the epoch
+reaches socket 1 and every port opens, no later epoch opens until the next
+request, and a lock from each socket then succeeds.
+
+We ran the test on a copy of the RTL in which the executor keeps its record of
+a sent ``Unlock`` across ``StopReq`` and ``Init``, as a deliberate test bug.
+It failed on the reference model's check, because socket 1 answered
+``AbortAck(1)`` with ``committed`` set. The checks at the ports passed on that
+copy, since the master's cluster is answered ``RspFaultAbort`` before any
+``Grant`` whatever the master makes of the commit, and no register shows it.
 
 The two-level model's counterexamples G1 to G5 (lock protocol model notes,
 section Two-level counterexamples) become system tests of the four-socket build
@@ -2358,6 +2385,29 @@ that denies tenants. The run took 4 minutes 22 seconds of wall time and about
 6 minutes of processor time on a loaded machine, the four switched unit builds
 included. A copy of the relay's three rows naming ``unit:group4`` was run the
 same way, and the four-socket build killed each of them in the same test.
+
+Building the one-bank arbiter from ``pls_arb_bank`` moved M07 into that file
+and M75 to a new line of ``pls_arb``, whose deny logic now serves both sizes.
+Both rows take their new lines. The change also rewrote most lines of
+``pls_arb``, and its 76 candidate lines since ``a28f75b`` draw one row (M76)::
+
+   python3 scripts/mutant_draw.py --seed pls-arb --changed-since a28f75b arb 1 unit:arb rtl/pls_arb.sv rtl/pls_arb_bank.sv
+
+The three rows were each applied to a copy of the RTL with
+``scripts/mutant_apply.sh`` and run on the unit testbench of their row
+(``PLS_RTL=<copy>/rtl bash dv/unit/run_unit.sh arb``, and ``arb_banks`` for
+M75), and all three were killed.
+
+=== ==== ========================================================= =====================
+id  unit fault                                                     caught by
+=== ==== ========================================================= =====================
+M07 arb  slots that do not arrive fall back to slot-number order,  14 of 16 ``arb`` runs
+         and a higher slot that arrives keeps its stale age
+M75 arb  no ``Deny`` is kept pending                               arb_banks mixed
+M76 arb  the ``Deny`` scan names the lowest slot without a         arb order, arb deny
+         pending ``Deny``
+=== ==== ========================================================= =====================
+
 Neither ``pls_group_down`` nor ``pls_group_queue`` drew a row, and the group
 lines of ``pls_top``, the sequencer, the stop controller and the recovery unit
 are not drawn yet.
