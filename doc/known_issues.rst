@@ -148,8 +148,16 @@ Whole-block synthesis
 Tests not run or not yet passing
 --------------------------------
 
-* ``dv/tests/cases/known_failures.txt`` is empty, and no test of ``make test``
-  is listed as a known failure.
+* ``dv/tests/cases/known_failures.txt`` lists one line of ``make test``.
+  ``status_running_abort`` at 2 sockets is meant to show that a socket
+  released by its local watchdog answers the ``Abort`` of an epoch whose
+  ``StopReq`` it lost in a link drop. It fails on its own expectation that the
+  socket stays running until that epoch's ``Resume``. During the cut the
+  master's end of the link also goes down, and its ``Init`` stops the socket
+  again 39 cycles after the cut ends, as the port-level specification
+  requires. The stimulus must keep the master's end up, or the check must
+  allow that stop. The answer to the ``Abort`` has not been seen in a system
+  test yet.
 * ``make seeds`` has not run on the release RTL. Its last round, on commit
   ``9eaa3eb``, predates the MMIO access limit's bound, the tail floor and the
   group wiring. Each round ran the fixed list and 240 fresh lines (20 seeds
