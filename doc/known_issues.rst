@@ -148,14 +148,8 @@ Whole-block synthesis
 Tests not run or not yet passing
 --------------------------------
 
-* ``dv/tests/cases/known_failures.txt`` lists two lines of ``make test``.
-  ``init_timeout`` at 2 sockets expects the master's agents to be released
-  at the init timeout in use. Since the init phase flushes every socket after
-  a timeout, its ``Resume`` waits for the flush of the peer that is held in
-  reset, which only the flush watchdog ends. The master's local watchdog now
-  covers the init phase bound, and the init phase's ``Resume`` releases the
-  agents 33,797 cycles after the reset, which the test does not expect yet.
-* ``status_running_abort`` at 2 sockets is meant to show that a socket
+* ``dv/tests/cases/known_failures.txt`` lists one line of ``make test``.
+  ``status_running_abort`` at 2 sockets is meant to show that a socket
   released by its local watchdog answers the ``Abort`` of an epoch whose
   ``StopReq`` it lost in a link drop. It fails on its own expectation that the
   socket stays running until that epoch's ``Resume``. During the cut the
@@ -268,6 +262,15 @@ Master restart and the init phase
   controller's checker taken out. It failed: a cluster of the master's socket
   wrote the second MMIO line between the lock's read and its write at cycle
   7,798.
+* The design review's H5 is fixed in the four-socket build. ``StopReq``
+  carries the master's link timeout, and every copy uses the smaller of that
+  and its own. ``link_limit_stopreq`` (4 sockets) gives a peer a
+  ``TIMER_LINK`` of 8,192 against the master's 512. With a lost ``StopAck``
+  (seed 305) the peer replays it 514 cycles after the loss and the master logs
+  ``CauseLinkLoss``. A lost ``StopReq`` (seed 304) is replayed by the master
+  on its own link timeout and cannot show the fault, so that line loses the
+  peer's ``StopAck`` in the next epoch as well. Both lines fail on a copy of
+  the RTL whose copies ignore the carried limit.
 * A socket released by a ``Resume`` taken while it accepts any epoch (after a
   reset or the master's ``Init``) keeps the epoch of its last ``StopReq``. A
   later message of the releasing epoch then counts as stale, not unexpected.
