@@ -1305,11 +1305,11 @@ budgets:
      - +1,306 ps
      - +2,339 ps
    * - ``pls_ras`` (none)
-     - 3,827
-     - 558
-     - 533 um²
-     - +1,107 ps
-     - +2,094 ps
+     - 4,758
+     - 700
+     - 667 um²
+     - +1,183 ps
+     - +2,102 ps
    * - ``pls_rmw`` (``pls_rmw_syn``)
      - 18,618
      - 1,646
@@ -1390,8 +1390,13 @@ recovery unit and the event interface it shares with the register file, the
 register file's error log, the intake front and the executor split. The
 regulator's row is of commit ``ca5680e`` and the eight-socket rows of commit
 ``21c5286``. The stop controller and recovery rows were taken once more on
-the RTL of commit ``a127528``, which has the restart rules of the master. The cluster shim, messenger, arbiter and far-atomics rows are of
-earlier RTL and were not run again.
+the RTL of commit ``a127528``, which has the restart rules of the master,
+and the recovery row again on commit ``fed8799``, with the local watchdog's
+init phase bound. The cluster shim, messenger, arbiter and far-atomics rows
+are of earlier RTL. The messenger, intake and executor were synthesized on
+the RTL with the restart rules only without their shells, whose channels
+then stay one bit wide, so those figures are not comparable with the rows
+above. They met 3.0 ns with +814 ps, +1,458 ps and +1,431 ps.
 
 The far-atomics engine alone keeps more than half the period as slack on its
 internal paths, so the engine has no extra pipeline stage:

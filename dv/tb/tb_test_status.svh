@@ -1542,7 +1542,10 @@ class tb_test_status;
     holder = env.clusters[cfg.master][7];
     prepare();
 
+    // The master's end must stay up through the cut, or its Init would stop
+    // the socket again: 15 replays of 4,096 cycles outlast the release.
     write_reg(cfg.master, "TIMER_LINK", 4096);
+    write_reg(cfg.master, "LINK_DOWN_REPLAYS", 15);
     base.recovery.expect_lock_ok(env.clusters[socket][2], tb_mem_addr(RegionUncached, socket, 40, 0
                                  ), {what, ", first lock"});
     env.wait_cycles(200);

@@ -12,21 +12,19 @@ tenant's locks and quiesced cycles. The block runs on one 333 MHz fabric clock
 and is written in SystemVerilog for the open ASAP7 flow.
 
 The four-socket block as built by default (`GROUP_ENABLE` at 0) is not yet a
-release, because a master restart can still let messages of its old
-incarnation into the new one and a lost `Init` defeats the init floor. Release
-1.0 waits for these items:
+release. The master's restart rules are in the RTL and each is covered by a
+test that fails without it (`doc/design_review.rst`, Review of the restart
+rules). Release 1.0 waits for the layouts of three units:
 
-- link resynchronization after a master restart, so that no message of the
-  old incarnation is taken in the new one, at any point of the sequence wrap;
-- the commit deadline, with `Grant` carrying the master's latched hold limit
-  clamped to a hardware maximum;
-- the init phase with committed and debt in `InitAck`, its flush, no release
-  before its `Resume`, and the init floor from the hold maximum;
-- the unreachable holder's `Resume` bound;
-- `StopReq` carrying the master's latched link timeout;
-- layouts of the root-port shim, the far-atomics engine and the intake, at
-  reduced sizes where the full size does not fit the machine;
-- a round of `make seeds` on the final RTL.
+- the root-port shim, which missed after two attempts on a larger die (best
+  figures after global routing, see the layout notes below);
+- the far-atomics engine at 16 trackers, whose first routed attempt missed
+  hold by 4.3 ps at the fast corner;
+- the intake with fewer cluster ports, not yet attempted.
+
+The layouts of the stop controller, the recovery unit, the messenger and the
+executor are of their RTL before the restart rules. Their synthesis alone on
+the present RTL meets 3.0 ns (`doc/design.rst`).
 
 Every other feature below is in the RTL, wired into `pls_top` and tested at the
 top level, and the whole block is synthesized and timed. Eight of its eleven
