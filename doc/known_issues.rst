@@ -383,9 +383,7 @@ Mutants
   ``init_timeout``, through ``a_init_bounded`` of the stop controller's
   checker. M68 (the tail floor read as its maximum) is killed only by
   ``status_stale_resume``, through the recovery checker. ``abort_tail`` passes
-  with M68. Both rows run ``mutant_floor.list``, which holds ``init_timeout``.
-  While that test is a known failure, the plain run of the list fails and
-  ``make mutants`` counts neither row as killed.
+  with M68.
 * M91 (``init_taken`` of the local stop controller stuck at zero) survives the
   two-socket restart tests and ``status_stale_resume``. No passing test keeps a
   copy stopped past its own local limit after the master's ``Init`` or its link

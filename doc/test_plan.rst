@@ -2556,11 +2556,10 @@ They take their new line numbers. The text of M14, M16 and M27 is found on more
 than one line of its file, and each takes the line that ``git diff`` pairs with
 its old one. No row's line was rewritten, so none fails as line gone. In the
 same run every moved row was killed again by its test, except M13, which is
-waived, and M67 and M68. Their list holds ``init_timeout``, which is a known
-failure, and its failing plain run keeps both rows from counting. Run by hand on
-the same switched build, M68 still fails ``status_stale_resume`` on
-``a_timeout_not_late``, and M67 fails ``init_timeout`` on ``a_init_bounded``,
-where the plain run fails on the late release alone.
+waived, and M67 and M68, whose list holds ``init_timeout``. That test failed
+with no plusarg at the time, which kept both rows from counting. Once it passed,
+a run of the two rows killed M67 in ``init_timeout`` on ``a_init_bounded`` and
+M68 in ``status_stale_resume`` on ``a_timeout_not_late``.
 
 The executor's change moved M14, M16, M45, M81, M82 and M84 again, and M81 was
 placed by ``git diff`` in the same way. Those six rows and M89 were run again
