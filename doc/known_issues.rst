@@ -148,16 +148,7 @@ Whole-block synthesis
 Tests not run or not yet passing
 --------------------------------
 
-* ``dv/tests/cases/known_failures.txt`` lists one line of ``make test``.
-  ``status_running_abort`` at 2 sockets is meant to show that a socket
-  released by its local watchdog answers the ``Abort`` of an epoch whose
-  ``StopReq`` it lost in a link drop. It fails on its own expectation that the
-  socket stays running until that epoch's ``Resume``. During the cut the
-  master's end of the link also goes down, and its ``Init`` stops the socket
-  again 39 cycles after the cut ends, as the port-level specification
-  requires. The stimulus must keep the master's end up, or the check must
-  allow that stop. The answer to the ``Abort`` has not been seen in a system
-  test yet.
+* ``dv/tests/cases/known_failures.txt`` is empty.
 * ``make seeds`` has not run on the release RTL. Its last round, on commit
   ``9eaa3eb``, predates the MMIO access limit's bound, the tail floor and the
   group wiring. Each round ran the fixed list and 240 fresh lines (20 seeds
@@ -276,24 +267,6 @@ Master restart and the init phase
   later message of the releasing epoch then counts as stale, not unexpected.
   The specification leaves this open, and no test aims at it.
 
-* At the reset values the master's own local watchdog (``TIMER_LOCAL``,
-  32,768 cycles) runs out before the flush that follows an expired init
-  timeout can end (the init floor of 29,696 cycles plus a flush limit of
-  4,096). The rule for ``local_timeout`` in the interface specification
-  (Recovery and timers) does not count the init phase. In ``init_timeout``
-  the watchdog releases the master's agents 32,769 cycles after its reset,
-  before the init phase's ``Resume``, so a flush still waiting on a peer no
-  longer holds them. The test expects this release, and it logs
-  ``CauseLocalWatchdog``.
-* ``resync_lockreq`` fails on the product RTL. A cluster of the peer offers a
-  locked request once per master reset, one cycle later each round, across
-  the arrival of the restarted master's ``Init``. With seed 186 a request taken
-  by the intake in cycle 6422, two cycles before the ``Init`` arrived, was
-  answered ``RspFaultAbort``, and its ``LockReq`` still left after the
-  ``InitAck`` and reached the master in cycle 6734. The interface
-  specification (Restart of one socket) answers ``RspFaultAbort`` only a
-  request whose ``LockReq`` left before the ``Init`` and queues one that leaves
-  after it at the restarted master. The test is listed as a known failure.
 * A variant of ``init_floor_link_down`` whose cut lasted 18,000 cycles from
   the master's reset (seed 183, tried once and not in the test list) failed on
   the reference model with "socket 0 accepted a new request while stopped".
