@@ -137,6 +137,14 @@ whole target took 12 minutes 46 s on a shared machine. As a check on the
 harness, a copy whose ``InitAck`` to the master waits for a busy executor
 instead of an idle one fails at two sockets in the partition of that hold.
 
+These two proofs held on the RTL before the restart rules of the master. The
+rules add ``link_limit`` to every lock message, fence the link to the master
+from its ``Init`` until the ``InitAck`` leaves, and carry ``committed`` and
+``debt`` in ``InitAck``, so the messenger is no longer equivalent to commit
+``3f10338``. The pairs of the messenger, the stop controller and the recovery
+unit were taken out of ``make equiv`` with those rules, which leaves the
+register file's pair and the arbiter's below.
+
 The one-bank arbiter is built from the bank logic with one bank, and it must
 behave as before cycle for cycle. ``make equiv`` proves ``pls_arb`` at two and
 at four sockets equivalent to the arbiter of commit ``a28f75b``, read through

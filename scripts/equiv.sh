@@ -12,12 +12,10 @@ limit=${EQUIV_TIMEOUT:-1800}
 # name, wrapper module, NUM_SOCKETS (- for a unit without it), reference
 # commit, define for the reference (- for none). A wrapper's own match rules,
 # for state that moved between hierarchies, are read from <wrapper>.match.
+# The messenger, stop controller and recovery unit changed behaviour with the
+# restart rules of the master, so their pairs against the commits before the
+# group wiring were taken out with those rules.
 proofs=(
-  "xmsg_s4 pls_xmsg_eqy 4 3f10338 PLS_XMSG_BEFORE_STRAPS"
-  "xmsg_s2 pls_xmsg_eqy 2 3f10338 PLS_XMSG_BEFORE_STRAPS"
-  "quiesce_s4 pls_quiesce_eqy 4 962c391 PLS_BEFORE_GROUPS"
-  "quiesce_s2 pls_quiesce_eqy 2 962c391 PLS_BEFORE_GROUPS"
-  "ras pls_ras_eqy - 962c391 PLS_BEFORE_GROUPS"
   "csr pls_csr_eqy - 962c391 PLS_BEFORE_GROUPS"
   "arb_s4 pls_arb_eqy 4 a28f75b -"
   "arb_s2 pls_arb_eqy 2 a28f75b -"
