@@ -85,6 +85,14 @@ routed layout.
   detailed routing (15,907 violations after the first pass), because it could
   not end within the session. Its best figures are those after global
   routing: 60,309 cells, +1,034 ps setup and +0.5 ps hold slack, no overflow.
+
+  The engine was then laid out at 16 trackers (``make pnr DESIGN=pls_far
+  PLS_DEFINES="-D PLS_FAR_TRACKERS=16"``, its RTL of commit ``fa68c0b``, which
+  is that of main but for the define, 36,910 cells on a 123.12 um die with a
+  pin on every second track). The first attempt routed with no DRC violation
+  in 2 hours 4 minutes, with the router at 12.3 GB, and met setup with
+  +1,097.9 ps at the slow corner, but missed hold at the fast corner by
+  4.3 ps. Hold repair had left positive slack after global routing.
 * Intake (``make pnr DESIGN=pls_intake``). Its 19,684 port bits set the die,
   and its cells fill about 1% of the core.
 
@@ -241,13 +249,6 @@ Master restart and the init phase
   peer answers at once and the master always waits for the floor was tried on
   a branch and not landed. It delays every power-on by 12,800 cycles, and two
   reset tests failed on it in the time available.
-* An ``Unlock`` of an epoch granted before the master's restart, sent by a peer
-  whose executor finishes its committed tail, reaches the restarted master,
-  whose epochs start again. In ``init_floor`` it is dropped, because it arrives
-  in the init phase or is cleared by a replayed ``Init``. By reasoning, if link
-  loss delays it until the restarted master holds an epoch of the same number
-  with its holder on that socket, the master would take it as that epoch's
-  commit. No test reaches this.
 * ``init_floor`` was run once on a copy of the RTL whose init limit was
   ``TIMER_INIT`` alone (no floor), with the floor assertion of the stop
   controller's checker taken out. It failed: a cluster of the master's socket
@@ -266,7 +267,6 @@ Master restart and the init phase
   reset or the master's ``Init``) keeps the epoch of its last ``StopReq``. A
   later message of the releasing epoch then counts as stale, not unexpected.
   The specification leaves this open, and no test aims at it.
-
 * A variant of ``init_floor_link_down`` whose cut lasted 18,000 cycles from
   the master's reset (seed 183, tried once and not in the test list) failed on
   the reference model with "socket 0 accepted a new request while stopped".
@@ -285,6 +285,45 @@ Master restart and the init phase
   a peer numbers on across the master's ``Init``. The executor sends no
   ``Unlock`` after the ``Init``, and the intake keeps a ``LockReq`` of the
   ``Init`` cycle waiting.
+
+* ``init_floor_lost_init`` passes on copies of the RTL without the raised
+  init floor and without the commit deadline, because the peer answers the
+  replayed ``Init`` only after its tail and the master waits for that
+  ``InitAck``. C2 is covered by ``init_floor_link_down`` and
+  ``commit_deadline``, which fail on those copies.
+* ``restart_old_commit`` fails without the executor's cleared ``Unlock``
+  record only on the reference model's check of ``committed`` in
+  ``AbortAck``. The master's own cluster is answered ``RspFaultAbort`` before
+  its ``Grant`` in either case, so no port of the block shows the wrong
+  commit in that test.
+* A socket that passes its commit point after its own end dropped the link to
+  the master sends no ``Unlock`` and reports that commit in no ``AbortAck``,
+  because the drop is taken as the master's ``Init``. Its ``InitAck`` carries
+  it when the link comes back. No test aims at it.
+* A socket sends its ``InitAck`` before it takes the next message from the
+  master only because the ``InitAck`` is queued one cycle after the ``Init``
+  and a ``FlushAck`` reaches the messenger's drop at least four cycles after
+  its ``Flush``. No gate enforces the order. A shorter ``FlushAck`` path or an
+  ``InitAck`` held back (``hold_init_ack`` on an active relay's copy) would
+  drop a ``FlushAck`` of the init phase's flush.
+* The commit deadline is checked when the executor offers its commit access
+  to the fabric, not when the fabric accepts it. A fabric that holds its ready
+  low stretches the tail, and the floors then rest on the specification's
+  bound on fabric access time.
+* If a ``StopReq`` is taken in the cycle in which the local watchdog releases
+  its socket, the watchdog's fired flag stays set while the socket stops
+  again, so the watchdog cannot fire again in that epoch. Found by reading
+  the recovery unit and not fixed.
+* A socket released by its local watchdog drops the ``Flush`` that follows
+  the ``Abort`` it answers while running, so a flush owed by that epoch ends
+  only at the flush watchdog. This is safe and costs time.
+* The restart rules are built at the system master and in every flat copy.
+  The relay does not yet apply them at its own level (its init wait leaves
+  out the hold maximum, and it does not fence or resynchronize its links as
+  the master's copies do). The grouped init floor in the RTL and the
+  checkers, 16,384 + 6 x 2,048 + 4 x ``link_timeout``, differs from the
+  eight-socket timer table of the interface specification, which still gives
+  6 x 2,048 + 3 x ``link_timeout``.
 
 Recovery and flush
 ~~~~~~~~~~~~~~~~~~
