@@ -282,11 +282,16 @@ results in ``dv/mutants/nofix.tsv`` and never applied to the product.
      - ``resync_old_unlock`` and ``resync_old_stopack`` at 2 sockets hold the
        old message across the restart into a new epoch of the same number.
        ``init_crossing`` and ``resync_lockreq`` move a ``LockReq`` across the
-       ``Init``. Without the peer's fence the messenger's checker stops both
-       ``resync_old`` tests, but their own checks pass, because the
-       receiver's rule alone keeps the old messages out. The messenger unit
-       test ``init_fence`` fails on its own check without the fence
-       (NF-C1-1 to NF-C1-4).
+       ``Init``. These system tests do not show C1 without its fix. Without
+       the peer's fence the messenger's checker stops both ``resync_old``
+       tests, but their own checks pass (NF-C1-1 to NF-C1-3). With the fence
+       and the receiver's rule both taken out and the messenger's checker
+       removed, both still pass (NF-C1-5): the held message carries the
+       peer's next sequence number, which the restarted receiver does not
+       expect. The fault needs the peer's numbering to meet the receiver's,
+       as at the wrap (R5). The messenger unit tests ``init_fence`` and
+       ``wrap_restart`` fail on their own checks without the fence and
+       without the receiver's rule (NF-C1-4, NF-R5-1).
    * - C2
      - The master's ``Init`` to a peer whose executor holds a ``Grant`` and
        has not committed is lost and replayed. The executor commits up to one

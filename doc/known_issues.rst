@@ -277,6 +277,14 @@ Master restart and the init phase
   that ``Resume`` has left on a link that has just come back. The committed
   test cuts the link for 14,500 cycles, which the holder's commit needs, and
   does not reach this.
+* The system tests of C1 do not fail on a copy of the RTL without link
+  resynchronization. With the master fence and the restarted receiver's rule
+  both taken out and the messenger's checker removed, ``resync_old_unlock``
+  and ``resync_old_stopack`` still pass, because the held message carries a
+  sequence number that the restarted receiver does not expect. A system test
+  that brings the peer's numbering to the receiver's, as at the wrap, is not
+  written. The messenger unit tests ``wrap_restart`` and ``init_fence`` fail
+  without either rule.
 * With the messenger's master fence removed (``fence_start`` held at 0), the
   two-socket tests ``resync_old_unlock``, ``resync_old_stopack`` and
   ``resync_lockreq`` still pass their own checks. Only the messenger's bound
