@@ -845,6 +845,60 @@ seeds. So do ``reset_mmio_target``, ``reset_mmio_master`` and
 at two and four sockets. It is not part of CI. The seeds it drew are kept in its
 list in the build folder, and a failing seed is copied into ``system.list``.
 
+Restart tests
+~~~~~~~~~~~~~
+
+These tests cover the restart rules of the master (design review, Review of
+the restart rules) with the invariant checkers on. Each was run once on a copy
+of the RTL with its rule taken out (``dv/mutants/nofix.tsv``).
+
+==================== ============================================================
+test                 what it shows
+==================== ============================================================
+resync_old_unlock    A peer's ``Unlock`` is held on the wire across the
+                     master's reset into a new epoch of the same number. It is
+                     never delivered, and no ``Resume`` leaves early (C1).
+resync_old_stopack   As above, with a ``StopAck`` (C1).
+resync_lockreq       A peer offers a lock one cycle later in each of several
+                     master resets, across the ``Init``'s arrival. Every
+                     request gets one answer, and a ``LockReq`` that leaves
+                     after the ``Init`` is served.
+init_crossing        A peer's ``LockReq`` swept across every cycle around the
+                     ``Init``, one handover in the ``Init``'s own cycle.
+init_floor_lost_init The ``Init`` to a peer in its committed tail is dropped
+                     once. No write reaches the lines between the lock's read
+                     and write.
+init_floor_link_down As above with the link held down until declared down, and
+                     a holder cut off after its ``Grant`` whose write is slow
+                     (C2).
+commit_deadline      A lock whose commit point is delayed past its deadline,
+                     with the master's direction of the link cut. The core
+                     gets ``RspFaultAbort`` and nothing is written (C2).
+commit_deadline_cut  A small hold limit, the holder's link cut after
+                     ``Grant`` and its read slow (R3).
+init_debt_flush      The master reset during a committed MMIO lock whose
+                     completion passed held posted writes. The init phase
+                     flushes before the core gets its result (R1).
+init_third_restart   At four sockets, the master reset during a peer's
+                     committed tail and a third copy reset during the init
+                     phase. No socket is released before the init phase's
+                     ``Resume`` (R2).
+unreachable_holder   At four sockets, the holder's link cut after ``Grant``,
+                     another copy reset, the holder's read slow. ``Resume``
+                     waits for the unreachable-holder bound (R4).
+link_limit_stopreq   At four sockets, a peer's ``TIMER_LINK`` above the
+                     master's and a lost ``StopReq`` and ``StopAck``. The log
+                     names link loss (H5).
+restart_old_commit   A commit of the master's earlier copy is not reported in
+                     the ``AbortAck`` of a new epoch of the same number
+                     (counterexample 8 of the model).
+init_timeout         The master reset with its peer held in reset. The init
+                     phase ends on its timeout and the flush it owes, and the
+                     master's local watchdog does not fire before.
+status_running_abort A socket released by its local watchdog answers the
+                     ``Abort`` of an epoch whose ``StopReq`` it lost.
+==================== ============================================================
+
 Status tests
 ~~~~~~~~~~~~
 
@@ -1643,11 +1697,10 @@ Status
 ~~~~~~
 
 We ran ``make group`` on commit ``d413b5e``, which carries the relay of commit
-``0f4a4c8``. Eleven lines passed and ``group_link_timeout`` failed. H5's fix is
-not built, so the relay replayed the lost ``StopReq`` after its own link
-timeout (8,194 cycles after the loss), sent no ``Fault``, and the epoch
-aborted with ``CauseStopTimeout``. The line stays in and fails until the fix is
-built.
+``0f4a4c8``. Eleven lines passed and ``group_link_timeout`` failed, because
+H5's fix was not built then. With the link limit carried in ``StopReq``
+(commit ``a127528``) all 22 lines of ``group.list`` pass, and the relay
+replays the lost ``StopReq`` 514 cycles after the loss.
 
 We ran the eight lines of ``group_long.list`` once on commit ``fcaa0e1`` (the
 eight-socket part of ``make long``, ``SOCKETS=8 bash dv/run_tests.sh
@@ -1715,8 +1768,8 @@ Four earlier failures were resolved on the way:
   socket count.
 
 On commit ``133f8c4`` we ran all 22 lines of ``group.list`` with ``make group``.
-Twenty-one passed and ``group_link_timeout`` failed, as it must until the fix
-of H5 is built. The eight lines of ``group_long.list`` were not run again after
+Twenty-one passed and ``group_link_timeout`` failed, as it did until the fix
+of H5 was built. The eight lines of ``group_long.list`` were not run again after
 the model's change for Decision 26.
 
 Functional coverage
