@@ -851,7 +851,7 @@ class tb_ref;
     else rmw_open[socket]--;
     if (holder != null && holder.socket == socket) begin
       holder.last_completion = env.cycle;
-      holder.settled_cycle = env.cycle;
+      holder.settled_cycle   = env.cycle;
       holder.mmio_open.delete(int'(tag));
       foreach (holder.write_tag[line])
       if (holder.write_tag[line] == int'(tag)) holder.write_complete[line] = 1'b1;
@@ -2560,8 +2560,12 @@ class tb_ref;
 
   function void final_check();
     if (commit_checks != 0)
-      $display("[%0d] committed field of %0d AbortAck and InitAck messages checked, %0d undecided",
-               env.cycle, commit_checks, commit_undecided);
+      $display(
+          "[%0d] committed field of %0d AbortAck and InitAck messages checked, %0d undecided",
+          env.cycle,
+          commit_checks,
+          commit_undecided
+      );
     foreach (early_abort_index[i])
     if (!early_abort_covered(i))
       env.error($sformatf(
