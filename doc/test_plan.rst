@@ -2474,19 +2474,47 @@ line::
 
 M90 sits on a line that only changed its alignment. ``mutant_access_log.list``
 holds ``status_access_timeout``, which reads the epoch logged with an MMIO
-access timeout. M91 survived the seven tests of ``mutants_restart.list`` and
-nine more two-socket stop, restart and link-loss tests, as well as
+access timeout. M91 survived the first seven tests of ``mutants_restart.list``
+and nine more two-socket stop, restart and link-loss tests, as well as
 ``status_stale_resume``. A copy that takes the master's ``Init`` or its link
 drop while stopped must restart its local watchdog and raise it to the init
-phase bound, and no passing test keeps a copy stopped past its own local limit
-after such an event. The recovery checker cannot see the fault, because it
-takes ``init_taken`` from the design. M91 stays in the table and fails
-``make mutants`` until a test catches it.
+phase bound, and none of those tests keeps a copy stopped past its own local
+limit after such an event. The recovery checker cannot see the fault, because
+it takes ``init_taken`` from the design. ``init_local_restart`` was written
+for it.
 
-The system rows run ``mutants_restart.list``, which holds the seven
+``init_local_restart`` runs at two sockets. A home slice of the master never
+acknowledges the stop of a lock by the master's own cluster, so socket 1 stays
+stopped from its ``StopReq``. Before that lock the master's ``TIMER_STOP`` is
+set to 11,000, its ``TIMER_HOLD``, ``TIMER_ABORT_ACK`` and ``TIMER_FLUSH`` to
+1,024, and ``TIMER_LINK`` of both copies to 2,560, so the ``StopReq`` carries a
+local limit of 37,624. Socket 1 also gets ``LINK_DOWN_REPLAYS`` of 15, so its
+end of the link stays up through the loss below. The master is reset 10,000
+cycles after the ``StopReq`` reached socket 1. Every message from socket 1 to
+the master is then lost, while acknowledgements still pass, until the init
+timeout in use (29,696) has run. The master's link sends nothing but ``Init``
+until an ``InitAck`` arrives, so the init phase's ``Resume`` reaches socket 1
+only after it has answered a later ``Init``. The test checks that:
+
+* socket 1's home slices stay stopped until the master has sent it the init
+  phase's ``Resume``,
+* its error log, read and cleared every 128 cycles, never holds
+  ``CauseLocalWatchdog``,
+* no ``InitAck`` of socket 1 reaches the master before the init timeout in use
+  has run,
+* the release comes after the ``StopReq``'s local limit has run from the
+  ``StopReq``, so that a watchdog counting from there would have released the
+  socket first,
+* a lock from each socket then succeeds.
+
+The test does not lose a ``FlushAck`` of socket 1, so the flush watchdog does
+not end the init phase here.
+
+The system rows run ``mutants_restart.list``, which holds the eight
 two-socket restart tests in this order: ``resync_old_unlock``,
 ``resync_old_stopack``, ``commit_deadline``, ``init_debt_flush``,
-``commit_deadline_cut``, ``init_floor_lost_init`` and ``init_floor_link_down``.
+``commit_deadline_cut``, ``init_floor_lost_init``, ``init_floor_link_down`` and
+``init_local_restart``.
 
 === ======= ============================================================ ============================
 id  unit    fault                                                        caught by

@@ -767,6 +767,7 @@ class tb_test;
       "init_third_restart": initphase.init_third_restart();
       "unreachable_holder": initphase.unreachable_holder();
       "link_limit_stopreq": initphase.link_limit_stopreq();
+      "init_local_restart": initphase.init_local_restart();
       "init_crossing": crossing.init_crossing();
       "fairness": regs.fairness();
       "regs_reset_rw": regs.regs_reset_rw();

@@ -607,6 +607,159 @@ class tb_test_initphase;
     recovery.expect_lock_ok(env.clusters[peer][6], tb_mem_addr(RegionUncached, peer, 3, 0), what);
   endtask
 
+  // PEER'S LOCAL WATCHDOG RESTARTED BY THE MASTER'S INIT
+  // A home slice of the master never acknowledges the stop, so the peer stays
+  // stopped from its StopReq until the master is reset. The master's timers
+  // that add up to the StopReq's local limit are lowered, so that limit counted
+  // from the StopReq would run out inside the init phase. The peer's messages
+  // to the master are cut from the reset until the init timeout in use has
+  // expired, so the init phase ends on that timeout and flushes at every
+  // socket. The peer must count its watchdog again from the first Init and stay
+  // stopped until the init phase's Resume.
+  // The master's link sends nothing but Init until a fresh InitAck arrives, so
+  // the peer gets its Flush and Resume only after it has answered a later Init.
+  // The link timeout of both copies is raised before the StopReq, which carries
+  // it, so that the peer's own bound covers that wait and its end of the link
+  // stays up through the cut.
+  task init_local_restart();
+    localparam int unsigned StopLimit = 11000;  // outlasts the wait before the reset
+    localparam int unsigned ShortTimer = 1024;
+    localparam int unsigned LinkTimeout = 2560;  // 16 rounds outlast the init phase
+    localparam int unsigned MostReplays = 15;
+    localparam int unsigned ResetDelay = 10000;  // StopReq at the peer to the master's reset
+    localparam int unsigned LogPoll = 128;
+    string what;
+    int unsigned peer;
+    int unsigned local_limit;
+    int unsigned init_limit;
+    int unsigned flush_limit;
+    int unsigned log_entries;
+    int epoch;
+    tb_cluster requester;
+    longint stopped_at;
+    longint reset_at;
+    longint released_at;
+    longint resume_at;
+    longint next_poll;
+    bit error;
+    bit watchdog_logged;
+    logic [31:0] status;
+    logic [31:0] info;
+    logic [31:0] rdata;
+    what = "peer stopped across the master's reset, its InitAck cut until the init timeout";
+    peer = base.non_master(0);
+    requester = env.clusters[cfg.master][3];
+    recovery.prepare();
+
+    // Timers
+    base.regs.write_reg(peer, "TIMER_LINK", LinkTimeout);
+    base.regs.write_reg(peer, "LINK_DOWN_REPLAYS", MostReplays);
+    base.regs.write_reg(cfg.master, "TIMER_LINK", LinkTimeout);
+    base.regs.write_reg(cfg.master, "TIMER_STOP", StopLimit);
+    base.regs.write_reg(cfg.master, "TIMER_HOLD", ShortTimer);
+    base.regs.write_reg(cfg.master, "TIMER_ABORT_ACK", ShortTimer);
+    base.regs.write_reg(cfg.master, "TIMER_FLUSH", ShortTimer);
+
+    // Stop held open by the master's own home slice
+    env.homes[cfg.master][2].refuse_stop = 1'b1;
+    requester.push_locked(base.locked(tb_mem_addr(RegionUncached, cfg.master, 9, 0), AttrUncached,
+                                      AmoAdd, Size8, 128'h5, '0));
+    epoch = -1;
+    while (epoch < 0 && env.cycle < 20000 && !env.finished) begin
+      env.wait_cycles(1);
+      if (env.model.open_epoch >= 0 && env.model.stop_delivery.exists(
+              env.model.open_epoch
+          ) && env.model.stop_delivery[env.model.open_epoch][peer] > 0)
+        epoch = env.model.open_epoch;
+    end
+    if (epoch < 0) begin
+      env.error($sformatf("%s: no StopReq reached socket %0d", what, peer));
+      env.homes[cfg.master][2].refuse_stop = 1'b0;
+      return;
+    end
+    stopped_at = env.model.stop_delivery[epoch][peer];
+    local_limit = env.model.local_limit_sent[epoch];
+    if (env.model.timer[peer]["TIMER_LOCAL"] > local_limit)
+      local_limit = env.model.timer[peer]["TIMER_LOCAL"];
+
+    // Master reset with the peer still stopped
+    while (env.cycle < stopped_at + ResetDelay && !env.finished) env.wait_cycles(1);
+    if (env.vif[peer].hs_stop == '0 || env.model.aborted.num() != 0) begin
+      env.error($sformatf("%s: the stop of epoch %0d ended before the master's reset", what, epoch));
+      env.homes[cfg.master][2].refuse_stop = 1'b0;
+      return;
+    end
+    recovery.apb_access(peer, 1'b1, RegErrStatus, 32'h1, rdata, error);
+    cfg.message_cut[peer][cfg.master] = 1'b1;
+    env.homes[cfg.master][2].refuse_stop = 1'b0;
+    env.reset_socket(cfg.master, 8);
+    reset_at = env.reset_release[cfg.master];
+    init_limit = env.model.init_limit_of_master();
+    flush_limit = env.model.timer[cfg.master]["TIMER_FLUSH"];
+
+    // The peer's error log is read and cleared while it is stopped, because
+    // the log keeps only its first entry and the cut link is logged too.
+    watchdog_logged = 1'b0;
+    log_entries = 0;
+    next_poll = env.cycle;
+    released_at = -1;
+    while (env.cycle < reset_at + 2 * (init_limit + flush_limit) && !env.finished) begin
+      env.wait_cycles(1);
+      if (released_at < 0 && env.vif[peer].hs_stop == '0) released_at = env.cycle;
+      if (env.cycle >= reset_at + init_limit + InitSlack) cfg.message_cut[peer][cfg.master] = 1'b0;
+      if (released_at < 0 && env.cycle < next_poll) continue;
+      next_poll = env.cycle + LogPoll;
+      recovery.apb_access(peer, 1'b0, RegErrStatus, '0, status, error);
+      if (!error && status[0]) begin
+        recovery.apb_access(peer, 1'b0, RegErrInfo, '0, info, error);
+        recovery.apb_access(peer, 1'b1, RegErrStatus, 32'h1, rdata, error);
+        log_entries++;
+        if (info[2:0] == CauseLocalWatchdog) watchdog_logged = 1'b1;
+      end
+      if (released_at >= 0) break;
+    end
+    resume_at = env.model.init_resume[peer];
+    cfg.message_cut[peer][cfg.master] = 1'b0;
+    $display(
+        "%s: StopReq at %0d, local limit %0d, master out of reset at %0d, InitAck at %0d, Resume sent at %0d, socket %0d released at %0d",
+        what, stopped_at, local_limit, reset_at, env.model.init_ack_cycle[peer], resume_at, peer,
+        released_at);
+    $display("%s: init timeout in use %0d, flush limit %0d, %0d error log entries read", what,
+             init_limit, flush_limit, log_entries);
+
+    // Released by the init phase's Resume only
+    if (released_at < 0) begin
+      env.error($sformatf("%s: socket %0d was never released", what, peer));
+      return;
+    end
+    if (resume_at < 0 || released_at <= resume_at)
+      env.error($sformatf(
+                "%s: socket %0d was released %0d cycles after the master's reset, before the init phase's Resume",
+                what,
+                peer,
+                released_at - reset_at
+                ));
+    if (watchdog_logged)
+      env.error($sformatf("%s: the local watchdog of socket %0d released its agents", what, peer));
+    if (env.model.init_ack_cycle[peer] >= 0 &&
+        env.model.init_ack_cycle[peer] < reset_at + init_limit)
+      env.error($sformatf("%s: InitAck of socket %0d reached the master through the cut", what,
+                          peer));
+    if (released_at <= stopped_at + local_limit)
+      env.error($sformatf(
+                "%s: the init phase ended %0d cycles after the StopReq, within the local limit %0d",
+                what,
+                released_at - stopped_at,
+                local_limit
+                ));
+
+    // Both sockets lock again
+    env.wait_cycles(3000);
+    recovery.expect_lock_ok(env.clusters[peer][4], tb_mem_addr(RegionUncached, peer, 23, 0), what);
+    recovery.expect_lock_ok(env.clusters[cfg.master][5], tb_mem_addr(RegionUncached, cfg.master,
+                                                                      24, 0), what);
+  endtask
+
   // CONFIGURATION
   function void configure();
     case (cfg.test_name)
@@ -616,6 +769,7 @@ class tb_test_initphase;
         cfg.max_cycles = 120000;
       end
       "link_limit_stopreq": cfg.max_cycles = 80000;
+      "init_local_restart": cfg.max_cycles = 100000;
       default: ;
     endcase
   endfunction
