@@ -357,11 +357,10 @@ Mutants
   checker. M68 (the tail floor read as its maximum) is killed only by
   ``status_stale_resume``, through the recovery checker. ``abort_tail`` passes
   with M68.
-* M91 (``init_taken`` of the local stop controller stuck at zero) survives the
-  two-socket restart tests and ``status_stale_resume``. No passing test keeps a
-  copy stopped past its own local limit after the master's ``Init`` or its link
-  drop, and the recovery checker takes ``init_taken`` from the design, so it
-  follows the fault.
+* M91 (``init_taken`` of the local stop controller stuck at zero) is killed
+  only by ``init_local_restart``. The recovery checker takes ``init_taken``
+  from the design, so it follows the fault. The test covers the restart at the
+  master's ``Init``, not at a link drop.
 * The mutants M13 and M51 are waived, each with its reason in the table.
   Neither was proved equivalent. Only 2 of the 6 rows of the regulator's draw
   are on control lines, because only the regulator's changed lines had control

@@ -2510,6 +2510,22 @@ only after it has answered a later ``Init``. The test checks that:
 The test does not lose a ``FlushAck`` of socket 1, so the flush watchdog does
 not end the init phase here.
 
+The cycles below are from seed 309 on the product and with M91. They were
+measured with the runners of ``make test`` and ``make mutants``, the latter on a
+table that holds only the M91 row. With M91 socket 1 counts from the
+``StopReq`` and is released by its local watchdog, so both the release check
+and the error log check fail.
+
+=============================== =========== ===========
+event                           product     M91
+=============================== =========== ===========
+``StopReq`` at socket 1         1,282       1,282
+master out of reset             11,293      11,293
+``InitAck`` at the master       41,172      none
+``Resume`` sent to socket 1     41,234      none
+socket 1 released               41,273      38,908
+=============================== =========== ===========
+
 The system rows run ``mutants_restart.list``, which holds the eight
 two-socket restart tests in this order: ``resync_old_unlock``,
 ``resync_old_stopack``, ``commit_deadline``, ``init_debt_flush``,
@@ -2547,7 +2563,7 @@ M88 ras     the abort-ack copy resets to zero                            equival
 M89 rmw     the executor never records a sent ``Unlock``, so an          abort_unlock
             ``AbortAck`` after it is not marked committed
 M90 ras     the local watchdog and access timeout entries log epoch 0    status_access_timeout
-M91 quiesce a copy's local watchdog never sees the master's ``Init`` or   survives
+M91 quiesce a copy's local watchdog never sees the master's ``Init`` or   init_local_restart
             its link drop
 === ======= ============================================================ ============================
 
@@ -2603,6 +2619,10 @@ stop controller moved M03, M06, M10, M11, M13, M18, M27, M37, M38, M43, M67,
 M78, M80, M85, M86 and M91, and M27 was placed by ``git diff``. Those rows but
 M13 and M67, with M77, were run again on that RTL, and every row but M91 was
 killed by its test.
+
+M91 was then run alone, with ``init_local_restart`` in its list, and the
+switched build passed the whole list with no plusarg. It was killed in
+``init_local_restart``, the last test of the list.
 
 ``dv/mutants/planted.tsv`` has the same format and holds faults placed by hand to
 show that a named unit test catches them. It is run with ``MUTANT_TABLE`` set to
