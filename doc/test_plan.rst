@@ -2527,19 +2527,63 @@ line::
 
 M90 sits on a line that only changed its alignment. ``mutant_access_log.list``
 holds ``status_access_timeout``, which reads the epoch logged with an MMIO
-access timeout. M91 survived the seven tests of ``mutants_restart.list`` and
-nine more two-socket stop, restart and link-loss tests, as well as
+access timeout. M91 survived the first seven tests of ``mutants_restart.list``
+and nine more two-socket stop, restart and link-loss tests, as well as
 ``status_stale_resume``. A copy that takes the master's ``Init`` or its link
 drop while stopped must restart its local watchdog and raise it to the init
-phase bound, and no passing test keeps a copy stopped past its own local limit
-after such an event. The recovery checker cannot see the fault, because it
-takes ``init_taken`` from the design. M91 stays in the table and fails
-``make mutants`` until a test catches it.
+phase bound, and none of those tests keeps a copy stopped past its own local
+limit after such an event. The recovery checker cannot see the fault, because
+it takes ``init_taken`` from the design. ``init_local_restart`` was written
+for it.
 
-The system rows run ``mutants_restart.list``, which holds the seven
+``init_local_restart`` runs at two sockets. A home slice of the master never
+acknowledges the stop of a lock by the master's own cluster, so socket 1 stays
+stopped from its ``StopReq``. Before that lock the master's ``TIMER_STOP`` is
+set to 11,000, its ``TIMER_HOLD``, ``TIMER_ABORT_ACK`` and ``TIMER_FLUSH`` to
+1,024, and ``TIMER_LINK`` of both copies to 2,560, so the ``StopReq`` carries a
+local limit of 37,624. Socket 1 also gets ``LINK_DOWN_REPLAYS`` of 15, so its
+end of the link stays up through the loss below. The master is reset 10,000
+cycles after the ``StopReq`` reached socket 1. Every message from socket 1 to
+the master is then lost, while acknowledgements still pass, until the init
+timeout in use (29,696) has run. The master's link sends nothing but ``Init``
+until an ``InitAck`` arrives, so the init phase's ``Resume`` reaches socket 1
+only after it has answered a later ``Init``. The test checks that:
+
+* socket 1's home slices stay stopped until the master has sent it the init
+  phase's ``Resume``,
+* its error log, read and cleared every 128 cycles, never holds
+  ``CauseLocalWatchdog``,
+* no ``InitAck`` of socket 1 reaches the master before the init timeout in use
+  has run,
+* the release comes after the ``StopReq``'s local limit has run from the
+  ``StopReq``, so that a watchdog counting from there would have released the
+  socket first,
+* a lock from each socket then succeeds.
+
+The test does not lose a ``FlushAck`` of socket 1, so the flush watchdog does
+not end the init phase here.
+
+The cycles below are from seed 309 on the product and with M91. They were
+measured with the runners of ``make test`` and ``make mutants``, the latter on a
+table that holds only the M91 row. With M91 socket 1 counts from the
+``StopReq`` and is released by its local watchdog, so both the release check
+and the error log check fail.
+
+=============================== =========== ===========
+event                           product     M91
+=============================== =========== ===========
+``StopReq`` at socket 1         1,282       1,282
+master out of reset             11,293      11,293
+``InitAck`` at the master       41,172      none
+``Resume`` sent to socket 1     41,234      none
+socket 1 released               41,273      38,908
+=============================== =========== ===========
+
+The system rows run ``mutants_restart.list``, which holds the eight
 two-socket restart tests in this order: ``resync_old_unlock``,
 ``resync_old_stopack``, ``commit_deadline``, ``init_debt_flush``,
-``commit_deadline_cut``, ``init_floor_lost_init`` and ``init_floor_link_down``.
+``commit_deadline_cut``, ``init_floor_lost_init``, ``init_floor_link_down`` and
+``init_local_restart``.
 
 === ======= ============================================================ ============================
 id  unit    fault                                                        caught by
@@ -2572,7 +2616,7 @@ M88 ras     the abort-ack copy resets to zero                            equival
 M89 rmw     the executor never records a sent ``Unlock``, so an          abort_unlock
             ``AbortAck`` after it is not marked committed
 M90 ras     the local watchdog and access timeout entries log epoch 0    status_access_timeout
-M91 quiesce a copy's local watchdog never sees the master's ``Init`` or   survives
+M91 quiesce a copy's local watchdog never sees the master's ``Init`` or   init_local_restart
             its link drop
 === ======= ============================================================ ============================
 
@@ -2628,6 +2672,10 @@ stop controller moved M03, M06, M10, M11, M13, M18, M27, M37, M38, M43, M67,
 M78, M80, M85, M86 and M91, and M27 was placed by ``git diff``. Those rows but
 M13 and M67, with M77, were run again on that RTL, and every row but M91 was
 killed by its test.
+
+M91 was then run alone, with ``init_local_restart`` in its list, and the
+switched build passed the whole list with no plusarg. It was killed in
+``init_local_restart``, the last test of the list.
 
 ``dv/mutants/planted.tsv`` has the same format and holds faults placed by hand to
 show that a named unit test catches them. It is run with ``MUTANT_TABLE`` set to
