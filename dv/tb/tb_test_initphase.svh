@@ -662,8 +662,9 @@ class tb_test_initphase;
 
     // Stop held open by the master's own home slice
     env.homes[cfg.master][2].refuse_stop = 1'b1;
-    requester.push_locked(base.locked(tb_mem_addr(RegionUncached, cfg.master, 9, 0), AttrUncached,
-                                      AmoAdd, Size8, 128'h5, '0));
+    requester.push_locked(
+        base.locked(
+        tb_mem_addr(RegionUncached, cfg.master, 9, 0), AttrUncached, AmoAdd, Size8, 128'h5, '0));
     epoch = -1;
     while (epoch < 0 && env.cycle < 20000 && !env.finished) begin
       env.wait_cycles(1);
@@ -677,7 +678,7 @@ class tb_test_initphase;
       env.homes[cfg.master][2].refuse_stop = 1'b0;
       return;
     end
-    stopped_at = env.model.stop_delivery[epoch][peer];
+    stopped_at  = env.model.stop_delivery[epoch][peer];
     local_limit = env.model.local_limit_sent[epoch];
     if (env.model.timer[peer]["TIMER_LOCAL"] > local_limit)
       local_limit = env.model.timer[peer]["TIMER_LOCAL"];
@@ -685,7 +686,8 @@ class tb_test_initphase;
     // Master reset with the peer still stopped
     while (env.cycle < stopped_at + ResetDelay && !env.finished) env.wait_cycles(1);
     if (env.vif[peer].hs_stop == '0 || env.model.aborted.num() != 0) begin
-      env.error($sformatf("%s: the stop of epoch %0d ended before the master's reset", what, epoch));
+      env.error($sformatf("%s: the stop of epoch %0d ended before the master's reset", what, epoch
+                ));
       env.homes[cfg.master][2].refuse_stop = 1'b0;
       return;
     end
@@ -743,8 +745,8 @@ class tb_test_initphase;
       env.error($sformatf("%s: the local watchdog of socket %0d released its agents", what, peer));
     if (env.model.init_ack_cycle[peer] >= 0 &&
         env.model.init_ack_cycle[peer] < reset_at + init_limit)
-      env.error($sformatf("%s: InitAck of socket %0d reached the master through the cut", what,
-                          peer));
+      env.error($sformatf("%s: InitAck of socket %0d reached the master through the cut", what, peer
+                ));
     if (released_at <= stopped_at + local_limit)
       env.error($sformatf(
                 "%s: the init phase ended %0d cycles after the StopReq, within the local limit %0d",
@@ -756,8 +758,8 @@ class tb_test_initphase;
     // Both sockets lock again
     env.wait_cycles(3000);
     recovery.expect_lock_ok(env.clusters[peer][4], tb_mem_addr(RegionUncached, peer, 23, 0), what);
-    recovery.expect_lock_ok(env.clusters[cfg.master][5], tb_mem_addr(RegionUncached, cfg.master,
-                                                                      24, 0), what);
+    recovery.expect_lock_ok(env.clusters[cfg.master][5], tb_mem_addr(
+                            RegionUncached, cfg.master, 24, 0), what);
   endtask
 
   // CONFIGURATION
