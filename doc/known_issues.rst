@@ -157,9 +157,9 @@ Tests not run or not yet passing
 --------------------------------
 
 * ``dv/tests/cases/known_failures.txt`` is empty.
-* ``make seeds`` has not run on the release RTL. Its last round, on commit
-  ``9eaa3eb``, predates the MMIO access limit's bound, the tail floor and the
-  group wiring. Each round ran the fixed list and 240 fresh lines (20 seeds
+* ``make seeds`` ran its fourth round on commit ``055c2e9``, whose RTL is
+  that of the restart rules as landed. Each round ran the fixed list and 240
+  fresh lines (20 seeds
   each of ``traffic_quiesce``, ``contention``, ``reset_other``,
   ``reset_holder``, ``link_fault`` and ``lock_mid_quiesce`` at 2 and 4
   sockets), and no fresh seed ran in two rounds.
@@ -196,6 +196,13 @@ Tests not run or not yet passing
        - 0
        - 2 hours 5 minutes
        - 12,001 s
+     * - 4
+       - ``055c2e9``
+       - 21
+       - 261
+       - 0
+       - 26 minutes
+       - 3,208 s in the tests, builds not counted
 
 * The five seeds that failed in rounds 1 and 2 failed on testbench checks,
   which were fixed with no RTL change. They are in the fixed list and pass.

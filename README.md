@@ -133,7 +133,7 @@ system testbench (`TB_CXX` names another compiler).
 | planted faults (root-port shim order, messenger acknowledgement) | 4 of 4 killed (P01 to P03 by the root-port shim unit tests, P04 by the messenger unit test) | every one killed | `make mutants` | `347b7b1` |
 | whole CI run, all 8 cores | 17.2 minutes (1,033 s) and 5,634 s of processor time, 413 passed, 0 failed | 30 minutes | `.ci/run` | `347b7b1` |
 | whole CI run pinned to 2 cores | 41.8 minutes (2,510 s) and 4,973 s of processor time | 60 minutes and 6,000 s of processor time | `taskset -c 0,1 .ci/run` | `a304bb3` |
-| fresh seeds of the stop, contention, reset and link-fault tests | last round 261 passed, 0 failed (21 fixed lines and 240 fresh) | no new failure | `make seeds` | `9eaa3eb` |
+| fresh seeds of the stop, contention, reset and link-fault tests | 261 passed, 0 failed (21 fixed lines and 240 fresh) on the RTL with the restart rules | no new failure | `make seeds` | `055c2e9` |
 | arbiter grant bound and single holder, one bank and two banks, and the sequencer's single holder and init phase | 6 proofs: 5 unbounded (abc pdr) and a cover run at depth 20. The two-bank grant bound is proved with two requesters per bank, and the init phase with `init_limit` below 16 | proved | `make formal` | `347b7b1` |
 | one-bank arbiter at two and four sockets against its RTL of commit `a28f75b` | equivalent: 7,564 and 2,620 partitions, each closed by SAT induction, 14 min 22 s and 4 min 2 s. The messenger's pairs held before the restart rules and were taken out with them | equivalent | `make equiv` | `abe75a1` |
 | flat lock model and messenger models, with the master's restart rules | 14 lock configurations (61,048 to 2,281,155 states, 2 to 117 s) and 6 link configurations (9,014 to 2,691,274 states, 0 to 58 s), two threads | pass, each under 5 minutes | `make model` | `58dc375` |
