@@ -150,13 +150,13 @@ and hold at the fast corner after routing, and power at the slow corner:
 | unit | commit | setup WNS | setup TNS | hold WNS | core area (um2) | utilisation | cells | flops | macros | DRC | power |
 |---|---|---|---|---|---|---|---|---|---|---|---|
 | cluster shim (`pls_cshim`) | its RTL of `27ead8c`, unchanged since | +1,057 ps | 0 | +28 ps | 11,664 | 2.3% | 1,934 | 155 | 0 | 0 | 0.179 mW |
-| stop controller (`pls_quiesce`) | `0443b19` | +1,281 ps | 0 | +29 ps | 773 | 45.2% | 2,640 | 371 | 0 | 0 | 0.259 mW |
-| recovery (`pls_ras`) | `4200e8c` | +1,002 ps | 0 | +31 ps | 1,139 | 48.4% | 4,408 | 449 | 0 | 0 | 0.446 mW |
-| arbiter (`pls_arb`) | `ca5680e`, equivalent at four sockets | +1,209 ps | 0 | +30 ps | 7,465 | 41.0% | 22,304 | 2,762 | 0 | 0 | 2.020 mW |
+| stop controller (`pls_quiesce`) | `0443b19`, before the restart rules | +1,281 ps | 0 | +29 ps | 773 | 45.2% | 2,640 | 371 | 0 | 0 | 0.259 mW |
+| recovery (`pls_ras`) | `4200e8c`, before the restart rules | +1,002 ps | 0 | +31 ps | 1,139 | 48.4% | 4,408 | 449 | 0 | 0 | 0.446 mW |
+| arbiter (`pls_arb`) | `ca5680e`, equivalent at four sockets to the present one | +1,209 ps | 0 | +30 ps | 7,465 | 41.0% | 22,304 | 2,762 | 0 | 0 | 2.020 mW |
 | regulator (`pls_reg`) | `0443b19` | +871 ps | 0 | +13 ps | 15,426 | 42.3% | 15,670 | 1,352 | 20 | 0 | 40.1 mW |
 | register file (`pls_csr`) | `9eaa3eb` | +1,040 ps | 0 | +5 ps | 11,202 | 43.7% | 19,785 | 2,390 | 10 | 0 | 21.1 mW |
-| messenger (`pls_xmsg`) | `60ad1d2`, whose messenger RTL is that of main | +426 ps | 0 | +44 ps | 8,981 | 42.6% | 28,408 | 3,927 | 0 | 0 | 9.23 mW |
-| executor (`pls_rmw`) | `c83264d` | +1,384 ps | 0 | +31 ps | 5,513 | 44.1% | 20,619 | 1,647 | 0 | 0 | 4.62 mW |
+| messenger (`pls_xmsg`) | `60ad1d2`, before the restart rules | +426 ps | 0 | +44 ps | 8,981 | 42.6% | 28,408 | 3,927 | 0 | 0 | 9.23 mW |
+| executor (`pls_rmw`) | `c83264d`, before the restart rules | +1,384 ps | 0 | +31 ps | 5,513 | 44.1% | 20,619 | 1,647 | 0 | 0 | 4.62 mW |
 
 Every routed netlist above passes `make pnr_gate`. The units synthesized alone,
 the layout runs and the worst paths are in `doc/design.rst`.
