@@ -46,12 +46,12 @@ Targets missed
 Layouts
 -------
 
-Eight of the eleven units are laid out alone (``make pnr``) with positive setup
+Nine of the eleven units are laid out alone (``make pnr``) with positive setup
 and hold slack and no DRC violation: the cluster shim, the stop controller, the
-recovery unit, the arbiter, the register file, the messenger, the executor and
-the regulator. The regulator needed a second attempt with its pins on every
-second track. The root-port shim, the far-atomics engine and the intake have no
-routed layout.
+recovery unit, the arbiter, the register file, the messenger, the executor,
+the regulator and, at 16 trackers, the far-atomics engine. The regulator needed a second attempt with its pins on every
+second track. The far-atomics engine is laid out at 16 trackers. The root-port
+shim and the intake have no routed layout.
 
 * Root-port shim (``make pnr DESIGN=pls_ioshim``). The first attempt, on commit
   ``0443b19``, stopped in clock tree synthesis. Its port delays were then taken
@@ -93,6 +93,11 @@ routed layout.
   in 2 hours 4 minutes, with the router at 12.3 GB, and met setup with
   +1,097.9 ps at the slow corner, but missed hold at the fast corner by
   4.3 ps. Hold repair had left positive slack after global routing.
+  The second attempt, with hold repaired to a 20 ps margin
+  (``HOLD_SLACK_MARGIN`` in ``syn/config.mk``, commit ``02d5af7``) and
+  continued from the first attempt's placement, routed with no DRC violation
+  at +1,091.7 ps setup and +14.4 ps hold and passes ``make pnr_gate``. The
+  engine has its layout row at that size.
 * Intake (``make pnr DESIGN=pls_intake``). Its 19,684 port bits set the die,
   and its cells fill about 1% of the core.
 
