@@ -10,15 +10,13 @@ recorded.
 Targets missed
 --------------
 
-* The whole CI run meets its 30-minute aim on 8 cores but not on 2. On 8 cores
-  ``.ci/run`` took 17.2 minutes (1,033 s) and 5,634 s of processor time on
-  commit ``347b7b1``, from a clean clone with an empty HOME and beside a
-  6-thread layout. Pinned to 2 cores (``taskset -c 0,1 .ci/run``) it took
-  41.8 minutes on commit ``a304bb3`` and was not measured again. The relay's,
-  the eight-socket messenger's and the topology's unit tests and the group
-  lint and elaboration lines were added after that run.
-* The 8-core run used 5,634 s of the 6,000 s processor-time limit, so little
-  room is left for new lines. Its stages took:
+* The whole CI run meets its 30-minute aim on 8 cores but not on 2. Pinned to
+  2 cores (``taskset -c 0,1 .ci/run``, a clean clone, an empty HOME) it took
+  49.2 minutes (2,950 s) and 5,891 s of processor time on commit
+  ``8f476c9``, 109 s under the 6,000 s limit, with a layout running on the
+  other cores. The 8-core figure (17.2 minutes, commit ``347b7b1``) was not
+  measured again. Little room is left for new lines. The stages of the
+  pinned run took:
 
   .. list-table::
      :header-rows: 1
@@ -28,20 +26,20 @@ Targets missed
        - wall time
        - processor time
      * - lint
-       - 54 s
-       - 37 s
+       - 170 s
+       - 43 s
      * - elaboration
-       - 67 s
-       - 52 s
+       - 209 s
+       - 57 s
      * - proofs (beside the test stage)
-       - 131 s
-       - 94 s
-     * - test
-       - 740 s
-       - 3,561 s
+       - 402 s
+       - 115 s
+     * - test, with coverage
+       - 2,300 s
+       - 3,762 s
      * - mutants
-       - 547 s
-       - 1,888 s
+       - 1,428 s
+       - 1,912 s
 
 Layouts
 -------
