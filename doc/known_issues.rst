@@ -44,12 +44,12 @@ Targets missed
 Layouts
 -------
 
-Nine of the eleven units are laid out alone (``make pnr``) with positive setup
+Ten of the eleven units are laid out alone (``make pnr``) with positive setup
 and hold slack and no DRC violation: the cluster shim, the stop controller, the
 recovery unit, the arbiter, the register file, the messenger, the executor,
-the regulator and, at 16 trackers, the far-atomics engine. The regulator needed a second attempt with its pins on every
-second track. The far-atomics engine is laid out at 16 trackers. The root-port
-shim and the intake have no routed layout.
+the regulator, the far-atomics engine at 16 trackers and the intake at 4
+cluster ports. The regulator needed a second attempt with its pins on every
+second track. The root-port shim has no routed layout.
 
 * Root-port shim (``make pnr DESIGN=pls_ioshim``). The first attempt, on commit
   ``0443b19``, stopped in clock tree synthesis. Its port delays were then taken
@@ -115,6 +115,14 @@ shim and the intake have no routed layout.
     40 minutes a stage on these ports. Its best figures are those after clock
     tree synthesis, the worst over both corners: +230 ps setup slack, TNS 0,
     and +0.01 ps hold slack.
+  - At 4 cluster ports (``make pnr DESIGN=pls_intake PLS_DEFINES="-D
+    PLS_CLUSTERS=4"``, commit ``e61a23f``, 6,416 port bits on a 177.12 um die)
+    the whole flow took 34 minutes. It routed with no DRC violation, at +962.1 ps setup
+    and +39.1 ps hold, and passes ``make pnr_gate``. The router peaked at
+    16.1 GB with 4 threads. The size drops the per-cluster entries and ports
+    only, and the cluster number keeps its 4 bits, so Verilator warns of the
+    index truncation at that size. The default build lints clean, and the
+    reduced size is not linted in CI.
 
 * The layouts before commit ``4896679`` took their port delays from the ideal
   clock edge. That credits each input path with the clock tree's latency for

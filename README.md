@@ -14,20 +14,20 @@ and is written in SystemVerilog for the open ASAP7 flow.
 The four-socket block as built by default (`GROUP_ENABLE` at 0) is not yet a
 release. The master's restart rules are in the RTL and each is covered by a
 test that fails without it (`doc/design_review.rst`, Review of the restart
-rules). Release 1.0 waits for the layouts of two units:
-
-- the root-port shim, which missed after two attempts on a larger die (best
-  figures after global routing, see the layout notes below);
-- the intake with fewer cluster ports, not yet attempted.
+rules). Release 1.0 waits for the layout of the root-port shim, which missed
+after two attempts on a larger die (best figures after global routing: +122.20
+ps setup, +3.30 ps hold, no overflow; the router passed 19 GB in detailed
+routing). The far-atomics engine and the intake are laid out at reduced sizes
+set by defines of the shipped RTL (`PLS_FAR_TRACKERS`, `PLS_CLUSTERS`).
 
 The layouts of the stop controller, the recovery unit, the messenger and the
 executor are of their RTL before the restart rules. Their synthesis alone on
 the present RTL meets 3.0 ns (`doc/design.rst`).
 
 Every feature below is in the RTL, wired into `pls_top` and tested at the top
-level, and the whole block is synthesized and timed. Nine of its eleven units
+level, and the whole block is synthesized and timed. Ten of its eleven units
 are laid out alone with positive slack and no DRC violation, the far-atomics
-engine at 16 of its 64 trackers. The measured
+engine at 16 of its 64 trackers and the intake at 4 of its 16 cluster ports. The measured
 results name the make target that measured each figure. The eight-socket
 feature is in the same RTL behind `GROUP_ENABLE`. Its state is given at the end
 of `doc/known_issues.rst`.
@@ -157,6 +157,7 @@ and hold at the fast corner after routing, and power at the slow corner:
 | messenger (`pls_xmsg`) | `60ad1d2`, before the restart rules | +426 ps | 0 | +44 ps | 8,981 | 42.6% | 28,408 | 3,927 | 0 | 0 | 9.23 mW |
 | executor (`pls_rmw`) | `c83264d`, before the restart rules | +1,384 ps | 0 | +31 ps | 5,513 | 44.1% | 20,619 | 1,647 | 0 | 0 | 4.62 mW |
 | far-atomics engine (`pls_far`) at 16 trackers, against 64 in its full-size synthesis (59,265 cells, +1,690 ps) | its RTL of `fa68c0b`, that of main but for the define, with the hold margin of `02d5af7` | +1,091.7 ps | 0 | +14.4 ps | 14,113 | 43.0% | 37,338 | 6,180 | 7 | 0 | 20.6 mW |
+| intake (`pls_intake`) with 4 cluster ports, against 16 in its full-size synthesis (19,634 cells, +1,560 ps) | `e61a23f` | +962.1 ps | 0 | +39.1 ps | 29,860 | 8.6% | 17,394 | 3,053 | 0 | 0 | 4.23 mW |
 
 Every routed netlist above passes `make pnr_gate`. The units synthesized alone,
 the layout runs and the worst paths are in `doc/design.rst`.
