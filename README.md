@@ -12,9 +12,9 @@ tenant's locks and quiesced cycles. The block runs on one 333 MHz fabric clock
 and is written in SystemVerilog for the open ASAP7 flow.
 
 The four-socket block as built by default (`GROUP_ENABLE` at 0) is not yet a
-release. The master's restart rules are in the RTL and each is covered by a
-test that fails without it (`doc/design_review.rst`, Review of the restart
-rules). Release 1.0 waits for the layout of the root-port shim, which missed
+release. The master's restart rules are in the RTL, and each is covered by a
+test that fails on a copy without it, link resynchronization only in the
+messenger's unit tests (`doc/design_review.rst`, Review of the restart rules). Release 1.0 waits for the layout of the root-port shim, which missed
 after two attempts on a larger die (best figures after global routing: +122.20
 ps setup, +3.30 ps hold, no overflow; the router passed 19 GB in detailed
 routing). The far-atomics engine and the intake are laid out at reduced sizes
