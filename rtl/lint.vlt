@@ -9,10 +9,6 @@ lint_off -rule UNUSEDPARAM -file "*/pls_pkg.sv"
 lint_off -rule UNUSEDSIGNAL -file "*/pls_pkg.sv" -match "*'node'*"
 lint_off -rule UNUSEDSIGNAL -file "*/pls_pkg.sv" -match "*'agent'*"
 
-// The regulator is not yet part of the block, so both settings of REG_ENABLE
-// build the left-out behaviour.
-lint_off -rule UNUSEDPARAM -file "*/pls_top.sv" -match "*_ENABLE*"
-
 // With FAR_ENABLE at 0 the far-atomics engine's home read and write-back
 // inputs have no reader.
 lint_off -rule UNUSEDSIGNAL -file "*/pls_top.sv" -match "*hs_far_r*"

@@ -32,6 +32,12 @@ set_input_delay -min $io_min -clock core_clock {*}$ref_args $inputs
 set_output_delay -max $io_max -clock core_clock {*}$ref_args [all_outputs]
 set_output_delay -min $io_min -clock core_clock {*}$ref_args [all_outputs]
 
+# PORT DRIVE AND LOAD
+# Every input is driven by BUFx2, the library's weakest buffer (it has no x1),
+# and every output drives 4 fF, about a far flop's pin and a short wire.
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $inputs
+set_load 4 [all_outputs]
+
 # The reset is synchronous and is timed like any data input, because every
 # flop must leave reset in the same cycle. Its fan-out is buffered only after
 # placement, so synthesis timing reports leave out paths from rst_n.

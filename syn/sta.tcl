@@ -36,6 +36,11 @@ create_clock -name io_clock -period $clk_period \
   -waveform [list $ring_edge [expr {$ring_edge + $clk_period / 2}]] [get_ports io_clk]
 set_output_delay $io_max -clock core_clock [all_outputs]
 
+# PORT DRIVE AND LOAD
+# The ring drives each input through the BUFx2 that constraint.sdc names as the
+# driving cell, and every output carries its 4 fF load.
+set_load 4 [all_outputs]
+
 # REPORTS
 set reports $::env(PLS_SYN_REPORTS)
 sta::redirect_file_begin $reports/pls_sta.rpt

@@ -3,6 +3,7 @@ import re
 import sys
 
 LAUNCH_CELL = "DFFHQNx1_ASAP7_75t_R"
+DRIVE_CELL = "BUFx2_ASAP7_75t_R"
 DIRECT_INPUTS = ("clk", "rst_n")
 
 PORT = re.compile(r"^\s*(input|output)\s+(?:\[(\d+):(\d+)\]\s+)?(\\\S+|\w+)\s*;")
@@ -55,13 +56,17 @@ def main():
         if direction == "output" or name.strip() in DIRECT_INPUTS:
             connections.append(f"    .{name}({name})")
             continue
-        wire = local_name(name, "_launch")
-        lines.append(f"  wire [{msb}:{lsb}] {wire};" if width else f"  wire {wire};")
+        launch = local_name(name, "_launch")
+        wire = local_name(name, "_drive")
+        for net in (launch, wire):
+            lines.append(f"  wire [{msb}:{lsb}] {net};" if width else f"  wire {net};")
         bits = range(min(int(msb), int(lsb)), max(int(msb), int(lsb)) + 1) if width else [None]
         for bit in bits:
             index = "" if bit is None else f"[{bit}]"
             flop = local_name(name, f"_launch_reg{index}")
-            lines.append(f"  {LAUNCH_CELL} {flop} (.CLK(io_clk), .D(), .QN({wire}{index}));")
+            buffer = local_name(name, f"_drive_buf{index}")
+            lines.append(f"  {LAUNCH_CELL} {flop} (.CLK(io_clk), .D(), .QN({launch}{index}));")
+            lines.append(f"  {DRIVE_CELL} {buffer} (.A({launch}{index}), .Y({wire}{index}));")
         connections.append(f"    .{name}({wire})")
 
     lines.append(f"  {top} u_top (")
