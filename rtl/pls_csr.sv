@@ -490,24 +490,23 @@ module pls_csr
   assign err_clear = write && addr == ErrStatusOffset && pstrb[0] && pwdata[0];
 
   // LINK STATE
-  socket_mask_t link_up_q;
-  socket_mask_t link_down;
+  // Only a link that the messenger declared down counts. A peer's restart,
+  // or a relay starting its member links over, also drops link_up.
+  socket_mask_t link_down_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      link_up_q <= '0;
+      link_down_q <= '0;
     end else begin
-      link_up_q <= linkstat.link_up;
+      link_down_q <= linkstat.link_down;
     end
   end
-
-  assign link_down = link_up_q & ~linkstat.link_up;
 
   // INTERRUPT
   logic [NumIrqs-1:0] irq_set;
 
   assign irq_set[IrqError] = events.error_valid;
-  assign irq_set[IrqLinkDown] = link_down != '0;
+  assign irq_set[IrqLinkDown] = link_down_q != '0;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -584,7 +583,7 @@ module pls_csr
       if (linkstat.replay_valid && linkstat.replay_socket == socket_t'(s)) begin
         count_add[CountReplay+s] = 1;
       end
-      count_add[CountLinkDown+s] = amount_t'(link_down[s]);
+      count_add[CountLinkDown+s] = amount_t'(link_down_q[s]);
     end
 
     count_add[CountStaleIntake] = amount_t'(events.intake_stale);

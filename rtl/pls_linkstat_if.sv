@@ -7,10 +7,14 @@ interface pls_linkstat_if;
   msg_type_e replay_type;
   epoch_t replay_epoch;
   socket_mask_t link_up;
+  socket_mask_t link_down;  // one cycle, the messenger declared the link down
   // Free entries of the send queue toward each socket, the loopback's full.
   // Only the relay reads them, and a build without it leaves them unread.
   /* verilator lint_off UNUSEDSIGNAL */
   logic [MaxSockets-1:0][SendRoomW-1:0] send_room;
+  // Credits of each link left after its queued and unacknowledged messages,
+  // the loopback's full
+  logic [MaxSockets-1:0][CreditW-1:0] send_credits;
   /* verilator lint_on UNUSEDSIGNAL */
 
   modport xmsg(
@@ -19,7 +23,9 @@ interface pls_linkstat_if;
       output replay_type,
       output replay_epoch,
       output link_up,
-      output send_room
+      output link_down,
+      output send_room,
+      output send_credits
   );
   modport mon(
       input replay_valid,
@@ -27,6 +33,8 @@ interface pls_linkstat_if;
       input replay_type,
       input replay_epoch,
       input link_up,
-      input send_room
+      input link_down,
+      input send_room,
+      input send_credits
   );
 endinterface

@@ -4,7 +4,8 @@ interface pls_msg_rx_if;
 
   logic [MaxSockets-1:0] valid;
   lock_msg_t [MaxSockets-1:0] msg;
+  logic [MaxSockets-1:0] replayed;  // the delivered message is a replay, reported in this cycle
 
-  modport xmsg(output valid, output msg);
-  modport consumer(input valid, input msg);
+  modport xmsg(output valid, output msg, output replayed);
+  modport consumer(input valid, input msg, input replayed);
 endinterface

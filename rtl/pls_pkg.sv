@@ -341,6 +341,7 @@ package pls_pkg;
   localparam int unsigned MaxLinks = 4;  // link ports of one copy
   localparam int unsigned GroupDownDepth = 24;  // relay's queue toward one member
   localparam int unsigned SendRoomW = 3;  // free entries of a messenger send queue, 0 to 4
+  localparam int unsigned CreditW = $clog2(ReplayDepth + 1);  // free credits of a link, 0 to 8
   typedef logic [MaxSockets-1:0] group_map_t;  // bit s is the group of socket s
   typedef socket_t [MaxGroups-1:0] group_masters_t;  // the group master of each group
   typedef socket_t [MaxLinks-1:0] link_peers_t;  // far socket of each link port, own if unused

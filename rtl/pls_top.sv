@@ -242,6 +242,7 @@ module pls_top
 
     assign unit_rx.valid = msg_rx.valid;
     assign unit_rx.msg = msg_rx.msg;
+    assign unit_rx.replayed = msg_rx.replayed;
 
     for (genvar p = 0; p < NumMsgProducers; p++) begin : g_pass
       assign msg_tx[p].valid  = unit_tx[p].valid;

@@ -96,13 +96,15 @@ module pls_topology
   // relay's index to that of its own socket, which the arbiter's slots follow.
   logic      [MaxSockets-1:0] rx_valid;
   lock_msg_t [MaxSockets-1:0] rx_msg;
+  logic      [MaxSockets-1:0] rx_replayed;
   logic                       system_master_here;
 
   assign system_master_here = multi_group && socket_id == system_master;
 
   always_comb begin
-    rx_valid = msg_rx.valid & neighbours;
-    rx_msg   = msg_rx.msg;
+    rx_valid    = msg_rx.valid & neighbours;
+    rx_msg      = msg_rx.msg;
+    rx_replayed = msg_rx.replayed;
     if (relay_active) rx_valid[system_master] = 1'b0;
 
     for (int unsigned s = 0; s < NUM_SOCKETS; s++) begin
@@ -113,12 +115,14 @@ module pls_topology
         rx_valid[s] = 1'b0;
         rx_valid[requester_socket] = 1'b1;
         rx_msg[requester_socket] = msg_rx.msg[s];
+        rx_replayed[requester_socket] = msg_rx.replayed[s];
       end
     end
   end
 
-  assign unit_rx.valid = rx_valid;
-  assign unit_rx.msg   = rx_msg;
+  assign unit_rx.valid    = rx_valid;
+  assign unit_rx.msg      = rx_msg;
+  assign unit_rx.replayed = rx_replayed & rx_valid;
 
   // ROUTING
   // A message for a socket without a link of its own goes to that socket's

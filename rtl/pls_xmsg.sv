@@ -354,17 +354,25 @@ module pls_xmsg
   // DELIVERY AND LINK STATE
   logic         [MaxSockets-1:0] rx_valid;
   lock_msg_t    [MaxSockets-1:0] rx_msg;
+  logic         [MaxSockets-1:0] rx_replayed;
   socket_mask_t                  link_up;
+  socket_mask_t                  link_down;
 
+  // A receiver raises its replay report in the cycle it delivers the message,
+  // so the report doubles as the delivery's replayed flag.
   always_comb begin
-    rx_valid = '0;
-    rx_msg   = '0;
-    link_up  = '0;
+    rx_valid    = '0;
+    rx_msg      = '0;
+    rx_replayed = '0;
+    link_up     = '0;
+    link_down   = '0;
     for (int p = 0; p < NumPeers; p++) begin
       if (peer_used[p]) begin
-        rx_valid[peer_socket[p]] = peer_deliver_valid[p];
-        rx_msg[peer_socket[p]]   = peer_deliver_msg[p];
-        link_up[peer_socket[p]]  = peer_link_up[p];
+        rx_valid[peer_socket[p]]    = peer_deliver_valid[p];
+        rx_msg[peer_socket[p]]      = peer_deliver_msg[p];
+        rx_replayed[peer_socket[p]] = rx_report_valid[p];
+        link_up[peer_socket[p]]     = peer_link_up[p];
+        link_down[peer_socket[p]]   = peer_link_lost[p];
       end
     end
     rx_valid[socket_id] = loop_valid_q;
@@ -372,19 +380,26 @@ module pls_xmsg
     link_up[socket_id]  = 1'b1;
   end
 
-  assign msg_rx.valid     = rx_valid;
-  assign msg_rx.msg       = rx_msg;
-  assign linkstat.link_up = link_up;
+  assign msg_rx.valid       = rx_valid;
+  assign msg_rx.msg         = rx_msg;
+  assign msg_rx.replayed    = rx_replayed;
+  assign linkstat.link_up   = link_up;
+  assign linkstat.link_down = link_down;
 
-  // Send room per socket, for the relay's credits kept for its acknowledgements
+  // Send room and free credits per socket, for the relay's credits kept for
+  // its acknowledgements
   always_comb begin
     for (int unsigned s = 0; s < MaxSockets; s++) begin
-      linkstat.send_room[s] = SendRoomW'(QueueDepth);
+      linkstat.send_room[s]    = SendRoomW'(QueueDepth);
+      linkstat.send_credits[s] = CreditW'(ReplayDepth);
     end
     for (int p = 0; p < NumPeers; p++) begin
       if (peer_used[p]) begin
         linkstat.send_room[peer_socket[p]] = SendRoomW'(QueueDepth) -
             SendRoomW'(peer_queue_count[p]);
+        linkstat.send_credits[peer_socket[p]] =
+            (int'(peer_queue_count[p]) + int'(peer_buffer_count[p]) >= ReplayDepth) ? '0 :
+            CreditW'(ReplayDepth - int'(peer_queue_count[p]) - int'(peer_buffer_count[p]));
       end
     end
   end

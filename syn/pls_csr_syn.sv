@@ -59,6 +59,7 @@ module pls_csr_syn
     input msg_type_e    replay_type,
     input epoch_t       replay_epoch,
     input socket_mask_t link_up,
+    input socket_mask_t link_down,
 
     input logic        [NumHomeSlices-1:0] far_rsp_taken,
     input rsp_status_e [NumHomeSlices-1:0] far_rsp_status,
@@ -110,6 +111,9 @@ module pls_csr_syn
   assign linkstat.replay_type    = replay_type;
   assign linkstat.replay_epoch   = replay_epoch;
   assign linkstat.link_up        = link_up;
+  assign linkstat.link_down      = link_down;
+  assign linkstat.send_room      = '0;
+  assign linkstat.send_credits   = '0;
 
   pls_csr u_csr (
       .clk           (clk),

@@ -60,7 +60,9 @@ module tb_pls_topology;
   assign linkstat.replay_type = MsgLockReq;
   assign linkstat.replay_epoch = '0;
   assign linkstat.link_up = '1;
+  assign linkstat.link_down = '0;
   assign linkstat.send_room = '1;
+  assign linkstat.send_credits = '1;
 
   pls_topology #(
       .NUM_SOCKETS(NumSockets)
@@ -193,7 +195,9 @@ module tb_pls_topology;
 
     for (int n = 0; n < Routes; n++) begin
       socket_mask_t valid = socket_mask_t'($urandom);
+      socket_mask_t replayed = socket_mask_t'($urandom);
       socket_mask_t want = '0;
+      socket_mask_t want_replayed;
       lock_msg_t [MaxSockets-1:0] msgs;
       lock_msg_t [MaxSockets-1:0] want_msg;
 
@@ -202,6 +206,7 @@ module tb_pls_topology;
         if ($urandom_range(0, 1)) msgs[s].mtype = MsgLockReq;
       end
       want_msg = msgs;
+      want_replayed = replayed;
       for (int s = 0; s < NumSockets; s++) begin
         if (valid[s] && direct(me, s, map, masters)) want[s] = 1'b1;
       end
@@ -217,13 +222,16 @@ module tb_pls_topology;
           want[s] = 1'b0;
           want[member] = 1'b1;
           want_msg[member] = msgs[s];
+          want_replayed[member] = replayed[s];
         end
       end
 
-      msg_rx.valid = valid;
-      msg_rx.msg   = msgs;
+      msg_rx.valid    = valid;
+      msg_rx.msg      = msgs;
+      msg_rx.replayed = replayed;
       #0.1;
       expect_equal("unit_rx.valid", unit_rx.valid, want);
+      expect_equal("unit_rx.replayed", unit_rx.replayed, want & want_replayed);
       for (int s = 0; s < NumSockets; s++) begin
         if (want[s])
           expect_equal($sformatf("unit_rx.msg[%0d] as sent", s), unit_rx.msg[s] == want_msg[s], 1);
@@ -283,6 +291,7 @@ module tb_pls_topology;
     void'($urandom(seed));
     msg_rx.valid = '0;
     msg_rx.msg = '0;
+    msg_rx.replayed = '0;
     unit_valid = '0;
     unit_flit = '0;
     xmsg_ready = '0;
