@@ -232,7 +232,11 @@ module pls_ioshim_chk
 
   // ORDER SCOREBOARD
   // An independent record of posted writes in extended link order, checked
-  // whenever a read or a completion is let through.
+  // whenever a read or a completion is let through. The mark is the newest
+  // stamp taken, extended and biased by MarkBias so that a stamp just behind
+  // the first one offered still extends to a positive order.
+  localparam int unsigned MarkBias = 1024;
+
   int unsigned               mark_q;
   logic                      mark_valid_q;
   int unsigned               held_q       [      $];
@@ -242,7 +246,7 @@ module pls_ioshim_chk
 
   function automatic int unsigned extended(stamp_t stamp);
     stamp_t offset;
-    offset = stamp - stamp_t'(mark_q);
+    offset = stamp - stamp_t'(mark_q - MarkBias);
     return mark_q + int'($signed(offset));
   endfunction
 
@@ -265,7 +269,7 @@ module pls_ioshim_chk
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       mark_valid_q <= 1'b0;
-      mark_q       <= 32'd1024;
+      mark_q       <= MarkBias;
       tag_live_q   <= '0;
       held_q.delete();
       expect_debt_q.delete();
@@ -273,11 +277,11 @@ module pls_ioshim_chk
       if (!mark_valid_q && (rp_in_p_valid || rp_in_np_valid || rp_in_cpl_valid)) begin
         mark_valid_q <= 1'b1;
         if (rp_in_p_valid) begin
-          mark_q <= 32'd1024 + 32'(rp_in_p_flit.stamp);
+          mark_q <= MarkBias + 32'(rp_in_p_flit.stamp);
         end else if (rp_in_np_valid) begin
-          mark_q <= 32'd1024 + 32'(rp_in_np_flit.stamp);
+          mark_q <= MarkBias + 32'(rp_in_np_flit.stamp);
         end else begin
-          mark_q <= 32'd1024 + 32'(rp_in_cpl_flit.stamp);
+          mark_q <= MarkBias + 32'(rp_in_cpl_flit.stamp);
         end
       end
 

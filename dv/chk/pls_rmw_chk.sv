@@ -234,7 +234,9 @@ module pls_rmw_chk
   // The window runs from the Init's delivery to the next Resume. The
   // operation found by the Init reports in init_committed whether it reached
   // its commit access, and in init_debt whether it took a debt completion,
-  // from the cycle the executor settles.
+  // from the cycle the executor settles. Every Init judges afresh, so an Init
+  // that finds the executor idle expects neither, whatever an earlier Init
+  // found.
   logic init_window_q;
   logic init_acked_q;  // the socket's InitAck has left since the latest Init
   logic released_q;  // the local watchdog released the agents since the latest Init
@@ -257,8 +259,8 @@ module pls_rmw_chk
       end else if (resume_in) begin
         init_window_q <= 1'b0;
       end
-      if (init_in && busy_q) begin
-        init_found_q <= 1'b1;
+      if (init_in) begin
+        init_found_q <= busy_q;
       end else if (start_fire) begin
         init_found_q <= 1'b0;
       end
@@ -276,9 +278,10 @@ module pls_rmw_chk
   end
 
   assign window_now = init_in || init_window_q;
-  assign found_now = (init_in && busy_q) || init_found_q;
-  assign expect_committed = expect_committed_q || (window_now && found_now && op_commit_q);
-  assign expect_debt = expect_debt_q || (window_now && found_now && op_debt_q);
+  assign found_now = init_in ? busy_q : init_found_q;
+  assign expect_committed = (expect_committed_q && !init_in) ||
+      (window_now && found_now && op_commit_q);
+  assign expect_debt = (expect_debt_q && !init_in) || (window_now && found_now && op_debt_q);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
