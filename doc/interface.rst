@@ -261,6 +261,12 @@ A home slice stops only traffic that it starts on its own (scrubs and similar).
 Back-invalidations that an accepted request needs always proceed, so a home
 slice completes every request that reaches it, stopped or not.
 
+``hs_stop_o`` is a level, high through reset and from the stop until
+``Resume``. A slice raises ``hs_stop_ack_i`` once its own traffic has stopped
+and holds it until ``hs_stop_o`` falls. An acknowledgement counts from the
+second cycle of stop, and the socket acknowledges when every agent's
+acknowledgement is high in the same cycle.
+
 Response status
 ---------------
 
@@ -305,9 +311,9 @@ low since its reset. It offers a request only in an open cycle, or when it
 offered the same request in the cycle before and that offer was not taken. An
 offer, once made, is therefore held until taken, even after stop rises.
 
-Stop runs as follows at a cluster port. Stop is raised at most 2 cycles after
-the socket's messenger delivers ``StopReq`` (see the lock protocol) and falls
-when it delivers ``Resume``.
+Stop runs as follows at a cluster port. Stop rises in the cycle after the
+socket's messenger delivers ``StopReq`` and falls in the cycle after it delivers
+``Resume`` (see Lock protocol for the delivery cycle).
 
 * From the first cycle in which the port sees stop, no new request is offered:
   ``fc_req_valid`` and ``cl_req_ready`` stay low except for an offer made in an
@@ -402,7 +408,8 @@ Stop at a root port runs as follows.
   within the 16-entry hold buffer. A completion that is ordered behind a held posted write pushes that
   write into the fabric and is delivered after the write has completed. The port
   has drained when every inbound transaction it forwarded and every outbound
-  non-posted request not from an executor have completed.
+  non-posted request not from an executor have completed. An offer on
+  ``fr_req`` that has not been taken counts as forwarded and not completed.
 * Hold. A completion for an executor (agent 24 of any socket) passes held posted
   writes. It is delivered at once, with ``debt`` set in its ``fab_data_t`` if any
   posted write with a smaller stamp is held, and the port records an order debt.
@@ -410,10 +417,13 @@ Stop at a root port runs as follows.
   drained, because other sockets may not have reached their stop yet. It is
   treated as during the drain: it pushes the older writes and is delivered once
   they have completed. The port keeps accepting posted writes into a 16-entry hold
-  buffer while stopped. A device may have at most 16 posted writes ahead of the
-  completion of an executor MMIO read, the confirming read included. Beyond that
-  the completion cannot arrive before ``Resume``, so the access expires after
-  ``access_timeout`` and the core gets ``RspError`` (see MMIO lines). The port
+  buffer while stopped. A completion that the root port presents while older
+  posted writes still wait on ``rp_in_p`` passes them with debt as it passes
+  held ones, and the flush forwards them. A root port that presents the
+  completion only behind them can deliver it with at most 16 posted writes
+  ahead, the confirming read included. Beyond that the completion cannot arrive
+  before ``Resume``, so the access expires after ``access_timeout`` and the core
+  gets ``RspError`` (see MMIO lines). The port
   does not release the device's writes into the fabric to make room, because no
   other agent's request may enter the fabric during the hold. This holds whether
   or not the hold watchdog fires first, because an issued MMIO read is past the
@@ -473,6 +483,8 @@ The operation runs while every agent of the system is stopped:
 * An MMIO write is followed by a zero-length read to the same address, and the
   write counts as done when that read completes.
 * Poisoned read data cancels the write and the core gets ``RspFaultPoison``.
+* An access to the line of ``addr`` carries ``addr``, and an access to the other
+  line carries that line's first byte. ``byte_en`` names the bytes.
 
 No other agent's request enters the fabric between the last ``StopAck`` and
 ``Unlock``, so no write to either line can fall between the operation's read and
@@ -505,8 +517,8 @@ operation ends:
   and after an expired write or confirming read the other line of a split lock
   is not written if it is still due.
 * The core gets ``RspError`` with ``result`` 0, ``Unlock`` is sent as usual, and
-  the error is logged with cause ``CauseAccessTimeout`` and the address of the
-  line.
+  the error is logged with cause ``CauseAccessTimeout`` and the address that the
+  access carried (see Errors).
 * A completion that arrives after the expiry is a stray completion. The
   executor drops and counts it, unless the root port has seen its ``Resume``
   first and dropped it there (see Root ports).
@@ -546,17 +558,17 @@ InitAck       12   messenger             the Init's sender     ack: the number a
 
 The code is that of ``mtype`` (``msg_type_e``, where each name carries the
 prefix ``Msg``). Every message also carries the socket of its sender in
-``src``. Code 13 (``MsgFault``) is reserved for the relay of the two-level
-master (see Eight sockets), which is not built, and no copy sends it.
+``src``. Code 13 (``MsgFault``) is sent only by the relay of the two-level
+master (see Eight sockets).
 
 A normal lock runs in this order.
 
 1. The intake sends ``LockReq``.
 2. The arbiter picks it. The sequencer opens a new epoch and sends
    ``StopReq(E, holder)``. The holder's intake marks its entry selected in E.
-3. Each socket raises stop to its 24 agents, at most 2 cycles after the
-   messenger delivers ``StopReq``, and sends ``StopAck(E)`` once every agent has
-   drained and its executor is idle.
+3. Each socket raises stop to its 24 agents in the cycle after the messenger
+   delivers ``StopReq``, and sends ``StopAck(E)`` once every agent has drained
+   and its executor is idle.
 4. With every ``StopAck(E)`` in, the master sends ``Grant(E)`` to the holder's
    socket. This is the global stop point.
 5. The holder's executor reads, computes and writes, then sends ``Unlock(E)``
@@ -565,6 +577,14 @@ A normal lock runs in this order.
    its root ports and answers ``FlushAck(E)``.
 7. The master sends ``Resume(E)`` to every socket, and each releases its agents.
    The tenure ends here and the next ``StopReq`` may follow at once.
+
+The messenger delivers a flit that is on ``link_rx`` in cycle t in cycle t + 1.
+The agents of that socket, at the cluster ports, the root ports and on
+``hs_stop_o``, therefore see stop from cycle t + 2 after a ``StopReq`` and see
+it low from cycle t + 2 after a ``Resume``. The master's own socket gets its
+messages through the loopback one cycle after its messenger takes them, which
+is the cycle in which they leave on ``link_tx`` from a link with nothing queued
+ahead of them, and its agents see stop from the cycle after that.
 
 Epochs are 8 bits and advance by one per ``StopReq``. Every message after
 ``LockReq`` carries the epoch, and a message whose epoch is not the current one is
@@ -578,8 +598,12 @@ The arbiter on the master holds one slot per requester and orders the slots by
 arrival. ``LockReq`` messages from different sockets that arrive in the same
 cycle are ordered by a socket priority that rotates by one after each grant.
 After reset socket 0 ranks first, then 1, 2 and 3, and after each grant the
-first rank moves to the next socket number. Arrivals in the cycle of a grant are
-ranked by the rotated priority. A ``LockReq`` that arrives in the same cycle as
+first rank moves to the next socket number. A ``LockReq`` on ``link_rx`` in
+cycle t arrives at the arbiter in its delivery cycle t + 1, and the master's own
+ones one cycle after its messenger takes them. A grant is made two cycles
+before its ``StopReq`` leaves on ``link_tx`` from a link with nothing queued
+ahead of it. Arrivals in the cycle of a grant are ranked by the rotated
+priority. A ``LockReq`` that arrives in the same cycle as
 a drop of its socket is kept. The
 next holder is the oldest slot whose tenant is eligible (a change of eligibility takes effect
 within two cycles), and a grant is made only
@@ -602,7 +626,8 @@ as follows:
 * the head with the larger count is granted, so a saturated head ranks older
   than any unsaturated head,
 * heads with equal counts, two saturated heads included, go to the bank that did
-  not have the last grant, and bank 0 wins the first tie after reset,
+  not have the last grant, and before the first grant after reset bank 0 wins a
+  tie,
 * a bank without an eligible slot leaves the grant to the other.
 
 The choice uses the slots as they were two cycles before the grant, so a
@@ -638,7 +663,11 @@ past its commit point has ended. It then answers ``AbortAck(E)`` with:
   master,
 * ``debt`` set if its executor took a completion with ``debt`` in the
   operation of E, or one of its root ports holds order debt,
-* the lowest-numbered agent that never acknowledged the stop, if any.
+* the lowest-numbered agent that never acknowledged the stop, if any. It is
+  judged when the socket's executor has settled after the ``Abort``, before
+  ``AbortAck`` leaves, so an agent that acknowledges after that can still be
+  named. A socket that sent its ``StopAck`` before the ``Abort`` arrived names
+  none.
 
 After every ``AbortAck(E)`` the master sends ``Resume(E)``, unless a flush is
 owed. A flush is owed when an ``AbortAck(E)`` carries ``debt``, or when an
@@ -734,8 +763,11 @@ with it, so a lost ``LockReq`` still aborts an open epoch whose ``StopAck`` or
 Restart of one socket
 ~~~~~~~~~~~~~~~~~~~~~
 
-A copy in reset accepts no transfer on any port. It leaves reset with every agent
-stopped and its messenger sends ``Init`` to every peer.
+A copy in reset accepts no transfer on any port. In the first cycle of reset
+``link_tx`` and ``rmw_req`` may still carry the flit decided in the cycle
+before, and a transfer then counts as made before the reset. Every other valid
+output is low in reset. A copy leaves reset with every agent stopped and its
+messenger sends ``Init`` to every peer.
 
 * A non-master socket restarts. The master drops that socket's queued requests.
   If an epoch is open the master aborts it with ``CausePeerRestart``, and the
@@ -754,9 +786,8 @@ stopped and its messenger sends ``Init`` to every peer.
   down, every request that waits for a grant is answered the same way, whether
   its ``LockReq`` has left or not, and no ``LockReq`` is sent. The master sends ``Resume`` to every socket
   once each peer has answered, or after the init timeout.
-* The holder restarts during its operation. The operation is lost (no response
-  reaches the core, which was reset with it) and the master logs a possibly torn
-  split write.
+* The holder restarts during its operation. The operation is lost with its core
+  and the master logs a possibly torn split write.
 
 A socket whose link to the master goes down takes the drop as the master's
 ``Init``, delivered in the next cycle, and stops its agents one cycle after
@@ -796,17 +827,19 @@ name such a request as follows:
 A reset of a copy drops every transfer that the copy has accepted and not yet
 passed on: posted writes in a hold buffer, and MMIO requests taken on
 ``fr_tgt`` whose completion has not left on ``fr_tgt_rsp`` or ``fr_tgt_data``,
-reads already sent to the device included. A request or writeback offered at a
-cluster port is not lost: its offer on ``fc_req`` or ``fc_wb`` is withdrawn
-while the copy is in reset, the cluster still holds it, and it is offered again
-once the port opens at the first ``Resume``.
+reads already sent to the device included. The cores of a socket are reset with
+its copy, so a locked request that the intake has taken is lost with its core
+and gets no response. A request or writeback that a cluster port still offers
+is withdrawn during the reset (``fc_req`` and ``fc_wb`` offers included) and
+offered again once the port opens at the first ``Resume``.
 
 The fabric, outside the block, completes every request that a cluster port
 forwarded, as the home slice does for far atomics (see Reset under far
 atomics). It answers each MMIO request that a reset copy dropped with
 ``RspError``, carrying the root port's node in ``src``, at most its completion
-timeout of 8,192 cycles after the request entered the fabric. A cluster port
-counts that completion as drained like any other and never writes a request
+timeout of 8,192 cycles after the request entered the fabric. The settle time
+does not cover that answer, and a port that leaves reset does not wait for it.
+A cluster port counts that completion as drained like any other and never writes a request
 off by itself. Until the answer comes, a stop that waits on the port ends in a
 stop timeout whose ``AbortAck`` names it, and once the answer has come the next
 stop can complete. The completion timeout is longer than the default stop
@@ -932,6 +965,36 @@ watchdog (``Grant`` to ``Unlock``), a flush watchdog (``Flush`` to the last
 releases its own agents if no ``Resume`` arrives, and logs it. The executor
 bounds each MMIO access by its access limit (see MMIO lines).
 
+Each watchdog counts in cycles at the ports as the table below gives. T is the
+cycle in which the message that opens the phase (``StopReq``, ``Grant``,
+``Flush`` or ``Abort``) leaves on ``link_tx`` from a link with nothing queued
+ahead of it, S the first cycle of stop at the socket's ports, R the first cycle
+after the master's reset and C the cycle in which the fabric takes the access
+on ``rmw_req``, and limit is the watchdog's limit in use. An answer of the
+master's own socket counts in the cycle of its loopback delivery, which is the
+cycle in which it would leave on ``link_tx``.
+
+============ ======================== ===================================================
+watchdog     fires in cycle           the answer is in time if it is on ``link_rx`` by
+============ ======================== ===================================================
+stop         T + limit - 1            T + limit - 2 (the last ``StopAck``). Otherwise
+                                      ``Abort`` leaves 3 cycles after the firing, in
+                                      place of ``Grant``.
+hold         T + limit - 1            T + limit - 2 (``Unlock``)
+flush        T + limit - 1            T + limit - 2 (the last ``FlushAck``)
+abort-ack    T + limit - 1            T + limit - 3 (the last ``AbortAck``). One a cycle
+                                      later counts as expired, so ``Resume`` follows
+                                      without the flush it owes.
+init         R + limit                R + limit - 2 (the last ``InitAck``). A later
+                                      ``InitAck`` does not count as an answer, so the
+                                      init phase flushes.
+local        S + limit, or later      S + limit - 2 (``Resume``)
+             while the executor has
+             an access outstanding
+access       C + limit                C + limit, on ``rmw_rsp`` or ``rmw_din`` (the
+                                      completion)
+============ ======================== ===================================================
+
 The master latches its stop, hold, flush, abort-ack and link limits in the
 cycle in which it queues ``StopReq``, and uses the latched values until the
 next ``StopReq``. The hold limit latched is the hold limit in use, at most
@@ -1013,7 +1076,9 @@ init_timeout       TIMER_INIT         4,096     Master waits this long for ``Ini
                                                 The master raises the wait in use to the init
                                                 floor, 2 x ``link_timeout`` + 16,384 +
                                                 6 x 2,048.
-settle_time        TIMER_SETTLE       1,024     Above the longest completion latency in the fabric.
+settle_time        TIMER_SETTLE       1,024     Above the longest completion latency in the fabric
+                                                other than the answer to an MMIO request that a
+                                                reset dropped.
 link_down_replays  LINK_DOWN_REPLAYS  8         Replays without progress before a link is down.
 ================== ================== ========= =========================================================
 
@@ -1063,16 +1128,19 @@ as the register specification says (Pereira-SLU registers, Error log and interru
 error                 cause                    detected by
 ===================== ======================== ====================================
 ``Abort`` received    its cause                every socket
-split write torn by   cause of the ``Abort``   holder's socket, with the address
-an abort                                       of the first line
+split write torn by   cause of the ``Abort``   holder's socket, with the
+an abort                                       operation's ``addr``
 local watchdog        ``CauseLocalWatchdog``   the released socket, with its
 release                                        lowest unacknowledged agent
 replay                ``CauseLinkLoss``        sending and receiving socket
 MMIO access expired   ``CauseAccessTimeout``   holder's socket, with the address
-                                               of the line
+                                               that the access carried
 ``AbortAck`` naming a none, with the agent     master
 stuck agent
 ===================== ======================== ====================================
+
+ERR_ADDR holds the address that the expired access carried (see Locked
+operations), and for a torn split write the operation's ``addr``.
 
 Several errors detected in one cycle are reported as the first of them in the
 order of the table and a count of the others. A stuck agent that is reported
@@ -1293,6 +1361,11 @@ flit            bits fields
 ``link_flit_t`` 98   ``msg_valid`` (1), ``replayed`` (1), ``seq`` (8), ``msg`` (79),
                      ``ack_valid`` (1), ``ack`` (8)
 =============== ==== ==========================================================================
+
+With eight sockets ``lock_msg_t`` is 81 bits and ``link_flit_t`` 100. ``src``
+is 3 bits and ``requester`` 7, ``stuck_socket`` (``AbortAck``) and
+``fault_socket`` (``Fault``) ride in the socket bits of ``requester``, and
+``lost_type`` (``Fault``) in the low four bits of ``tenant``.
 
 The opcodes, response status codes and message types are given in their own
 tables above. The other encodings are these.
