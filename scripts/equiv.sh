@@ -13,10 +13,10 @@ limit=${EQUIV_TIMEOUT:-1800}
 # commit, define for the reference (- for none). A wrapper's own match rules,
 # for state that moved between hierarchies, are read from <wrapper>.match.
 # The messenger, stop controller and recovery unit changed behaviour with the
-# restart rules of the master, so their pairs against the commits before the
-# group wiring were taken out with those rules.
+# restart rules of the master, and the register file when LINK_DOWN came to
+# count only links that the messenger declares down, so their pairs against
+# the commits before the group wiring were taken out.
 proofs=(
-  "csr pls_csr_eqy - 962c391 PLS_BEFORE_GROUPS"
   "arb_s4 pls_arb_eqy 4 a28f75b -"
   "arb_s2 pls_arb_eqy 2 a28f75b -"
 )

@@ -50,6 +50,7 @@ module pls_csr_eqy
     input  logic                               replay_valid,
     input  socket_t                            replay_socket,
     input  socket_mask_t                       link_up,
+    input  socket_mask_t                       link_down,
     input  logic           [NumHomeSlices-1:0] far_rsp_taken,
     input  rsp_status_e    [NumHomeSlices-1:0] far_rsp_status,
     output logic                               irq
@@ -101,7 +102,9 @@ module pls_csr_eqy
   assign linkstat.replay_type = MsgLockReq;
   assign linkstat.replay_epoch = '0;
   assign linkstat.link_up = link_up;
+  assign linkstat.link_down = link_down;
   assign linkstat.send_room = '0;
+  assign linkstat.send_credits = '0;
 
   pls_csr u_csr (
       .clk           (clk),

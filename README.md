@@ -103,7 +103,7 @@ runs queue instead of filling the memory.
 | `make seeds` | no | `dv/tests/cases/seeds.list`, then 20 fresh seeds each of the stop, contention, reset and link-fault tests at two and four sockets (`SEED_COUNT=0` runs the fixed list alone). |
 | `make group` | no | `dv/tests/cases/group.list` at four sockets strapped as two groups of two. |
 | `make model` | no | The rumur models of the lock protocol and the messenger. |
-| `make equiv` | no | eqy proofs that the group wiring leaves the register file unchanged at its defaults, and that the one-bank arbiter is the released one at two and four sockets. It reads its reference RTL from git history. |
+| `make equiv` | no | eqy proofs that the one-bank arbiter is the released one at two and four sockets. It reads its reference RTL from git history. |
 | `make synth`, `make sta` | no | Synthesis of `pls_top` at four sockets in the OpenROAD flow's ASAP7 platform, and OpenSTA timing of the netlist. `DESIGN` and `PLS_FILES` select one unit and its shell in `syn/`. |
 | `make pnr`, `make pnr_gate` | no | Layout of one unit alone (`DESIGN=pls_<unit>`, `PNR_CORES` threads, 4 by default), and a check that the routed netlist leaves reset with every control output known. |
 
