@@ -103,8 +103,9 @@ and their top bits read as 0 in a build of four.
 ``IRQ_STATUS`` records each interrupt source: ``ERROR`` on every error reported
 to the log, first, later or filled in, and ``LINK_DOWN`` when the messenger
 declares a link down after ``LINK_DOWN_REPLAYS`` replays without progress. A
-peer's restart, and a relay that starts its member links over, set neither it
-nor ``LINK_DOWN_COUNT``.
+link whose ``Init`` is still unanswered is declared down again after every such
+round, and each declaration counts in ``LINK_DOWN_COUNT``. A peer's restart, and
+a relay that starts its member links over, set neither.
 ``IRQ_PENDING`` is ``IRQ_STATUS`` and ``IRQ_ENABLE``, and ``irq_o`` is high while
 any bit of it is set.
 
