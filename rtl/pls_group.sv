@@ -31,7 +31,8 @@ module pls_group
   localparam int unsigned InitWaitW = TimerW + 1;
   localparam int unsigned InitWaitBase = TailAccesses * AccessLimitMax;
   localparam int unsigned OwnSettle = 2;  // loopback delivery of the own Init
-  localparam int unsigned LockReqRoom = 3;  // the LockReq and two kept free
+  localparam int unsigned LockReqRoom = 3;  // send queue entries, the LockReq and two kept free
+  localparam int unsigned LockReqCredits = 3;  // link credits, the LockReq and two kept free
   localparam int unsigned LockReqDepth = Slots * NumClusters;
   localparam int unsigned AckDepth = 16;
 
@@ -350,13 +351,14 @@ module pls_group
   assign hold_init_ack = owe;
 
   // SEND STAGE
-  // The stage holds one message for the messenger. Room is counted net of the
-  // message leaving from it in this cycle, which the send queues show only in
-  // the next.
+  // The stage holds one message for the messenger. Room and credits are
+  // counted net of the message in the stage, which the messenger counts only
+  // from the cycle after it takes it.
   logic                                    out_valid_q;
   msg_tx_t                                 out_flit_q;
   logic                                    load;
   logic    [MaxSockets-1:0][SendRoomW-1:0] room;
+  logic    [   CreditW-1:0]                up_credits;
   logic                                    up_open;
   logic                                    lockreq_open;
   logic                                    bypass_open;
@@ -368,14 +370,23 @@ module pls_group
     end
   end
 
+  always_comb begin
+    up_credits = linkstat.send_credits[system_master];
+    if (out_valid_q && out_flit_q.dst[system_master] && up_credits != '0) begin
+      up_credits = up_credits - 1'b1;
+    end
+  end
+
   for (genvar k = 0; k < Slots; k++) begin : g_open
     assign slot_room[k] = room[slot_socket_q[k]];
     assign down_open[k] = !wait_q[k] && slot_room[k] != '0;
   end
 
+  // A LockReq also leaves two entries of the upward send queue free, so that
+  // an answer finds room there while LockReqs wait in it for credits.
   assign up_open = room[system_master] != '0;
-  assign lockreq_open = room[system_master] >= SendRoomW'(LockReqRoom) &&
-      linkstat.link_up[system_master];
+  assign lockreq_open = up_credits >= CreditW'(LockReqCredits) &&
+      room[system_master] >= SendRoomW'(LockReqRoom) && linkstat.link_up[system_master];
 
   // A broadcast that finds every member queue empty and every member link
   // with room goes straight to the stage, to all members in one transfer.

@@ -3,7 +3,8 @@ module pls_group_chk
   import pls_pkg::*;
 #(
     parameter int unsigned SLOTS = MaxGroupSockets,
-    parameter int unsigned LOCKREQ_ROOM = 3
+    parameter int unsigned LOCKREQ_ROOM = 3,
+    parameter int unsigned LOCKREQ_CREDITS = 3
 ) (
     input logic    clk,
     input logic    rst_n,
@@ -22,6 +23,7 @@ module pls_group_chk
     input logic                                    tx_ready,
     input msg_tx_t                                 tx_flit,
     input logic    [MaxSockets-1:0][SendRoomW-1:0] send_room,
+    input logic    [MaxSockets-1:0][  CreditW-1:0] send_credits,
 
     input logic [SLOTS-1:0] down_overflow,
     input logic             lockreq_overflow,
@@ -96,10 +98,21 @@ module pls_group_chk
   else $error("upward acknowledgement queue overflowed");
 
   // UPWARD CREDITS
+  // The messenger counts everything handed over before this cycle, so a
+  // LockReq taken with three credits leaves two free at the link as well.
   assert property (@(posedge clk) disable iff (!live)
       sent && sent_msg.mtype == MsgLockReq |->
-      tx_flit.dst[system_master] && send_room[system_master] >= SendRoomW'(LOCKREQ_ROOM))
+      tx_flit.dst[system_master] && send_credits[system_master] >= CreditW'(LOCKREQ_CREDITS))
+  else $error("LockReq handed over with fewer than two credits left free toward the master");
+
+  assert property (@(posedge clk) disable iff (!live)
+      sent && sent_msg.mtype == MsgLockReq |->
+      send_room[system_master] >= SendRoomW'(LOCKREQ_ROOM))
   else $error("LockReq handed over with fewer than two entries left free toward the master");
+
+  cover property (@(posedge clk) disable iff (!live)
+      sent && sent_msg.mtype == MsgLockReq &&
+      send_credits[system_master] == CreditW'(LOCKREQ_CREDITS));
 
   assert property (@(posedge clk) disable iff (!live)
       sent_up && sent_msg.mtype == MsgFault |-> !hold_init_ack)
@@ -263,6 +276,7 @@ bind pls_group pls_group_chk #(
     .tx_ready        (msg_tx.ready),
     .tx_flit         (msg_tx.flit),
     .send_room       (linkstat.send_room),
+    .send_credits    (linkstat.send_credits),
     .down_overflow   (down_overflow),
     .lockreq_overflow(lockreq_overflow),
     .ack_overflow    (ack_overflow),

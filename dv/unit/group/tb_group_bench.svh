@@ -1,7 +1,7 @@
 // LIMITS
 localparam int unsigned GroupSockets = NumSockets / 2;
 localparam int unsigned SendDepth = 4;  // messenger send queue toward one socket
-localparam int unsigned LockReqRoom = 3;  // a LockReq leaves two entries free
+localparam int unsigned LockReqCredits = 3;  // a LockReq leaves two credits of the link free
 localparam int unsigned InitWaitBase = TailAccesses * AccessLimitMax;
 localparam int unsigned AnswerLead = 2;  // steps from a cause to the first offer of its answer
 localparam int unsigned RestartLag = 3;
@@ -106,6 +106,9 @@ logic hold_seen = 1'b0;
 int unsigned ready_pct = 100;
 int unsigned drain_pct[MaxSockets];
 bit drain_stall[MaxSockets];
+bit ack_stall[MaxSockets];  // the far end withholds its acknowledgements
+int unsigned ack_low = 4;  // cycles from sending a message to its acknowledgement
+int unsigned ack_high = 24;
 bit quiet = 1'b0;  // tight forwarding bounds, used while little is in flight
 bit strict_forward = 1'b0;  // a broadcast into empty queues leaves in the next cycle
 bit agents_on = 1'b0;  // members and master answer what they get
@@ -116,6 +119,7 @@ report_t report_outbox[$];
 socket_mask_t link_up_now = '0;
 logic exec_idle_now = 1'b1;
 int unsigned occupancy[MaxSockets];
+longint unsigned unacked[MaxSockets][$];  // acknowledgement step of each message on a link
 
 // MODEL
 socket_t own;
@@ -265,7 +269,7 @@ function automatic void model_reset();
     got[s] = 1'b0;
     waiting[s] = member_mask[s] && s != int'(own);
     free_since[s] = cycle;
-    occupancy[s] = 0;
+    clear_link(s);
   end
   lockreq_q.delete();
   answer_q.delete();
@@ -687,17 +691,19 @@ function automatic void take_down(int d, lock_msg_t msg, socket_mask_t dst);
 endfunction
 
 function automatic void take_lockreq(lock_msg_t msg);
+  int unsigned credits;
   int index;
   longint unsigned head_since;
   bit have_head;
   if (!offer_link_up)
     fail($sformatf("LockReq of requester %0d offered while the upward link is down", msg.requester
          ));
-  if (SendDepth - occupancy[master] < LockReqRoom)
+  credits = free_credits(master);
+  if (credits < LockReqCredits)
     fail($sformatf(
-         "LockReq of requester %0d sent with %0d entries of send room, two must stay free",
+         "LockReq of requester %0d sent with %0d free credits, two must stay free",
          msg.requester,
-         SendDepth - occupancy[master]
+         credits
          ));
   foreach (answer_q[i]) begin
     if (!answer_q[i].optional && answer_q[i].since + AnswerLead < offer_start)
@@ -1023,17 +1029,42 @@ function automatic void check_ages();
 endfunction
 
 // MESSENGER SIDE
+// Every message taken for a link holds one of its credits while it is queued
+// and until the far end acknowledges it. Acknowledgements are cumulative.
+function automatic int unsigned free_credits(int s);
+  int unsigned used;
+  if (s == int'(own)) return ReplayDepth;
+  used = occupancy[s] + unacked[s].size();
+  return used >= ReplayDepth ? 0 : ReplayDepth - used;
+endfunction
+
+function automatic void clear_link(int s);
+  occupancy[s] = 0;
+  unacked[s].delete();
+endfunction
+
+function automatic void acknowledge(int s, int unsigned count);
+  repeat (count) if (unacked[s].size() > 0) void'(unacked[s].pop_front());
+endfunction
+
 function automatic void update_rooms();
+  bit drain;
   for (int s = 0; s < int'(NumSockets); s++) begin
     if (s == int'(own)) begin
-      occupancy[s] = 0;
+      clear_link(s);
       continue;
     end
     if (sent_mask[s]) occupancy[s]++;
     if (occupancy[s] > SendDepth) fail($sformatf("testbench: send queue %0d overflows", s));
-    if (occupancy[s] > 0 && link_up_now[s] && !drain_stall[s] && chance(drain_pct[s]))
+    drain = occupancy[s] > 0 && link_up_now[s] && !drain_stall[s];
+    if (drain && unacked[s].size() < ReplayDepth && chance(drain_pct[s])) begin
       occupancy[s]--;
-    if (drain_stall[s] || (!link_up_now[s] && s != int'(own))) free_since[s] = cycle;
+      unacked[s].push_back(cycle + urange(ack_low, ack_high));
+    end
+    if (link_up_now[s] && !ack_stall[s])
+      while (unacked[s].size() > 0 && unacked[s][0] <= cycle) void'(unacked[s].pop_front());
+    if (drain_stall[s] || ack_stall[s] || (!link_up_now[s] && s != int'(own)))
+      free_since[s] = cycle;
     if (waiting[s]) free_since[s] = cycle;
   end
 endfunction
@@ -1051,7 +1082,8 @@ task automatic drive_inputs();
       msg_rx.valid[s] <= 1'b0;
     end
     linkstat.send_room[s] <= SendRoomW'(SendDepth - occupancy[s]);
-    if (plant == "room" && s == int'(master)) linkstat.send_room[s] <= SendRoomW'(SendDepth);
+    linkstat.send_credits[s] <= CreditW'(free_credits(s));
+    if (plant == "room" && s == int'(master)) linkstat.send_credits[s] <= CreditW'(ReplayDepth);
     room_mask[s] <= s == int'(own) || occupancy[s] < SendDepth;
   end
   if (report_outbox.size() > 0) begin
@@ -1147,12 +1179,14 @@ initial begin
   for (int s = 0; s < int'(MaxSockets); s++) begin
     drain_pct[s] = 70;
     drain_stall[s] = 1'b0;
+    ack_stall[s] = 1'b0;
     occupancy[s] = 0;
     initack_due[s] = Never;
     initack_hold[s] = 1'b0;
     msg_rx.valid[s] = 1'b0;
     msg_rx.msg[s] = '0;
     linkstat.send_room[s] = SendRoomW'(SendDepth);
+    linkstat.send_credits[s] = CreditW'(ReplayDepth);
   end
   for (int i = 0; i < int'(NumEvents); i++) begin
     ev_seen[i] = 0;

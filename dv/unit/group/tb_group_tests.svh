@@ -173,7 +173,7 @@ endtask
 // The messenger starts a member's link over, and the member answers later
 function automatic void restarted(int s);
   link_up_now[s] = 1'b0;
-  occupancy[s]   = 0;
+  clear_link(s);
   initack_due[s] = initack_hold[s] ? Never : cycle + urange(4, 60);
 endfunction
 
@@ -193,7 +193,7 @@ endfunction
 
 function automatic void link_down(int s);
   link_up_now[s] = 1'b0;
-  occupancy[s]   = 0;
+  clear_link(s);
 endfunction
 
 task automatic wait_release();
@@ -478,7 +478,7 @@ function automatic void faults_act();
     report(master, msg_type_e'($urandom % 13), epoch_t'($urandom));
   end else if (permille(1) && !waiting[s] && link_up_now[s] && rx_outbox[s].size() == 0) begin
     member_todo[s].delete();
-    occupancy[s] = 0;
+    clear_link(s);
     send(s, lock_message(MsgInit, s, '0));
     member_inits++;
     calm_until = cycle + 3;
@@ -494,6 +494,8 @@ function automatic void agents_step();
   for (int s = 0; s < int'(NumSockets); s++) begin
     if (drain_stall[s] && permille(10)) drain_stall[s] = 1'b0;
     else if (!drain_stall[s] && permille(2) && stimulus_on) drain_stall[s] = 1'b1;
+    if (ack_stall[s] && permille(10)) ack_stall[s] = 1'b0;
+    else if (!ack_stall[s] && permille(2) && stimulus_on) ack_stall[s] = 1'b1;
   end
 endfunction
 
@@ -511,7 +513,7 @@ endtask
 
 task automatic master_restart(bit by_link_down);
   @(negedge clk);
-  occupancy[master] = 0;
+  clear_link(master);
   if (by_link_down) begin
     link_down(master);
     cycles(1);
@@ -568,6 +570,8 @@ task automatic quiet_setup();
   strict_forward = 1'b1;
   ready_pct = 100;
   for (int s = 0; s < int'(MaxSockets); s++) drain_pct[s] = 100;
+  ack_low  = 1;
+  ack_high = 2;
 endtask
 
 task automatic test_broadcast();
@@ -755,14 +759,19 @@ task automatic test_room();
   int lockreqs_before;
   member_list(list);
   ready_pct = 100;
-  drain_stall[master] = 1'b1;
+  drain_pct[master] = 100;
+  ack_stall[master] = 1'b1;
 
-  // Two LockReqs take the room down to the two kept entries
-  foreach (list[i]) send(list[i], lock_req(list[i], i));
-  foreach (list[i]) send(list[i], lock_req(list[i], i + 4));
+  // Six LockReqs take the credits down to the two kept free
+  for (int c = 0; c < 4; c++) foreach (list[i]) send(list[i], lock_req(list[i], 4 * c + i));
   cycles(40);
-  if (lockreqs_sent != 2)
-    fail($sformatf("%0d LockReqs sent into a send room of 4, expected 2", lockreqs_sent));
+  if (lockreqs_sent != ReplayDepth - 2)
+    fail($sformatf(
+         "%0d LockReqs sent on a window of %0d without acknowledgements, expected %0d",
+         lockreqs_sent,
+         ReplayDepth,
+         ReplayDepth - 2
+         ));
 
   // The acknowledgements still pass
   test_epoch++;
@@ -770,28 +779,38 @@ task automatic test_room();
   cycles(3);
   answer_all(MsgStopAck, test_epoch, -1);
   cycles(12);
-  if (answers_sent != 1 || SendDepth - occupancy[master] != 1)
-    fail("the StopAck did not take one of the kept entries");
+  if (answers_sent != 1 || free_credits(master) != 1)
+    fail("the StopAck did not take one of the kept credits");
   send(list[0], unlock(list[0], test_epoch, member_requester(list[0], 0), 1'b0));
   cycles(12);
-  if (unlocks_sent != 1 || occupancy[master] != SendDepth)
-    fail("the Unlock did not take the last kept entry");
-  report(member_other_than(-1), MsgGrant, test_epoch);
-  cycles(20);
-  if (faults_sent != 0) fail("Fault sent into a full send queue");
+  if (unlocks_sent != 1 || free_credits(master) != 0)
+    fail("the Unlock did not take the last kept credit");
 
-  // One entry frees, and only the Fault takes it
+  // One credit returns, and only the Fault takes it
   @(negedge clk);
-  occupancy[master]--;
+  acknowledge(master, 1);
   lockreqs_before = lockreqs_sent;
   cycles(20);
-  if (faults_sent != 1 || lockreqs_sent != lockreqs_before)
-    fail("a freed entry did not go to the Fault alone");
-  @(negedge clk);
-  occupancy[master] -= 2;
+  if (lockreqs_sent != lockreqs_before) fail("LockReq sent with one credit free");
+  report(member_other_than(-1), MsgGrant, test_epoch);
   cycles(20);
-  if (lockreqs_sent != lockreqs_before) fail("LockReq sent with two entries free");
-  drain_stall[master] = 1'b0;
+  if (faults_sent != 1 || free_credits(master) != 0 || lockreqs_sent != lockreqs_before)
+    fail("a returned credit did not go to the Fault alone");
+
+  // Two free credits hold the LockReqs back, and a third lets one leave
+  @(negedge clk);
+  acknowledge(master, 2);
+  cycles(20);
+  if (lockreqs_sent != lockreqs_before) fail("LockReq sent with two credits free");
+  @(negedge clk);
+  acknowledge(master, 1);
+  cycles(20);
+  if (lockreqs_sent != lockreqs_before + 1)
+    fail($sformatf(
+         "%0d LockReqs sent once three credits were free, expected 1",
+         lockreqs_sent - lockreqs_before
+         ));
+  ack_stall[master] = 1'b0;
   master_says(lock_message(MsgResume, master, test_epoch));
   settle();
 endtask
@@ -1011,7 +1030,7 @@ task automatic master_init_common(bit by_link_down);
   exec_idle_now = 1'b0;
   initack_hold[late] = 1'b1;
   wait_members_quiet();
-  occupancy[master] = 0;
+  clear_link(master);
   if (by_link_down) begin
     link_down(master);
     cycles(1);
@@ -1157,9 +1176,15 @@ task automatic test_random();
   join
   cycles(length / 4);
   stimulus_on = 1'b0;
-  for (int s = 0; s < int'(MaxSockets); s++) drain_stall[s] = 1'b0;
+  for (int s = 0; s < int'(MaxSockets); s++) begin
+    drain_stall[s] = 1'b0;
+    ack_stall[s]   = 1'b0;
+  end
   while (master_phase != MasterIdle || owe) cycles(1);
-  for (int s = 0; s < int'(MaxSockets); s++) drain_stall[s] = 1'b0;
+  for (int s = 0; s < int'(MaxSockets); s++) begin
+    drain_stall[s] = 1'b0;
+    ack_stall[s]   = 1'b0;
+  end
   cycles(200);
   agents_on = 1'b0;
   settle();
