@@ -785,9 +785,10 @@ A build without groups leaves it out. Its boundary:
        ``InitAck``, its own socket's through the loopback.
    * - ``linkstat``
      - ``pls_linkstat_if.mon``
-     - Replay reports, ``link_up`` per socket, and ``send_room``, the free
-       entries of the messenger's send queue toward each socket, which keeps two
-       for acknowledgements on the upward link.
+     - Replay reports, ``link_up`` per socket, ``send_room``, the free
+       entries of the messenger's send queue toward each socket, and
+       ``send_credits``, the free credits of each link. The relay reads both
+       toward the system master to keep two of each for its answers.
    * - ``msg_tx``
      - ``pls_chan_if.tx`` of ``msg_tx_t``
      - One producer port of the messenger. Upward messages go to the system
@@ -910,10 +911,19 @@ Upward queues
        ``Init``, one replay ``Fault``, and the collection's answer.
 
 A ``LockReq`` is loaded into the send stage only while the upward link is up
-and at least three entries of ``send_room`` toward the system master are free,
-counted net of a message to the master that the send stage hands over in the
-same cycle. The ``LockReq`` takes one and two stay free. The acknowledgement
-queue needs one free entry and always goes ahead of the ``LockReq`` queue.
+and at least three of its credits (``send_credits``) and three entries of its
+send queue (``send_room``) are free, both counted net of a message to the
+master in the send stage. The ``LockReq`` takes one of each and two stay free.
+The credits are what the specification limits. The queue entries are kept so
+that an answer is taken by the messenger at once while ``LockReq`` messages
+wait in its queue for credits. The acknowledgement queue needs one free queue
+entry, whatever the credits, and always goes ahead of the ``LockReq`` queue.
+
+The messenger's own ``Init`` and ``InitAck`` toward the system master take
+credits without passing the relay. An ``InitAck`` built in the cycle in which
+a ``LockReq`` is handed over leaves the ``LockReq`` with one credit behind it in
+the count. On the link this does no harm, because no lock message leaves while
+that ``InitAck`` is unacknowledged.
 
 An ``Unlock`` and the answer that counts a later message of the same member
 pass through the one acknowledgement queue in arrival order. The answer is
@@ -1003,9 +1013,9 @@ Send stage
 still until the messenger takes it. The stage loads when it is empty or
 its message is taken, in this order of priority: the own socket's ``Init``, the
 head of the acknowledgement queue, a broadcast straight from ``msg_rx``, the
-chosen member head, the ``LockReq`` head. Room is counted net of the message
-that leaves the stage in the same cycle, because the messenger's send queues
-show it only in the next cycle. A broadcast that skips the queues is on
+chosen member head, the ``LockReq`` head. Room and credits are counted net of
+the message in the stage, whether it is taken in this cycle or waits, because
+the messenger counts it only from the cycle after it takes it. A broadcast that skips the queues is on
 ``msg_tx`` in the cycle after it is delivered, and a queued message two cycles
 after it is delivered at the earliest.
 
@@ -1129,9 +1139,9 @@ Bound checker
   while ``active`` is low;
 * no member queue, the ``LockReq`` queue or the acknowledgement queue
   overflows;
-* a ``LockReq`` is handed over only while ``send_room`` toward the system
-  master is at least 3, and no ``Fault`` first offered after the master's
-  ``Init`` leaves while ``hold_init_ack`` is high;
+* a ``LockReq`` is handed over only while ``send_credits`` and ``send_room``
+  toward the system master are each at least 3, and no ``Fault`` first offered
+  after the master's ``Init`` leaves while ``hold_init_ack`` is high;
 * an answer leaves only as often as the checker's own count of the members'
   answers completed a collection of its type, and with the epoch the master
   opened last for that type;
@@ -1145,7 +1155,8 @@ the member, ``LockReq`` and acknowledgement queues made 4 deep, the ``LockReq``
 room lowered to 2, the ``Fault`` of a member's ``Init`` sent while owing
 ``InitAck``, a collection completed by one answer, the answer's epoch off by
 one, and the member's ``Unlock`` not forwarded. The same scenarios pass on the
-unbroken RTL.
+unbroken RTL. The credit assertion fails in the unit tests room, ack_first and
+random on a copy that leaves the message in the send stage out of the credits.
 
 Synthesis and timing
 --------------------

@@ -110,11 +110,15 @@ socket and a system master outside the group. The testbench drives ``msg_rx``
 from the system master and from every member, the own socket through the
 loopback, and takes ``msg_tx`` with random ready. Behind ``send_room`` it keeps a
 send queue of four per socket, which fills with the relay's transfers and drains
-at a random rate per link, and single links can be stalled. It answers
-``restart_links`` by taking the link down and sending the member's ``InitAck``
-later, and it reports a lost link as a falling ``link_up`` followed by the far
-end's ``Init`` in the next cycle. It also drives ``exec_idle`` and the replay
-reports.
+at a random rate per link into a window of 8 messages. The window is
+acknowledged in order, each message once a delay of 4 to 24 cycles drawn for it
+has passed since it left (1 to 2 in the directed tests with tight bounds), and
+``send_credits`` gives 8 less the queued and unacknowledged messages of each
+link. Single links can be stalled, and their
+acknowledgements withheld. It answers ``restart_links`` by taking the link down
+and sending the member's ``InitAck`` later, and it reports a lost link as a
+falling ``link_up`` followed by the far end's ``Init`` in the next cycle. It
+also drives ``exec_idle`` and the replay reports.
 
 The reference model is written from the specification (section Eight sockets).
 It keeps the messages due for each member in order, the ``LockReq`` messages due
@@ -125,10 +129,10 @@ by type, epoch, ``src`` and, for ``AbortAck``, ``committed``, ``debt`` and the
 stuck socket and agent, and ``Fault`` by its three fields. Every message due must
 have left by the end of each test. The model also checks that:
 
-* a ``LockReq`` leaves only with at least three entries of send room, its offer
-  begins only while the upward link is up, and it does not begin more than two
-  cycles after the cause of an acknowledgement, ``Unlock`` or ``Fault`` that is
-  still due
+* a ``LockReq`` leaves only with at least three free credits of the upward
+  link, its offer begins only while the upward link is up, and it does not
+  begin more than two cycles after the cause of an acknowledgement, ``Unlock``
+  or ``Fault`` that is still due
 * an answer does not leave before an ``Unlock`` that its member sent ahead of
   the acknowledgement the answer counts
 * nothing goes to a member that has not answered the relay's ``Init``, except
@@ -215,10 +219,11 @@ collect       24 epochs through stop, flush and abort collections with answers
 stale         Acknowledgements of other epochs and other kinds during every
               collection, ``StopAck(E)`` before and after the ``AbortAck(E)``
               answer, late ones after ``Resume``, and the flush after the abort.
-room          Two ``LockReq`` fill the send room down to two entries and the
-              rest wait. ``StopAck`` and ``Unlock`` take the two kept entries,
-              and a ``Fault`` takes the next entry that frees while the
-              ``LockReq`` messages still wait.
+room          With acknowledgements withheld, six ``LockReq`` take the credits
+              down to two and the rest wait. ``StopAck`` and ``Unlock`` take
+              the two kept credits, a ``Fault`` takes the next credit that
+              returns, two returned credits hold the ``LockReq`` messages back
+              and a third lets exactly one leave.
 ack_first     Eight ``LockReq`` per member queued against a slow upward link
               while answers, ``Unlock`` and ``Fault`` arrive, in 12 rounds.
 unlock_order  A member's ``Unlock`` one and three cycles before its
@@ -262,8 +267,8 @@ testbench sees or drives. On seed 1 of ``group``, ``epoch`` (one answer's epoch
 changed) failed collect and random, ``lose`` (one downward transfer hidden)
 failed grant and random, ``hold`` (``hold_init_ack`` seen low for one cycle)
 and ``restart`` (``restart_links`` hidden) failed master_init, ``event`` (every
-event hidden) failed stale and random, and ``room`` (``send_room`` to the system
-master always 4) failed room and random.
+event hidden) failed stale and random, and ``room`` (``send_credits`` to the
+system master always 8) failed room, ack_first and random.
 
 We ran both units on seeds 1 and 2 against the relay at commit 1fb979f, with the
 relay's bound checker (``pls_group_chk``) bound in. ``group`` passed 30 of its 34
