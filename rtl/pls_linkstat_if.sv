@@ -7,11 +7,7 @@ interface pls_linkstat_if;
   msg_type_e replay_type;
   epoch_t replay_epoch;
   socket_mask_t link_up;
-  // Only the register file reads link_down, so the relay built alone leaves
-  // it unread.
-  /* verilator lint_off UNUSEDSIGNAL */
   socket_mask_t link_down;  // one cycle, the messenger declared the link down
-  /* verilator lint_on UNUSEDSIGNAL */
   // Free entries of the send queue toward each socket, the loopback's full.
   // Only the relay reads them, and a build without it leaves them unread.
   /* verilator lint_off UNUSEDSIGNAL */

@@ -4,11 +4,7 @@ interface pls_msg_rx_if;
 
   logic [MaxSockets-1:0] valid;
   lock_msg_t [MaxSockets-1:0] msg;
-  // Only the recovery unit reads the replayed flag, so the relay built alone
-  // leaves it unread.
-  /* verilator lint_off UNUSEDSIGNAL */
   logic [MaxSockets-1:0] replayed;  // the delivered message is a replay, reported in this cycle
-  /* verilator lint_on UNUSEDSIGNAL */
 
   modport xmsg(output valid, output msg, output replayed);
   modport consumer(input valid, input msg, input replayed);
