@@ -7,7 +7,7 @@ interface pls_linkstat_if;
   msg_type_e replay_type;
   epoch_t replay_epoch;
   socket_mask_t link_up;
-  socket_mask_t link_down;  // one cycle, the messenger declared the link down
+  socket_mask_t link_down;  // one cycle, the messenger declared an up link down
   // Free entries of the send queue toward each socket, the loopback's full.
   // Only the relay reads them, and a build without it leaves them unread.
   /* verilator lint_off UNUSEDSIGNAL */

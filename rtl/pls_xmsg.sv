@@ -359,7 +359,9 @@ module pls_xmsg
   socket_mask_t                  link_down;
 
   // A receiver raises its replay report in the cycle it delivers the message,
-  // so the report doubles as the delivery's replayed flag.
+  // so the report doubles as the delivery's replayed flag. A link counts as
+  // going down only when it was up, because one whose Init stays unanswered
+  // is declared down again after every round of replays.
   always_comb begin
     rx_valid    = '0;
     rx_msg      = '0;
@@ -372,7 +374,7 @@ module pls_xmsg
         rx_msg[peer_socket[p]]      = peer_deliver_msg[p];
         rx_replayed[peer_socket[p]] = rx_report_valid[p];
         link_up[peer_socket[p]]     = peer_link_up[p];
-        link_down[peer_socket[p]]   = peer_link_lost[p];
+        link_down[peer_socket[p]]   = peer_link_lost[p] && peer_link_up[p];
       end
     end
     rx_valid[socket_id] = loop_valid_q;
