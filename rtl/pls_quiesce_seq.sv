@@ -101,6 +101,7 @@ module pls_quiesce_seq
   logic         granted_q;  // Grant of the open epoch queued
   logic         holder_lost_q;  // the holder's socket restarted or its link fell in this epoch
   logic         abort_owed_q;
+  logic         loss_owed_q;  // a link-loss abort is owed, ahead of any completion
   abort_cause_e cause_q;
   logic         expired_q;  // abort-ack timeout, or the flush watchdog after an abort
   socket_mask_t restart_q;  // restarted peers owed a Resume or an Abort
@@ -259,7 +260,8 @@ module pls_quiesce_seq
           else if (pick_valid) action = ActStopReq;
         end
         PhaseStop: begin
-          if (all_got) action = ActGrant;
+          if (loss_owed_q) action = ActAbortAll;
+          else if (all_got) action = ActGrant;
           else if (abort_owed_q) action = ActAbortAll;
         end
         PhaseHold: begin
@@ -267,7 +269,8 @@ module pls_quiesce_seq
           else if (abort_owed_q) action = ActAbortAll;
         end
         PhaseFlush: begin
-          if (all_got || expired_q) action = resume_ok ? ActResumeAll : ActNone;
+          if (loss_owed_q) action = ActAbortAll;
+          else if (all_got || expired_q) action = resume_ok ? ActResumeAll : ActNone;
           else if (abort_owed_q) action = ActAbortAll;
           else if (restart_q != '0) action = ActFlushRestart;
         end
@@ -471,6 +474,19 @@ module pls_quiesce_seq
     end else if (abort_in && !abort_owed_q) begin
       abort_owed_q <= 1'b1;
       cause_q      <= abort_req && in_open ? abort_cause : restart_cause;
+    end
+  end
+
+  // A link loss is requested in the cycle that the lost message is delivered,
+  // one cycle before that message can complete the stop or the flush, so its
+  // abort is put ahead of the Grant or the Resume.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      loss_owed_q <= 1'b0;
+    end else if (leave_open) begin
+      loss_owed_q <= 1'b0;
+    end else if (in_open && abort_req && abort_cause == CauseLinkLoss) begin
+      loss_owed_q <= 1'b1;
     end
   end
 

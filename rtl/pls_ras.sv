@@ -46,6 +46,11 @@ module pls_ras
         !(GROUP_ENABLE && mtype == MsgFault);
   endfunction
 
+  // Messages that only the master's sequencer sends over a link
+  function automatic logic master_sends(msg_type_e mtype);
+    return mtype inside {MsgStopReq, MsgGrant, MsgFlush, MsgAbort, MsgResume};
+  endfunction
+
   // The settle timer belongs to the stop controller and the access timer to
   // the executor. The holder reaches the log through the Abort message, and
   // the log keeps only the first line of a torn pair.
@@ -264,7 +269,8 @@ module pls_ras
   timer_t       phase_limit;
   abort_cause_e phase_cause;
   logic         phase_expired;
-  logic         replay_open;
+  logic         replay_delivered;
+  logic         replay_sent;
   logic         link_loss;
   logic         abort_request;
 
@@ -298,18 +304,37 @@ module pls_ras
 
   assign phase_expired = master && watched && !phase_changed && phase_elapsed_q >= phase_limit;
 
+  // LINK LOSS
+  // A replayed message is judged in the cycle it is delivered, together with
+  // anything it completes, and its late report is only logged. The master's
+  // own replays have no delivery here and are judged by their report.
+  logic [MaxSockets-1:0] replay_in;
+  logic                  sent_open;
+
+  always_comb begin
+    for (int unsigned s = 0; s < MaxSockets; s++) begin
+      replay_in[s] = msg_rx.valid[s] && msg_rx.replayed[s] && msg_rx.msg[s].epoch == watch.epoch &&
+          aborts_epoch(msg_rx.msg[s].mtype);
+    end
+  end
+
+  assign sent_open = master_sends(linkstat.replay_type) && linkstat.replay_epoch == watch.epoch;
+  assign replay_delivered = replay_in != '0;
+  assign replay_sent = linkstat.replay_valid && sent_open;
+
   // A replayed LockReq, Deny or Unlock (the commit), or a replay of an ended
   // epoch, is only logged, and so is a replay during the flush run again
   // after an abort.
-  assign replay_open = aborts_epoch(linkstat.replay_type) && linkstat.replay_epoch == watch.epoch;
-  assign link_loss = master && (linkstat.replay_valid && replay_open || fault_valid && fault_open) &&
+  assign link_loss = master && (replay_delivered || replay_sent || fault_valid && fault_open) &&
       (watch.phase inside {PhaseStop, PhaseHold} ||
        (watch.phase == PhaseFlush && !watch.flush_again));
 
-  // The request is raised in the cycle it is detected, so it always refers to
-  // the phase and epoch that the sequencer shows in that cycle.
-  assign abort_request = rst_n && (phase_changed || !phase_requested_q) &&
-      (phase_expired || link_loss);
+  // A request is raised in the cycle it is detected, so it always refers to
+  // the phase and epoch that the sequencer shows in that cycle. A link loss
+  // is requested even after an earlier request of the same phase, because
+  // the sequencer puts only a link-loss request ahead of the completion.
+  assign abort_request = rst_n &&
+      ((phase_changed || !phase_requested_q) && phase_expired || link_loss);
   assign watch.abort_req = abort_request;
   assign watch.abort_cause = !abort_request ? CauseNone : link_loss ? CauseLinkLoss : phase_cause;
 
