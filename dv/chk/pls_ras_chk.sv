@@ -27,6 +27,7 @@ module pls_ras_chk
 
     input logic      [MaxSockets-1:0] rx_valid,
     input lock_msg_t [MaxSockets-1:0] rx_msg,
+    input logic      [MaxSockets-1:0] rx_replayed,
 
     input logic             err_valid,
     input logic             error_valid,
@@ -128,9 +129,42 @@ module pls_ras_chk
                    phase inside {PhaseStop, PhaseHold, PhaseFlush} &&
                    !(phase == PhaseFlush && flush_again));
 
-  // A second request needs a new phase or epoch
+  // A second watchdog request needs a new phase or epoch
   a_abort_pulse :
-  assert property (abort_req |=> !abort_req || phase_changed);
+  assert property (abort_req |=> !phase_timeout || phase_changed);
+
+  // REPLAYED DELIVERY
+  // A replayed StopAck, FlushAck or AbortAck of the open epoch aborts it in
+  // the cycle of its delivery, and the stop or flush that it would complete
+  // ends in the abort instead.
+  logic replay_loss;
+  logic loss_pending_q;
+
+  always_comb begin
+    replay_loss = 1'b0;
+    for (int s = 0; s < MaxSockets; s++) begin
+      if (rx_valid[s] && rx_replayed[s] && rx_msg[s].epoch == epoch &&
+          rx_msg[s].mtype inside {MsgStopAck, MsgFlushAck, MsgAbortAck}) begin
+        replay_loss = 1'b1;
+      end
+    end
+    replay_loss = replay_loss && master &&
+        (phase inside {PhaseStop, PhaseHold} || (phase == PhaseFlush && !flush_again));
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      loss_pending_q <= 1'b0;
+    end else begin
+      loss_pending_q <= replay_loss || (loss_pending_q && !phase_changed);
+    end
+  end
+
+  a_replay_aborts :
+  assert property (replay_loss |-> abort_req && abort_cause == CauseLinkLoss);
+
+  a_replay_not_completed :
+  assert property (loss_pending_q && phase_changed |-> phase == PhaseAbort);
 
   a_abort_cause :
   assert property (phase_timeout |->
@@ -298,6 +332,9 @@ module pls_ras_chk
   c_link_loss :
   cover property (abort_req && abort_cause == CauseLinkLoss);
 
+  c_replay_abort :
+  cover property (loss_pending_q && phase_changed);
+
   c_abort_ack_timeout :
   cover property (abort_req && $past(phase) == PhaseAbort);
 
@@ -350,6 +387,7 @@ bind pls_ras pls_ras_chk u_chk (
     .release_agents(localwd.release_agents),
     .rx_valid      (msg_rx.valid),
     .rx_msg        (msg_rx.msg),
+    .rx_replayed   (msg_rx.replayed),
     .err_valid     (err_valid),
     .error_valid   (events.error_valid),
     .error_more    (events.error_more),
