@@ -507,6 +507,13 @@ that restarts or loses its link during either flush loses its acknowledgement
 and is sent ``Flush`` again, which its messenger delivers after the link has
 resynchronised.
 
+A link-loss request from the recovery unit comes in the cycle that the lost
+message is delivered, and that message would complete the stop or the flush
+one cycle later. The request therefore sets a flag (``loss_owed_q``) that puts
+``Abort`` ahead of ``Grant`` or ``Resume``. Any other abort owed when the stop
+completes is carried into the hold, and one owed when the flush completes is
+dropped, because the ``Resume`` ends the epoch anyway.
+
 An ``AbortAck`` with ``committed`` set from the holder's socket counts as the
 commit of the epoch when no ``Unlock`` came in, because link resynchronization
 can drop the ``Unlock``. It ends the wait for a cut-off holder like an
@@ -552,12 +559,25 @@ Recovery
 ``pls_ras`` times the sequencer's phases against the stop, hold, flush and
 abort-ack limits and requests an abort combinationally in the cycle a limit is
 passed, so the request always refers to the phase and epoch the sequencer shows
-in that cycle. A replay report of a message of the open epoch requests an abort
-with the link-loss cause, except for ``Unlock``. A replayed ``Unlock`` is the
-commit itself, and aborting on it would make the outcome depend on whether the
-hold ended in a flush, so it is only logged, like a replayed ``LockReq`` or
-``Deny``. A replay during the repeated flush after an abort is logged and
-requests nothing. A split lock across two MMIO lines has six timed accesses
+in that cycle.
+
+A message of the open epoch that the messenger delivers with its ``replayed``
+flag requests an abort with the link-loss cause in the cycle of its delivery,
+which is also the cycle in which the sequencer takes it. The replay report of
+that message reaches the recovery unit two or more cycles later through the
+messenger's report queues, by which time the message may have ended its phase,
+so the report of a received message is only logged. The master's own replays
+(``StopReq``, ``Grant``, ``Flush``, ``Abort`` and ``Resume``) are never
+delivered on the master and are still judged by their report, which may arrive
+after the phase it belongs to has ended. A replayed ``Unlock`` is the commit
+itself, and aborting on it would make the outcome depend on whether the hold
+ended in a flush, so it is only logged, like a replayed ``LockReq`` or ``Deny``.
+A replay during the repeated flush after an abort is logged and requests
+nothing. A link loss is requested for every lost message, even after an earlier
+request in the same phase, because the sequencer gives only a link-loss request
+precedence over the completion of the phase.
+
+A split lock across two MMIO lines has six timed accesses
 after its commit point, so the recovery unit builds a tail floor of six times
 ``AccessLimitMax`` plus ``link_timeout``. It uses no ``access_timeout``, so the
 floor holds whatever the other copies have programmed. The floor is registered
@@ -580,9 +600,9 @@ counts as a later error.
 With ``GROUP_ENABLE`` and sockets in both groups, the floor is six times
 ``AccessLimitMax`` plus three link timeouts, and the local limit counts nine
 link timeouts instead of four. A relay's ``Fault`` that reports a lost message
-goes through the same path as the messenger's replay reports, with
-``fault_socket`` as the logged socket, and it has its own place in the log
-order right after the replay. The socket of a stuck agent in an ``AbortAck``
+is judged in the cycle of its delivery, like a replayed message, and is logged
+with ``fault_socket`` as the socket in its own place in the log order, right
+after the replay. The socket of a stuck agent in an ``AbortAck``
 from a relay is taken from ``stuck_socket``.
 
 The hold limit latched for an epoch is the smaller of ``hold_timeout`` and
