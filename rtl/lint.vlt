@@ -42,3 +42,8 @@ lint_off -rule UNUSEDSIGNAL -file "*/pls_ras.sv" -match "*'timers'*"
 // hold when it registers the head, so each build leaves one of them unread.
 lint_off -rule UNUSEDSIGNAL -file "*/pls_arb_bank.sv" -match "*'clear'*"
 lint_off -rule UNUSEDSIGNAL -file "*/pls_arb_bank.sv" -match "*'hold'*"
+
+// The type of a queued replay report is read only by the relay. The recovery
+// unit logs the report's epoch and socket, and judges replays from the
+// delivery and the start of a replay round.
+lint_off -rule UNUSEDSIGNAL -file "*/pls_linkstat_if.sv" -match "*'replay_type'*"

@@ -6,6 +6,11 @@ interface pls_linkstat_if;
   socket_t replay_socket;
   msg_type_e replay_type;
   epoch_t replay_epoch;
+  // A replay round started toward socket s in this cycle, with the type and
+  // epoch of the oldest message it sends again, ahead of its queued report
+  socket_mask_t round_valid;
+  msg_type_e [MaxSockets-1:0] round_type;
+  epoch_t [MaxSockets-1:0] round_epoch;
   socket_mask_t link_up;
   socket_mask_t link_down;  // one cycle, the messenger declared an up link down
   // Free entries of the send queue toward each socket, the loopback's full.
@@ -22,6 +27,9 @@ interface pls_linkstat_if;
       output replay_socket,
       output replay_type,
       output replay_epoch,
+      output round_valid,
+      output round_type,
+      output round_epoch,
       output link_up,
       output link_down,
       output send_room,
@@ -32,6 +40,9 @@ interface pls_linkstat_if;
       input replay_socket,
       input replay_type,
       input replay_epoch,
+      input round_valid,
+      input round_type,
+      input round_epoch,
       input link_up,
       input link_down,
       input send_room,

@@ -306,21 +306,22 @@ module pls_ras
 
   // LINK LOSS
   // A replayed message is judged in the cycle it is delivered, together with
-  // anything it completes, and its late report is only logged. The master's
-  // own replays have no delivery here and are judged by their report.
+  // anything it completes, and one of the master's own in the cycle its
+  // replay round starts. The queued reports of both are only logged.
   logic [MaxSockets-1:0] replay_in;
-  logic                  sent_open;
+  logic [MaxSockets-1:0] round_open;
 
   always_comb begin
     for (int unsigned s = 0; s < MaxSockets; s++) begin
       replay_in[s] = msg_rx.valid[s] && msg_rx.replayed[s] && msg_rx.msg[s].epoch == watch.epoch &&
           aborts_epoch(msg_rx.msg[s].mtype);
+      round_open[s] = linkstat.round_valid[s] && master_sends(linkstat.round_type[s]) &&
+          linkstat.round_epoch[s] == watch.epoch;
     end
   end
 
-  assign sent_open = master_sends(linkstat.replay_type) && linkstat.replay_epoch == watch.epoch;
   assign replay_delivered = replay_in != '0;
-  assign replay_sent = linkstat.replay_valid && sent_open;
+  assign replay_sent = round_open != '0;
 
   // A replayed LockReq, Deny or Unlock (the commit), or a replay of an ended
   // epoch, is only logged, and so is a replay during the flush run again

@@ -363,18 +363,24 @@ module pls_xmsg
   // going down only when it was up, because one whose Init stays unanswered
   // is declared down again after every round of replays.
   always_comb begin
-    rx_valid    = '0;
-    rx_msg      = '0;
-    rx_replayed = '0;
-    link_up     = '0;
-    link_down   = '0;
+    rx_valid             = '0;
+    rx_msg               = '0;
+    rx_replayed          = '0;
+    link_up              = '0;
+    link_down            = '0;
+    linkstat.round_valid = '0;
+    linkstat.round_type  = '{default: MsgLockReq};
+    linkstat.round_epoch = '0;
     for (int p = 0; p < NumPeers; p++) begin
       if (peer_used[p]) begin
-        rx_valid[peer_socket[p]]    = peer_deliver_valid[p];
-        rx_msg[peer_socket[p]]      = peer_deliver_msg[p];
-        rx_replayed[peer_socket[p]] = rx_report_valid[p];
-        link_up[peer_socket[p]]     = peer_link_up[p];
-        link_down[peer_socket[p]]   = peer_link_lost[p] && peer_link_up[p];
+        linkstat.round_valid[peer_socket[p]] = tx_report_valid[p];
+        linkstat.round_type[peer_socket[p]]  = tx_report_type[p];
+        linkstat.round_epoch[peer_socket[p]] = tx_report_epoch[p];
+        rx_valid[peer_socket[p]]             = peer_deliver_valid[p];
+        rx_msg[peer_socket[p]]               = peer_deliver_msg[p];
+        rx_replayed[peer_socket[p]]          = rx_report_valid[p];
+        link_up[peer_socket[p]]              = peer_link_up[p];
+        link_down[peer_socket[p]]            = peer_link_lost[p] && peer_link_up[p];
       end
     end
     rx_valid[socket_id] = loop_valid_q;

@@ -110,6 +110,9 @@ module pls_csr_syn
   assign linkstat.replay_socket  = replay_socket;
   assign linkstat.replay_type    = replay_type;
   assign linkstat.replay_epoch   = replay_epoch;
+  assign linkstat.round_valid    = '0;
+  assign linkstat.round_type     = '{default: MsgLockReq};
+  assign linkstat.round_epoch    = '0;
   assign linkstat.link_up        = link_up;
   assign linkstat.link_down      = link_down;
   assign linkstat.send_room      = '0;

@@ -101,6 +101,9 @@ module pls_csr_eqy
   assign linkstat.replay_socket = replay_socket;
   assign linkstat.replay_type = MsgLockReq;
   assign linkstat.replay_epoch = '0;
+  assign linkstat.round_valid = '0;
+  assign linkstat.round_type = '{default: MsgLockReq};
+  assign linkstat.round_epoch = '0;
   assign linkstat.link_up = link_up;
   assign linkstat.link_down = link_down;
   assign linkstat.send_room = '0;
