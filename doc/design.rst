@@ -568,8 +568,12 @@ that message reaches the recovery unit two or more cycles later through the
 messenger's report queues, by which time the message may have ended its phase,
 so the report of a received message is only logged. The master's own replays
 (``StopReq``, ``Grant``, ``Flush``, ``Abort`` and ``Resume``) are never
-delivered on the master and are still judged by their report, which may arrive
-after the phase it belongs to has ended. A replayed ``Unlock`` is the commit
+delivered on the master. Each link's transmit half therefore also gives the
+recovery unit the type and epoch of the oldest message of a replay round in the
+cycle the round starts (``round_valid`` in ``pls_linkstat_if``), ahead of the
+report queue, and that is where they are judged. The answer to such a message
+cannot reach the master before the replayed copy has crossed the link and back.
+A replayed ``Unlock`` is the commit
 itself, and aborting on it would make the outcome depend on whether the hold
 ended in a flush, so it is only logged, like a replayed ``LockReq`` or ``Deny``.
 A replay during the repeated flush after an abort is logged and requests
