@@ -1335,6 +1335,13 @@ specification's Abort section:
   of that start is not judged either way, and the model counts such answers.
 * Every peer's ``AbortAck`` carries debt when its executor took a completion
   with debt or one of its root ports delivered one.
+* A replay report on the master of a message of the open epoch, other than
+  ``LockReq``, ``Deny`` and ``Unlock``, is followed by ``Abort`` with
+  ``CauseLinkLoss``. The master reports each replay round that it sends, with
+  the epoch of the round's first message, and each replayed message that it
+  delivers. After a delivered replay no ``Grant`` or ``Resume`` of the epoch
+  may leave before that ``Abort``. After a round that the master sends, they
+  may still leave within 8 cycles. The grouped build is not held to this rule.
 * An epoch with order debt has a flush before its ``Resume``. Without an abort,
   every peer has answered ``FlushAck`` by then. After an abort in which every
   peer's ``AbortAck`` arrived, a ``Flush`` leaves after the last ``AbortAck``,
@@ -1369,6 +1376,10 @@ limit of every ``StopReq``:
 * A peer answers the master's ``Init`` only with its executor idle, that is
   with no access open and with an MMIO lock past its commit point ended. An
   access within 2 cycles of its limit counts as expired.
+* The ``debt`` of a peer's ``InitAck`` is set while one of its root ports
+  holds debt, from a completion with debt until the socket's next ``Resume``,
+  or when the operation that the ``Init`` found took such a completion. Only
+  ``init_idle_executor`` compares it with the model.
 * The master's first ``Resume`` to a socket leaves before a peer's ``InitAck``
   has reached it only once the init timeout in use has run from the end of the
   reset, with 8 cycles of slack. That timeout is the larger of ``init_timeout``

@@ -33,6 +33,10 @@ localparam int unsigned DeadlineSlack = 16;
 // A commit seen at the executor port this close to the socket taking StopReq,
 // Init or a link drop may fall on either side of it inside the copy.
 localparam int unsigned CommitSlack = 16;
+// The master queues Grant, Abort or Resume a few cycles before the link carries
+// it, so one of them can follow a replay that the master sends by this much
+// and still have been decided before the report.
+localparam int unsigned ReportSlack = 8;
 
 // ACCESS LIMIT AND TAIL FLOOR
 localparam int unsigned AccessLimitMax = 2048;  // hardware maximum of the access limit
@@ -81,6 +85,7 @@ class tb_lock;
   int unsigned writes_issued = 0;  // data writes, poison left out
   bit write_issued = 1'b0;
   bit mmio_read_issued = 1'b0;  // commit point of a lock with an MMIO line passed
+  bit debt_taken = 1'b0;  // took a completion with debt
   longint first_access = -1;  // at the executor port
   longint grant_arrival = -1;  // Grant on the holder's link input, -1 through the loopback
   bit deadline_fault = 1'b0;  // ended at its commit deadline without committing
@@ -183,6 +188,15 @@ class tb_ref;
   longint restart_cycle[MaxSockets];  // reset, or Init delivered at the master
   bit master_resync[MaxSockets];  // master's Init at the socket, its InitAck not yet sent
   bit old_session[MaxSockets];  // master reset, the socket's InitAck not yet sent
+
+  // REPLAY REPORTS OF THE MASTER
+  longint replay_report[int];  // first report of a message of the open epoch
+  bit replay_received[int];  // that report is of a message the master delivered
+  msg_type_e replay_type[int];
+
+  // ROOT-PORT ORDER DEBT
+  longint port_debt_at[MaxSockets];  // last completion with debt, -1 once Resume cleared it
+  longint port_debt_cleared[MaxSockets];
 
   // COMMIT RECORD
   // Last cycle in which the socket took StopReq, the master's Init or the drop
@@ -307,6 +321,8 @@ class tb_ref;
       link_up_at[i] = -1;
       commit_since[i] = 0;
       socket_reset_at[i] = 0;
+      port_debt_at[i] = -1;
+      port_debt_cleared[i] = -1;
     end
     limit_before = abort_ack_limit_of_master();
     local_before = local_limit_of_master();
@@ -1030,6 +1046,8 @@ class tb_ref;
   // The root port of the device keeps the debt, and the executor that takes the
   // completion reports it.
   function void note_debt(int unsigned socket);
+    port_debt_at[socket] = env.cycle;
+    if (holder != null) holder.debt_taken = 1'b1;
     if (open_epoch < 0) return;
     debt_owed[open_epoch] = 1'b1;
     debt_socket[open_epoch][socket] = 1'b1;
@@ -1279,7 +1297,8 @@ class tb_ref;
 
   function void on_tx(int unsigned source, int unsigned destination, link_flit_t flit);
     if (!flit.msg_valid) return;
-    count_sent(source, destination, flit);
+    if (count_sent(source, destination, flit) && source == master())
+      replay_reported(flit.msg, 1'b0);
     if (destination == cfg.up_of(
             source
         ) && source != destination && flit.msg.mtype == MsgInit && flit.seq != '0)
@@ -1350,6 +1369,7 @@ class tb_ref;
     rx_next[source][destination] = (rx_next[source][destination] + 1) % 256;
     if (relay != null && cfg.is_relay(destination) && cfg.relayed_member(source) && flit.replayed)
       relay.replay_report(source, flit.msg);
+    if (flit.replayed && destination == master()) replay_reported(flit.msg, 1'b1);
     count_delivered(source, destination, flit);
     message_delivered(source, destination, flit.msg);
   endfunction
@@ -1436,6 +1456,7 @@ class tb_ref;
             env.error($sformatf("Grant %0d before StopAck of socket %0d", epoch, d));
           if (aborted.exists(epoch)) env.error($sformatf("Grant %0d after its Abort", epoch));
           check_grant_limit(epoch, msg);
+          check_replay_grant(epoch);
         end
         MsgFlush: begin
           flushed[epoch] = 1'b1;
@@ -1445,7 +1466,10 @@ class tb_ref;
         MsgAbort: begin
           if (open_epoch != epoch)
             env.error($sformatf("Abort of epoch %0d, which is not open", epoch));
-          if (!aborted.exists(epoch)) aborts_by_cause[int'(msg.cause)]++;
+          if (!aborted.exists(epoch)) begin
+            aborts_by_cause[int'(msg.cause)]++;
+            check_replay_cause(epoch, msg.cause);
+          end
           aborted[epoch] = 1'b1;
           if (!abort_time.exists(epoch)) begin
             abort_time[epoch] = env.cycle;
@@ -1465,7 +1489,10 @@ class tb_ref;
                       ));
           if (debt_owed.exists(epoch) && !aborted.exists(epoch)) check_flush_acked(epoch);
           if (aborted.exists(epoch) && open_epoch == epoch) check_abort_flush(epoch);
-          if (!resume_sent.exists(epoch)) check_debt_visible(epoch);
+          if (!resume_sent.exists(epoch)) begin
+            check_debt_visible(epoch);
+            check_replay_abort(epoch);
+          end
           check_resume_committed(epoch, destination);
           link_open[destination] = 1'b0;
           resume_sent[epoch][destination] = 1'b1;
@@ -1618,6 +1645,9 @@ class tb_ref;
     epoch_tenant.delete(epoch);
     stop_time.delete(epoch);
     resume_time.delete(epoch);
+    replay_report.delete(epoch);
+    replay_received.delete(epoch);
+    replay_type.delete(epoch);
   endfunction
 
   function void message_delivered(int unsigned source, int unsigned destination, lock_msg_t msg);
@@ -1664,6 +1694,8 @@ class tb_ref;
         MsgGrant: grant_arrived(destination, msg);
         MsgResume: begin
           resume_delivered[epoch][destination] = 1'b1;
+          if (port_debt_at[destination] >= 0) port_debt_cleared[destination] = env.cycle;
+          port_debt_at[destination] = -1;
           resumed_since_init[destination] = 1'b1;
           end_unbounded_stop(destination);
           socket_stopped[destination]  = 1'b0;
@@ -1832,6 +1864,67 @@ class tb_ref;
     return 1'b0;
   endfunction
 
+  // REPLAY REPORTS OF THE MASTER
+  // The master reports each replay round that it sends, with the epoch of the
+  // round's first message, and each replayed message that it delivers. A report
+  // of a message of the open epoch aborts that epoch with CauseLinkLoss. In a
+  // grouped build the relay's Fault stands between a member's loss and the
+  // system master, so only the plain build is held to this here.
+  function void replay_reported(lock_msg_t msg, bit received);
+    int epoch;
+    epoch = int'(msg.epoch);
+    if (cfg.grouped || epoch != open_epoch || replay_report.exists(epoch)) return;
+    if (msg.mtype inside {MsgLockReq, MsgDeny, MsgUnlock, MsgInit, MsgInitAck, MsgFault}) return;
+    if (under_abort(epoch) || resume_sent.exists(epoch)) return;
+    replay_report[epoch] = env.cycle;
+    replay_received[epoch] = received;
+    replay_type[epoch] = msg.mtype;
+  endfunction
+
+  // A delivered replay is a message that the phase still waited for, so no
+  // Grant or Resume of the epoch can have been decided before it.
+  function longint replay_decided(int epoch);
+    return replay_report[epoch] + (replay_received[epoch] ? 0 : ReportSlack);
+  endfunction
+
+  function string replay_text(int epoch);
+    return $sformatf(
+        "the master's report of the replayed %s %0d in cycle %0d",
+        replay_type[epoch].name(),
+        epoch,
+        replay_report[epoch]
+    );
+  endfunction
+
+  function void check_replay_grant(int epoch);
+    if (!replay_report.exists(epoch) || env.cycle <= replay_decided(epoch)) return;
+    env.error($sformatf("Grant %0d left in cycle %0d after %s", epoch, env.cycle, replay_text(epoch)
+              ));
+  endfunction
+
+  function void check_replay_cause(int epoch, abort_cause_e cause);
+    if (!replay_report.exists(epoch) || cause == CauseLinkLoss) return;
+    if (env.cycle <= replay_report[epoch] + ReportSlack) return;
+    env.error($sformatf(
+              "Abort %0d with %s in cycle %0d, expected CauseLinkLoss after %s",
+              epoch,
+              cause.name(),
+              env.cycle,
+              replay_text(
+                  epoch
+              )
+              ));
+  endfunction
+
+  function void check_replay_abort(int epoch);
+    if (!replay_report.exists(epoch) || under_abort(epoch) || env.cycle <= replay_decided(epoch))
+      return;
+    env.error(
+        $sformatf(
+        "Resume %0d left in cycle %0d with no Abort after %s", epoch, env.cycle, replay_text(epoch)
+        ));
+  endfunction
+
   // FLUSH BEFORE RESUME
   function bit peers_flush_acked(int epoch);
     for (int d = 0; d < cfg.num_sockets; d++)
@@ -1986,6 +2079,23 @@ class tb_ref;
                 expected[0],
                 commit_since[source]
                 ));
+  endfunction
+
+  // Debt that the socket's InitAck must carry: 0 clear, 1 set, 2 too close to
+  // a Resume that cleared its root ports' debt to tell. The executor's debt
+  // counts only for the operation that the Init found.
+  function int unsigned init_debt_expected(int unsigned socket);
+    tb_lock lock;
+    int unsigned found;
+    if (port_debt_at[socket] >= 0) return 1;
+    lock = null;
+    for (int i = all_locks.size() - 1; i >= 0 && lock == null; i--)
+    if (all_locks[i].socket == socket && all_locks[i].granted) lock = all_locks[i];
+    found = commit_expected(socket, -1);
+    if (lock != null && lock.debt_taken && found != 0) return found;
+    if (port_debt_cleared[socket] >= 0 && env.cycle <= port_debt_cleared[socket] + CommitSlack)
+      return 2;
+    return 0;
   endfunction
 
   // A link numbers on after a drop and skips 0.
@@ -2302,6 +2412,7 @@ class tb_ref;
     socket_drained[socket] = 1'b0;
     socket_flushing[socket] = 1'b0;
     rmw_open[socket] = 0;
+    port_debt_at[socket] = -1;
     expired_tag[socket].delete();
     restart_cycle[socket] = env.cycle;
     commit_since[socket] = env.cycle;
@@ -2360,6 +2471,9 @@ class tb_ref;
       unlock_seen.delete();
       unlock_cycle.delete();
       epoch_holder.delete();
+      replay_report.delete();
+      replay_received.delete();
+      replay_type.delete();
       open_epoch = -1;
       foreach (link_open[i]) link_open[i] = 1'b0;
     end
@@ -2469,13 +2583,16 @@ class tb_ref;
     return msg.mtype inside {MsgInit, MsgInitAck};
   endfunction
 
-  function void count_sent(int unsigned source, int unsigned destination, link_flit_t flit);
+  // Whether the flit starts a replay round
+  function bit count_sent(int unsigned source, int unsigned destination, link_flit_t flit);
     bit continued;
+    bit round;
     continued = round_open[source][destination] && flit.seq == round_seq[source][destination] + 1'b1;
-    if (flit.replayed && !continued && !restarts_link(flit.msg))
-      replay_rounds[source][destination]++;
+    round = flit.replayed && !continued && !restarts_link(flit.msg);
+    if (round) replay_rounds[source][destination]++;
     round_open[source][destination] = flit.replayed;
     round_seq[source][destination]  = flit.seq;
+    return round;
   endfunction
 
   // The master closes an epoch a few cycles before its Resume shows on the
