@@ -592,6 +592,27 @@ fault_flush_abort  Drop and duplicate ``Flush``, ``FlushAck``, ``Abort`` and
 resume_credits     Acknowledgements from one socket are withheld until its
                    window fills. The other links' ``Resume`` leaves at once and
                    the starved copy arrives once acknowledgements flow.
+replay_flush_ack   Four sockets with 6-cycle links. A locked MMIO add passes a
+                   held DMA write, so the epoch flushes, and the ``FlushAck``
+                   of the device's socket, the last of the flush, is lost and
+                   replayed. ``Abort`` with ``CauseLinkLoss`` must reach every
+                   peer, every peer answers ``AbortAck``, and the flush runs
+                   again after the last of them with a ``FlushAck`` from every
+                   peer before ``Resume``. ``ABORT_LINK_LOSS`` of the master
+                   rises by one and every error log names link loss in the
+                   epoch.
+replay_stop_ack    The same links and an uncacheable lock. The ``StopAck`` of
+                   two idle sockets is lost in the same cycle, and both replays
+                   reach the master together, so the report of one waits
+                   behind the other. ``Abort`` with ``CauseLinkLoss`` takes the
+                   place of ``Grant``, and the core gets ``RspFaultAbort``.
+init_idle_executor The master is reset after a peer's committed MMIO add took a
+                   completion with debt, and the peer answers ``InitAck`` with
+                   committed and debt set. After that init phase a lock of the
+                   master's own cluster is granted and the master is reset 50
+                   cycles later. The peer's executor is idle, so its second
+                   ``InitAck`` carries neither. Both answers are checked at the
+                   peer's link port against the model.
 regs_reset_rw      Every register's reset value from the register table on every
                    copy, an access in the first cycle after reset, each writable
                    register written with random byte strobes and read back,

@@ -768,6 +768,7 @@ class tb_test;
       "unreachable_holder": initphase.unreachable_holder();
       "link_limit_stopreq": initphase.link_limit_stopreq();
       "init_local_restart": initphase.init_local_restart();
+      "replay_flush_ack", "replay_stop_ack", "init_idle_executor": tb_test_epoch_end::run(this);
       "init_crossing": crossing.init_crossing();
       "fairness": regs.fairness();
       "regs_reset_rw": regs.regs_reset_rw();
