@@ -23,7 +23,7 @@ unit           tests
 pls_alu        every operation at every size, directed corners and 20,000 random
                vectors against an integer model
 pls_ioshim     order, drain_hold, drain_push, hold_debt, link_order, mmio,
-               reset_settle
+               reset_settle, stamp_wrap
 pls_arb        order, same_cycle, deny, eligible, drop_init, fairness,
                non_master, back_to_back
 pls_arb at     saturate, stale_head, stale_both, mixed (unit ``arb_banks``,
@@ -59,6 +59,12 @@ also lets an executor read outlive its epoch and complete after ``Resume``,
 either while the port is open or in the next stop behind held writes. The shim
 must drop that completion without debt, and the next executor completion of the
 stop must still carry debt.
+
+The stamp_wrap test resets the shim with nothing presented. While it is
+stopped, stamp 65,535 is presented on one class and stamp 0 on the other in the
+same cycle, followed by posted writes 1 to 7. It runs once with the DMA read
+older and once with the posted write older. At ``Resume`` the older transfer
+must enter the fabric first, and the rest follow the model's stamp order.
 
 The eight-socket arbiter testbench keeps one queue per bank in arrival order,
 with same-cycle arrivals ranked by the rotating socket priority, and counts the

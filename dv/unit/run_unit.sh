@@ -24,7 +24,7 @@ module=$unit
 bench=$unit
 defines=()
 case $unit in
-  ioshim) tests="order drain_hold drain_push hold_debt link_order mmio reset_settle" ;;
+  ioshim) tests="order drain_hold drain_push hold_debt link_order mmio reset_settle stamp_wrap" ;;
   arb) tests="order same_cycle deny eligible drop_init fairness non_master back_to_back" ;;
   arb_banks)
     tests="saturate stale_head stale_both mixed"

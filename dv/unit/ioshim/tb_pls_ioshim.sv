@@ -12,6 +12,7 @@ module tb_pls_ioshim;
   localparam int unsigned DrainBound = 6000;
   localparam int unsigned MaxTgtReads = 8;
   localparam int unsigned DeviceTags = 32;
+  localparam int unsigned StampTop = 65535;  // last stamp before the wrap
   localparam int unsigned NumRequesterNodes = 4;
   localparam node_t ShimNode = '{socket: 2'd1, agent: 5'd18};
   localparam node_t ExecNode = '{socket: 2'd1, agent: 5'd24};
@@ -137,6 +138,7 @@ module tb_pls_ioshim;
   int p_pend[$];  // P not yet forwarded, link order
   int np_pend[$];
   int next_idx = 0;
+  int fb_order[$];  // link indices in the order they entered the fabric
   int dev_p_q[$];
   int dev_np_q[$];
   int dev_cpl_q[$];
@@ -515,6 +517,7 @@ module tb_pls_ioshim;
       fail($sformatf("fb_req with unexpected opcode %0d", req.op));
     end
     in_state[idx] = StForwarded;
+    fb_order.push_back(idx);
     fab_tag_idx[int'(req.tag)] = idx;
     if (req.op == OpWriteUnique) begin
       fab_rsp_pend.push_back('{req.tag, cycle + urange(fab_lat_min, fab_lat_max), '0, 1'b0});
@@ -1428,6 +1431,63 @@ module tb_pls_ioshim;
     wait_rq(rq, RqDone, 800);
   endtask
 
+  // A port that has sent nothing since its reset is presented, while stopped,
+  // stamp 65,535 on one class and stamp 0 on the other in one cycle, then
+  // posted writes 1 to 7. At Resume the older transfer enters the fabric first.
+  task automatic scenario_stamp_wrap(bit read_first);
+    int read_idx;
+    int posts[$];
+    int order[$];
+    quiesce();
+
+    // Reset with nothing presented, then stopped until the ack
+    @(negedge clk);
+    rst_n = 1'b0;
+    stop_port.stop = 1'b1;
+    stop_port.flush = 1'b0;
+    cycles(4);
+    rst_n = 1'b1;
+    wait_until_ack(settle_time + AckBound);
+    fb_order.delete();
+
+    // Stamps 65,535 and 0 together, then writes 1 to 7
+    next_idx += int'(StampTop) - next_idx % (int'(StampTop) + 1);
+    $display("cycle %0d: stamp 65,535 on the %0s channel", cycle, read_first ? "read" : "write");
+    if (read_first) begin
+      read_idx = next_idx;
+      if (!device_read()) fail("no device tag for the read");
+      posts.push_back(next_idx);
+      device_post();
+    end else begin
+      posts.push_back(next_idx);
+      device_post();
+      read_idx = next_idx;
+      if (!device_read()) fail("no device tag for the read");
+    end
+    for (int i = 0; i < 7; i++) begin
+      posts.push_back(next_idx);
+      device_post();
+    end
+    if (in_tlp[posts[0]].stamp != (read_first ? stamp_t'(0) : stamp_t'(StampTop)) ||
+        in_tlp[read_idx].stamp != (read_first ? stamp_t'(StampTop) : stamp_t'(0)))
+      fail("the first two stamps are not 65,535 and 0");
+    cycles(40);
+    if (fb_order.size() != 0) fail("a transfer entered the fabric while the port was stopped");
+
+    // Release, and the order in which they entered the fabric
+    resume();
+    wait_quiet();
+    order = fb_order;
+    if (order.size() != posts.size() + 1)
+      fail($sformatf(
+           "%0d transfers entered the fabric, expected %0d", order.size(), posts.size() + 1));
+    if (order[0] != (read_first ? read_idx : posts[0]))
+      fail($sformatf(
+           "stamp %0d entered the fabric first, expected the older stamp 65,535",
+           in_tlp[order[0]].stamp
+           ));
+  endtask
+
   // MAIN
   initial begin
     int unsigned length;
@@ -1497,6 +1557,11 @@ module tb_pls_ioshim;
         scenario_link_order();
       end
       "mmio":  scenario_mmio();
+      "stamp_wrap": begin
+        traffic_on = 1'b0;
+        scenario_stamp_wrap(1'b1);
+        scenario_stamp_wrap(1'b0);
+      end
       "reset_settle": begin
         random_traffic(1000, 300);
         restart(3);
