@@ -23,7 +23,7 @@ unit           tests
 pls_alu        every operation at every size, directed corners and 20,000 random
                vectors against an integer model
 pls_ioshim     order, drain_hold, drain_push, hold_debt, link_order, mmio,
-               reset_settle
+               reset_settle, stamp_wrap
 pls_arb        order, same_cycle, deny, eligible, drop_init, fairness,
                non_master, back_to_back
 pls_arb at     saturate, stale_head, stale_both, mixed (unit ``arb_banks``,
@@ -59,6 +59,12 @@ also lets an executor read outlive its epoch and complete after ``Resume``,
 either while the port is open or in the next stop behind held writes. The shim
 must drop that completion without debt, and the next executor completion of the
 stop must still carry debt.
+
+The stamp_wrap test resets the shim with nothing presented. While it is
+stopped, stamp 65,535 is presented on one class and stamp 0 on the other in the
+same cycle, followed by posted writes 1 to 7. It runs once with the DMA read
+older and once with the posted write older. At ``Resume`` the older transfer
+must enter the fabric first, and the rest follow the model's stamp order.
 
 The eight-socket arbiter testbench keeps one queue per bank in arrival order,
 with same-cycle arrivals ranked by the rotating socket priority, and counts the
@@ -597,6 +603,27 @@ fault_flush_abort  Drop and duplicate ``Flush``, ``FlushAck``, ``Abort`` and
 resume_credits     Acknowledgements from one socket are withheld until its
                    window fills. The other links' ``Resume`` leaves at once and
                    the starved copy arrives once acknowledgements flow.
+replay_flush_ack   Four sockets with 6-cycle links. A locked MMIO add passes a
+                   held DMA write, so the epoch flushes, and the ``FlushAck``
+                   of the device's socket, the last of the flush, is lost and
+                   replayed. ``Abort`` with ``CauseLinkLoss`` must reach every
+                   peer, every peer answers ``AbortAck``, and the flush runs
+                   again after the last of them with a ``FlushAck`` from every
+                   peer before ``Resume``. ``ABORT_LINK_LOSS`` of the master
+                   rises by one and every error log names link loss in the
+                   epoch.
+replay_stop_ack    The same links and an uncacheable lock. The ``StopAck`` of
+                   two idle sockets is lost in the same cycle, and both replays
+                   reach the master together, so the report of one waits
+                   behind the other. ``Abort`` with ``CauseLinkLoss`` takes the
+                   place of ``Grant``, and the core gets ``RspFaultAbort``.
+init_idle_executor The master is reset after a peer's committed MMIO add took a
+                   completion with debt, and the peer answers ``InitAck`` with
+                   committed and debt set. After that init phase a lock of the
+                   master's own cluster is granted and the master is reset 50
+                   cycles later. The peer's executor is idle, so its second
+                   ``InitAck`` carries neither. Both answers are checked at the
+                   peer's link port against the model.
 regs_reset_rw      Every register's reset value from the register table on every
                    copy, an access in the first cycle after reset, each writable
                    register written with random byte strobes and read back,
@@ -1340,6 +1367,13 @@ specification's Abort section:
   of that start is not judged either way, and the model counts such answers.
 * Every peer's ``AbortAck`` carries debt when its executor took a completion
   with debt or one of its root ports delivered one.
+* A replay report on the master of a message of the open epoch, other than
+  ``LockReq``, ``Deny`` and ``Unlock``, is followed by ``Abort`` with
+  ``CauseLinkLoss``. The master reports each replay round that it sends, with
+  the epoch of the round's first message, and each replayed message that it
+  delivers. After a delivered replay no ``Grant`` or ``Resume`` of the epoch
+  may leave before that ``Abort``. After a round that the master sends, they
+  may still leave within 8 cycles. The grouped build is not held to this rule.
 * An epoch with order debt has a flush before its ``Resume``. Without an abort,
   every peer has answered ``FlushAck`` by then. After an abort in which every
   peer's ``AbortAck`` arrived, a ``Flush`` leaves after the last ``AbortAck``,
@@ -1374,6 +1408,10 @@ limit of every ``StopReq``:
 * A peer answers the master's ``Init`` only with its executor idle, that is
   with no access open and with an MMIO lock past its commit point ended. An
   access within 2 cycles of its limit counts as expired.
+* The ``debt`` of a peer's ``InitAck`` is set while one of its root ports
+  holds debt, from a completion with debt until the socket's next ``Resume``,
+  or when the operation that the ``Init`` found took such a completion. Only
+  ``init_idle_executor`` compares it with the model.
 * The master's first ``Resume`` to a socket leaves before a peer's ``InitAck``
   has reached it only once the init timeout in use has run from the end of the
   reset, with 8 cycles of slack. That timeout is the larger of ``init_timeout``
