@@ -1433,7 +1433,8 @@ module tb_pls_ioshim;
 
   // A port that has sent nothing since its reset is presented, while stopped,
   // stamp 65,535 on one class and stamp 0 on the other in one cycle, then
-  // posted writes 1 to 7. At Resume the older transfer enters the fabric first.
+  // posted writes 1 to 7. At Resume the writes enter the fabric in stamp order,
+  // and the read follows every older write.
   task automatic scenario_stamp_wrap(bit read_first);
     int read_idx;
     int posts[$];
@@ -1481,11 +1482,25 @@ module tb_pls_ioshim;
     if (order.size() != posts.size() + 1)
       fail($sformatf(
            "%0d transfers entered the fabric, expected %0d", order.size(), posts.size() + 1));
-    if (order[0] != (read_first ? read_idx : posts[0]))
-      fail($sformatf(
-           "stamp %0d entered the fabric first, expected the older stamp 65,535",
-           in_tlp[order[0]].stamp
-           ));
+    // Writes keep stamp order and may pass the read, which never passes an
+    // older write.
+    begin
+      int write_rank = 0;
+      int read_rank = -1;
+      foreach (order[i]) begin
+        if (order[i] == read_idx) begin
+          read_rank = i;
+        end else if (write_rank < posts.size() && order[i] == posts[write_rank]) begin
+          write_rank++;
+        end else begin
+          fail($sformatf("stamp %0d entered the fabric out of stamp order", in_tlp[order[i]].stamp
+               ));
+        end
+      end
+      if (read_rank < 0) fail("the read never entered the fabric");
+      else if (!read_first && read_rank == 0)
+        fail("the read with stamp 0 entered the fabric before the older write with stamp 65,535");
+    end
   endtask
 
   // MAIN
