@@ -1124,8 +1124,9 @@ Synthesis
 ``make synth DESIGN=pls_group`` synthesizes the relay alone at eight sockets
 through ``pls_group_syn``, which flattens ``msg_tx``, with
 ``+define+PLS_MAX_SOCKETS=8`` passed to the flow. The figures below are of
-commit ``8eb30b9``. Yosys took 4 min 55 s of
-wall time and 196 s of processor time on the shared machine.
+commit ``36d680c``, with the port drive and load of the constraint file. The
+run took 6 min 46 s of wall time and 295 s of processor time on the shared
+machine.
 
 ABC in the flow's Yosys build aborted on an internal assertion
 (``Aig_ManDupDfs`` in its choice computation) with two earlier netlists of
@@ -1142,16 +1143,15 @@ thing to try.
    * - figure
      - value
    * - cells, flops, area
-     - 69,982, 8,373, 8,674 um²
+     - 87,938, 10,653, 10,899 um²
    * - worst slack at 3,000 ps, slow corner
-     - +1,156 ps, TNS 0
+     - +995 ps, TNS 0
    * - worst slack by class
-     - input to register +1,156 ps, input to output +1,379 ps, register to
-       register +1,677 ps, register to output +2,220 ps
+     - input to output +995 ps, input to register +1,234 ps, register to
+       register +1,775 ps, register to output +2,147 ps
 
 The worst paths start at the ``system_master`` strap, which selects the
-master's entry of ``msg_rx``, and end at the entries of the acknowledgement
-queue.
+master's entry of ``msg_rx``, and end at the entries of the ``LockReq`` queue.
 
 Bound checker
 ~~~~~~~~~~~~~
@@ -1198,7 +1198,9 @@ type is a parameter.
 
 The constraint file has one 3,000 ps clock on ``clk``. Every input and output
 port carries a maximum delay of 20% and a minimum delay of 2% of the period.
-There are no false paths or multicycle paths in it.
+Every input is driven by ``BUFx2_ASAP7_75t_R``, the weakest buffer of the
+library (it has no x1), and every output drives 4 fF. There are no false paths
+or multicycle paths in it.
 
 ``make sta`` runs OpenSTA on the Yosys netlist with the slow-corner libraries
 instead of going through the flow's loader. OpenSTA keeps a separate search
@@ -1208,7 +1210,8 @@ inputs, 55 s with 10,000 and 283 s with 20,000. ``pls_top`` has 77,848 input
 bits, and the flow's timing step had not reported after 105 minutes. The
 timing script therefore wraps the netlist (``syn/sta_ring.py``) so that every
 data input is driven by a flop on a second clock, which rises 60 ps before the
-20% budget. The launch delay depends on the load, so the inputs of the
+20% budget, through the same ``BUFx2_ASAP7_75t_R`` that the constraint file
+names as the driving cell. The launch delay depends on the load, so the inputs of the
 reported paths arrive at 611 to 642 ps, slightly later than the 600 ps budget.
 Outputs keep their 600 ps output delay. The whole block is timed in 3 minutes
 48 s with 3.3 GB.
