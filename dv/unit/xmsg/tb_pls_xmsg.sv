@@ -15,6 +15,9 @@ module tb_pls_xmsg;
   localparam int unsigned DrainBound = 30000;
   localparam int unsigned ProducerDepth = 4;
   localparam int unsigned IdBits = 17;
+  localparam int unsigned DownSlack = 64;  // link timer expiry to the link-down pulse
+  localparam int unsigned CreditLag = 3;  // cycles the credits may trail the links
+  localparam int unsigned CreditQuiet = 16;
 
   typedef struct {
     link_flit_t      flit;
@@ -59,6 +62,9 @@ module tb_pls_xmsg;
   msg_type_e ls_type[NumSockets];
   epoch_t ls_epoch[NumSockets];
   socket_mask_t ls_link_up[NumSockets];
+  socket_mask_t ls_link_down[NumSockets];
+  logic [MaxSockets-1:0][CreditW-1:0] ls_credits[NumSockets];
+  logic [MaxSockets-1:0] rx_replayed[NumSockets];
   logic [NumSockets-1:0] ltx_valid[NumSockets];
   link_flit_t [NumSockets-1:0] ltx_flit[NumSockets];
   logic [NumSockets-1:0] lrx_valid[NumSockets];
@@ -117,11 +123,14 @@ module tb_pls_xmsg;
     end
     assign rx_valid[c] = delivery.valid;
     assign rx_msg[c] = delivery.msg;
+    assign rx_replayed[c] = delivery.replayed;
     assign ls_valid[c] = linkstat.replay_valid;
     assign ls_socket[c] = linkstat.replay_socket;
     assign ls_type[c] = linkstat.replay_type;
     assign ls_epoch[c] = linkstat.replay_epoch;
     assign ls_link_up[c] = linkstat.link_up;
+    assign ls_link_down[c] = linkstat.link_down;
+    assign ls_credits[c] = linkstat.send_credits;
 
     pls_xmsg #(
         .NUM_SOCKETS(NumSockets)
@@ -258,6 +267,47 @@ module tb_pls_xmsg;
   // Broadcast entry, per message the cycle it entered each link
   longint unsigned link_entry[int][NumSockets];
 
+  // Replayed flag of the flit that brought each message to its receiver
+  bit arrived_replayed[int];  // key is id times the socket count plus the receiver
+  bit init_arrival_replayed[NumSockets][NumSockets][$];  // Init from a at b, not yet delivered
+  bit init_ack_replayed[NumSockets][NumSockets];  // last InitAck from a at b
+  int replayed_deliveries = 0;
+  int init_flag_errors = 0;
+  string init_flag_first = "";
+
+  // Replay rounds of each link since its last progress or restart
+  int down_rounds[NumSockets][NumSockets];
+  longint unsigned down_due[NumSockets][NumSockets];  // link-down pulse owed by, 0 for none
+  longint unsigned down_grace[NumSockets][NumSockets];  // a pulse behind the Init allowed until
+  bit down_replay_known[NumSockets][NumSockets];
+  seq_t down_replay_seq[NumSockets][NumSockets];  // last replayed sequence number
+  bit down_ack_known[NumSockets][NumSockets];
+  seq_t down_ack[NumSockets][NumSockets];
+  bit down_prev[NumSockets][NumSockets];
+  int downs_seen[NumSockets][NumSockets];
+  longint unsigned down_cycle[NumSockets][NumSockets];
+  int link_downs = 0;
+
+  // Send credits of each link, from the messages queued for it and those sent
+  // and not yet acknowledged
+  typedef struct {
+    int id;
+    longint unsigned accepted;
+  } queued_t;
+  typedef struct {
+    seq_t seq;
+    bit   control;  // Init or InitAck
+  } unacked_t;
+  queued_t credit_queue[NumSockets][NumSockets][$];
+  unacked_t credit_sent[NumSockets][NumSockets][$];
+  bit credit_known[NumSockets][NumSockets];
+  bit credit_wait[NumSockets][NumSockets];  // own Init not yet answered, acks ignored
+  seq_t credit_init_seq[NumSockets][NumSockets];
+  longint unsigned credit_quiet[NumSockets][NumSockets];  // last message flit on the link
+  int credit_history[NumSockets][NumSockets][$];
+  int credit_checks = 0;
+  int credit_empty_checks = 0;  // comparisons with every credit taken
+
   function automatic void fail(string reason);
     if (failed) return;
     failed = 1'b1;
@@ -298,6 +348,187 @@ module tb_pls_xmsg;
       end
     end
     report_q[c].push_back('{socket_t'(peer), mtype, epoch, deadline, required});
+  endfunction
+
+  // LINK-DOWN PULSES
+  function automatic void rounds_clear(int a, int b);
+    down_rounds[a][b] = 0;
+    down_due[a][b] = 0;
+    down_grace[a][b] = 0;
+    down_replay_known[a][b] = 1'b0;
+  endfunction
+
+  // A replayed flit that does not follow the last replayed one starts a round.
+  // A fresh Init after the programmed rounds is the one sent once the link went
+  // down, and the pulse may trail it by a few cycles.
+  function automatic void count_round(int a, int b, link_flit_t flit);
+    if (flit.replayed) begin
+      if (!(down_replay_known[a][b] && flit.seq == down_replay_seq[a][b] + 1'b1)) begin
+        down_rounds[a][b]++;
+        if (down_rounds[a][b] == int'(timers.link_down_replays))
+          down_due[a][b] = cycle + limit_of(a) + DownSlack;
+      end
+      down_replay_known[a][b] = 1'b1;
+      down_replay_seq[a][b]   = flit.seq;
+    end else if (flit.msg.mtype == MsgInit) begin
+      if (down_rounds[a][b] >= int'(timers.link_down_replays)) down_grace[a][b] = cycle + 4;
+      down_rounds[a][b] = 0;
+      down_replay_known[a][b] = 1'b0;
+    end
+  endfunction
+
+  // An acknowledgement that moves, or the far end's Init or InitAck, is progress
+  // for the link from b to a.
+  function automatic void link_progress(int a, int b, link_flit_t flit);
+    if (flit.msg_valid && from_messenger(flit.msg)) begin
+      rounds_clear(b, a);
+      down_ack_known[b][a] = 1'b0;
+    end
+    if (!flit.ack_valid || (down_ack_known[b][a] && flit.ack == down_ack[b][a])) return;
+    down_ack_known[b][a] = 1'b1;
+    down_ack[b][a] = flit.ack;
+    down_rounds[b][a] = 0;
+    down_due[b][a] = 0;
+    down_replay_known[b][a] = 1'b0;
+  endfunction
+
+  function automatic void check_down(int c, int s);
+    if (s == c || !linked[c][s]) begin
+      fail($sformatf("socket %0d declared down its link to %0d, which has no port", c, s));
+      return;
+    end
+    if (down_prev[c][s])
+      fail($sformatf("link_down of socket %0d toward %0d high for two cycles", c, s));
+    if (down_rounds[c][s] < int'(timers.link_down_replays) && cycle > down_grace[c][s])
+      fail($sformatf(
+           "socket %0d declared its link to %0d down after %0d replays without progress, programmed %0d",
+           c,
+           s,
+           down_rounds[c][s],
+           timers.link_down_replays
+           ));
+    downs_seen[c][s]++;
+    down_cycle[c][s] = cycle;
+    link_downs++;
+    rounds_clear(c, s);
+    credit_lost(c, s);
+  endfunction
+
+  // SEND CREDITS
+  function automatic void credit_lost(int a, int b);
+    credit_known[a][b] = 1'b0;
+    credit_history[a][b].delete();
+  endfunction
+
+  // Lock messages of the old numbering leave the window when the far end
+  // restarts, and Init and InitAck stay until they are acknowledged.
+  function automatic void credit_drop_messages(int a, int b);
+    credit_lost(a, b);
+    for (int i = credit_sent[a][b].size() - 1; i >= 0; i--)
+    if (!credit_sent[a][b][i].control) credit_sent[a][b].delete(i);
+  endfunction
+
+  function automatic void credit_restart(int a, int b);
+    credit_lost(a, b);
+    credit_sent[a][b].delete();
+    credit_wait[a][b] = 1'b0;
+  endfunction
+
+  // A first transmission takes its message off the queue. Messages accepted
+  // in an earlier cycle and still queued were dropped, because a link sends
+  // in order.
+  function automatic void credit_send(int a, int b, link_flit_t flit);
+    int id;
+    int found;
+    credit_quiet[a][b] = cycle;
+    if (flit.replayed) return;
+    if (flit.msg.mtype == MsgInit) begin
+      credit_restart(a, b);
+      credit_wait[a][b] = 1'b1;
+      credit_init_seq[a][b] = flit.seq;
+    end
+    if (flit.msg.mtype == MsgInitAck) credit_drop_messages(a, b);
+    if (from_messenger(flit.msg)) begin
+      credit_sent[a][b].push_back('{flit.seq, 1'b1});
+      return;
+    end
+    id = id_of(flit.msg);
+    found = -1;
+    foreach (credit_queue[a][b][i]) if (credit_queue[a][b][i].id == id) found = i;
+    if (found < 0) credit_lost(a, b);
+    else
+      for (int i = credit_queue[a][b].size() - 1; i >= 0; i--)
+      if (i == found || credit_queue[a][b][i].accepted < credit_queue[a][b][found].accepted)
+        credit_queue[a][b].delete(i);
+    credit_sent[a][b].push_back('{flit.seq, 1'b0});
+  endfunction
+
+  // A copy that waits for the answer to its own Init ignores every
+  // acknowledgement but the one of the InitAck that names that Init.
+  function automatic void credit_acked(int a, int b, link_flit_t flit);
+    if (credit_wait[a][b]) begin
+      if (!(flit.msg_valid && flit.msg.mtype == MsgInitAck &&
+            flit.ack == credit_init_seq[a][b] + 1'b1))
+        return;
+      credit_wait[a][b] = 1'b0;
+    end
+    if (!flit.ack_valid) return;
+    for (int i = credit_sent[a][b].size() - 1; i >= 0; i--)
+    if (covers(flit.ack, credit_sent[a][b][i].seq)) credit_sent[a][b].delete(i);
+  endfunction
+
+  function automatic int credits_of(int a, int b);
+    int used;
+    used = credit_queue[a][b].size() + credit_sent[a][b].size();
+    return used >= int'(ReplayDepth) ? 0 : int'(ReplayDepth) - used;
+  endfunction
+
+  // The model takes a link up again once its window has emptied and nothing
+  // has left for a while. A message still queued then was dropped, except
+  // one that waits behind the fence toward the master.
+  function automatic void credit_resync(int a, int b);
+    if (!ls_link_up[a][b] || credit_sent[a][b].size() != 0 || credit_wait[a][b] ||
+        cycle < credit_quiet[a][b] + CreditQuiet || (fence_on[a] && b == int'(master_of[a])))
+      return;
+    for (int i = credit_queue[a][b].size() - 1; i >= 0; i--)
+    if (credit_queue[a][b][i].accepted + 4 < cycle) credit_queue[a][b].delete(i);
+    if (credit_queue[a][b].size() != 0) return;
+    credit_known[a][b] = 1'b1;
+  endfunction
+
+  // The credits may trail the model by a few cycles, so they must lie within
+  // the model's values of the last cycles.
+  function automatic void check_credits(int c);
+    int low;
+    int high;
+    int value;
+    if (int'(ls_credits[c][c]) != int'(ReplayDepth))
+      fail($sformatf("socket %0d shows %0d credits toward itself", c, ls_credits[c][c]));
+    for (int b = 0; b < int'(NumSockets); b++) begin
+      if (!linked[c][b]) continue;
+      if (!credit_known[c][b]) credit_resync(c, b);
+      if (!credit_known[c][b]) continue;
+      credit_history[c][b].push_back(credits_of(c, b));
+      if (credit_history[c][b].size() > CreditLag + 1) void'(credit_history[c][b].pop_front());
+      if (credit_history[c][b].size() <= CreditLag) continue;
+      low   = credit_history[c][b].min() [0];
+      high  = credit_history[c][b].max() [0];
+      value = int'(ls_credits[c][b]);
+      credit_checks++;
+      if (high == 0) credit_empty_checks++;
+      if (value < low || value > high)
+        fail($sformatf(
+             "socket %0d shows %0d credits toward %0d, expected %0d (%0d queued, %0d unacknowledged)",
+             c,
+             value,
+             b,
+             credits_of(
+                 c, b
+             ),
+             credit_queue[c][b].size(),
+             credit_sent[c][b].size()
+             ));
+    end
   endfunction
 
   // MESSAGE IDENTITY
@@ -439,6 +670,7 @@ module tb_pls_xmsg;
       end
       expect_q[source][b][producer].push_back(
           '{id, b != source && (resync_wait[source][b] || cycle < lose_until[source][b])});
+      if (b != source) credit_queue[source][b].push_back('{id, cycle});
     end
   endfunction
 
@@ -454,6 +686,7 @@ module tb_pls_xmsg;
     int m;
     m = int'(master_of[c]);
     fence_on[c] = 1'b1;
+    credit_lost(c, m);
     answer_due[c] = !dropped;
     for (int p = 0; p < int'(NumProducers); p++) begin
       foreach (expect_q[c][m][p][i]) begin
@@ -474,11 +707,34 @@ module tb_pls_xmsg;
   endfunction
 
   // DELIVERY
-  function automatic void delivered(int receiver, int source, lock_msg_t msg);
+  // A delivery carries the replayed flag of the flit that brought it, and the
+  // loopback never replays. A wrong flag on an Init or InitAck is counted and
+  // fails the test at its end, so that the checks of the rest of the run still
+  // apply.
+  function automatic void check_replayed(int receiver, int source, lock_msg_t msg, bit replayed,
+                                         bit expected);
+    string reason;
+    if (replayed) replayed_deliveries++;
+    if (replayed == expected) return;
+    reason = $sformatf(
+        "cycle %0d: socket %0d delivered %s from %0d with replayed %0b, expected %0b",
+        cycle,
+        receiver,
+        msg.mtype.name(),
+        source,
+        replayed,
+        expected
+    );
+    if (!from_messenger(msg)) fail(reason);
+    if (init_flag_errors++ == 0) init_flag_first = reason;
+  endfunction
+
+  function automatic void delivered(int receiver, int source, lock_msg_t msg, bit replayed);
     int id;
     int key;
     bit owes;
     int producer;
+    bit expected_replayed;
     expect_t head;
     if (msg.src != socket_t'(source))
       fail($sformatf(
@@ -490,6 +746,10 @@ module tb_pls_xmsg;
         dropped = init_delivered[source][receiver] == init_arrived[source][receiver] &&
             (cut[receiver][source] || !ls_link_up[receiver][source]);
         if (dropped) init_arrived[source][receiver]++;
+        expected_replayed = 1'b0;
+        if (!dropped && init_arrival_replayed[source][receiver].size() != 0)
+          expected_replayed = init_arrival_replayed[source][receiver].pop_front();
+        check_replayed(receiver, source, msg, replayed, expected_replayed);
         if (source == int'(master_of[receiver]) && source != receiver)
           fence_begin(receiver, dropped);
         init_delivered[source][receiver]++;
@@ -502,6 +762,7 @@ module tb_pls_xmsg;
         init_seen[source][receiver]++;
         resync_wait[receiver][source] = 1'b0;
       end else begin
+        check_replayed(receiver, source, msg, replayed, init_ack_replayed[source][receiver]);
         init_acks_seen++;
         init_ack_rx_cycle[source][receiver] = cycle;
         init_ack_rx_msg[source][receiver]   = msg;
@@ -532,6 +793,11 @@ module tb_pls_xmsg;
            receiver
            ));
     if (msg != msg_of[id]) fail($sformatf("message %0d altered on its way to %0d", id, receiver));
+    key = id * NumSockets + receiver;
+    if (source != receiver && !arrived_replayed.exists(key))
+      fail($sformatf("message %0d delivered at %0d before any flit brought it", id, receiver));
+    check_replayed(receiver, source, msg, replayed, source != receiver && arrived_replayed.exists(
+                   key) && arrived_replayed[key]);
     if (!dst_of[id][receiver])
       fail($sformatf("message %0d delivered at %0d, not a destination", id, receiver));
     if (delivered_mask[id][receiver])
@@ -679,6 +945,8 @@ module tb_pls_xmsg;
       ack_last_known[a][b] = 1'b1;
     end
     if (!flit.msg_valid) return;
+    count_round(a, b, flit);
+    credit_send(a, b, flit);
 
     // No lock message leaves while our own InitAck is unacknowledged
     if (flit.msg.mtype == MsgInitAck) begin
@@ -798,7 +1066,17 @@ module tb_pls_xmsg;
   // LINK MONITOR, RECEIVER SIDE
   function automatic void monitor_rx(int a, int b, link_flit_t flit);
     int id;
-    if (flit.msg_valid && flit.msg.mtype == MsgInit) init_arrived[a][b]++;
+    if (flit.msg_valid && flit.msg.mtype == MsgInit) begin
+      init_arrived[a][b]++;
+      init_arrival_replayed[a][b].push_back(flit.replayed);
+      credit_drop_messages(b, a);
+    end
+    if (flit.msg_valid && flit.msg.mtype == MsgInitAck) begin
+      init_ack_replayed[a][b] = flit.replayed;
+      credit_lost(b, a);
+    end
+    credit_acked(b, a, flit);
+    link_progress(a, b, flit);
     if (flit.ack_valid && init_ack_open[b][a] && covers(flit.ack, init_ack_seq[b][a]))
       init_ack_open[b][a] = 1'b0;
     if (flit.ack_valid) begin
@@ -818,6 +1096,7 @@ module tb_pls_xmsg;
     end
     if (!flit.msg_valid || from_messenger(flit.msg)) return;
     id = id_of(flit.msg);
+    arrived_replayed[id*NumSockets+b] = flit.replayed;
 
     // A duplicate is acknowledged only by the copy that delivered the original
     if (msg_of.exists(
@@ -928,6 +1207,12 @@ module tb_pls_xmsg;
     fence_on[r] = 1'b0;
     answer_due[r] = 1'b0;
     for (int b = 0; b < int'(NumSockets); b++) begin
+      rounds_clear(r, b);
+      down_ack_known[r][b] = 1'b0;
+      down_prev[r][b] = 1'b0;
+      credit_restart(r, b);
+      credit_queue[r][b].delete();
+      credit_lost(b, r);
       for (int p = 0; p < int'(NumProducers); p++) begin
         foreach (expect_q[r][b][p][i]) expect_q[r][b][p][i].may_lose = 1'b1;
         foreach (expect_q[b][r][p][i]) expect_q[b][r][p][i].may_lose = 1'b1;
@@ -935,7 +1220,8 @@ module tb_pls_xmsg;
       if (!linked[r][b]) continue;
       init_expected[r][b] = 1'b1;
       init_deadline[r][b] = 0;
-      init_arrived[b][r] = 0;
+      init_arrived[b][r]  = 0;
+      init_arrival_replayed[b][r].delete();
       init_delivered[b][r] = 0;
       resync_wait[b][r] = 1'b1;
       mon_known[r][b] = 1'b0;
@@ -1023,11 +1309,24 @@ module tb_pls_xmsg;
     for (int s = 0; s < int'(NumSockets); s++) begin
       if (s != c && !linked[c][s] && ls_link_up[c][s])
         fail($sformatf("socket %0d reports a link up to %0d, which has no port", c, s));
+      if (ls_link_down[c][s]) check_down(c, s);
+      down_prev[c][s] = ls_link_down[c][s];
+      if (down_due[c][s] != 0 && cycle > down_due[c][s]) begin
+        fail($sformatf(
+             "socket %0d never declared its link to %0d down after %0d replays without progress",
+             c,
+             s,
+             down_rounds[c][s]
+             ));
+        down_due[c][s] = 0;
+      end
+      if (rx_replayed[c][s] && !rx_valid[c][s])
+        fail($sformatf("socket %0d flags a replayed delivery from %0d with none", c, s));
       if (!rx_valid[c][s]) continue;
       if (s != c && !linked[c][s])
         fail($sformatf("socket %0d delivered a message from %0d, which has no port", c, s));
       sources++;
-      delivered(c, s, rx_msg[c][s]);
+      delivered(c, s, rx_msg[c][s], rx_replayed[c][s]);
     end
     if (sources > max_same_cycle_sources) max_same_cycle_sources = sources;
     check_reports(c);
@@ -1106,6 +1405,7 @@ module tb_pls_xmsg;
       if (tx_valid[c][p] && tx_ready[c][p]) accept(c, p);
     end
     fence_update();
+    for (int c = 0; c < int'(NumSockets); c++) if (rst_n[c]) check_credits(c);
 
     drive_links();
     if (Strapped) drive_junk();
@@ -1250,6 +1550,13 @@ module tb_pls_xmsg;
       for (int i = 0; i < int'(ReplayDepth); i++)
       queue_message(source, i % 2 == 0 ? ProducerIntake : ProducerRmw, socket_mask_t'(1 << slow));
       cycles(30);
+      if (ls_credits[source][slow] != '0)
+        fail($sformatf(
+             "socket %0d shows %0d credits toward %0d with its window full",
+             source,
+             ls_credits[source][slow],
+             slow
+             ));
       id = next_id;
       start = cycle;
       queue_message(source, ProducerSeq, reach[source]);
@@ -1268,6 +1575,17 @@ module tb_pls_xmsg;
       latency[source][slow] = urange(2, 12);
       latency[slow][source] = latency[source][slow];
     end
+
+    // Every credit back once the last acknowledgement has crossed the slow link
+    cycles(400 + 4 * timers.ack_interval + 100);
+    if (int'(ls_credits[source][slow]) != int'(ReplayDepth))
+      fail($sformatf(
+           "socket %0d shows %0d credits toward %0d with nothing queued or unacknowledged",
+           source,
+           ls_credits[source][slow],
+           slow
+           ));
+    if (credit_empty_checks == 0) fail("the credits were never compared with a full window");
   endtask
 
   // One message, then silence: the receiver must acknowledge on its own
@@ -1299,6 +1617,7 @@ module tb_pls_xmsg;
     int receiver;
     int unsigned waited;
     int replays_at_cut;
+    int downs_at_cut;
     check_link_up = 1'b0;
     allow_replay  = 1'b1;
     wait_idle();
@@ -1308,6 +1627,7 @@ module tb_pls_xmsg;
     @(negedge clk);
     cut[source][receiver] = 1'b1;
     replays_at_cut = replay_events[source][receiver];
+    downs_at_cut = downs_seen[source][receiver];
     for (int i = 0; i < 3; i++) queue_message(source, ProducerSeq, socket_mask_t'(1 << receiver));
     waited = 0;
     while (ls_link_up[source][receiver]) begin
@@ -1315,6 +1635,7 @@ module tb_pls_xmsg;
       if (++waited > (timers.link_down_replays + 3) * (timers.link_timeout + 64))
         fail("link never reported down after replays without progress");
     end
+    check_down_pulse(source, receiver, downs_at_cut);
     if (replay_events[source][receiver] - replays_at_cut < int'(timers.link_down_replays))
       fail($sformatf(
            "link down after %0d replays, programmed %0d",
@@ -1340,6 +1661,28 @@ module tb_pls_xmsg;
     @(negedge clk);
     cut[source][receiver] = 1'b0;
     check_restarted_link(source, receiver);
+  endtask
+
+  // The link fell with exactly one link-down pulse, in the cycle it fell or
+  // the one before
+  task automatic check_down_pulse(int source, int receiver, int downs_before);
+    longint unsigned fell;
+    fell = cycle;
+    cycles(2);
+    if (downs_seen[source][receiver] - downs_before != 1)
+      fail($sformatf(
+           "socket %0d pulsed link_down %0d times toward %0d as the link fell",
+           source,
+           downs_seen[source][receiver] - downs_before,
+           receiver
+           ));
+    else if (down_cycle[source][receiver] + 1 < fell || down_cycle[source][receiver] > fell)
+      fail($sformatf(
+           "link_down toward %0d pulsed at cycle %0d, the link fell at %0d",
+           receiver,
+           down_cycle[source][receiver],
+           fell
+           ));
   endtask
 
   // Wait for a restarted link to come up both ways, then send bursts both ways
@@ -1662,8 +2005,11 @@ module tb_pls_xmsg;
       foreach (expect_q[near][far][p][i]) expect_q[near][far][p][i].may_lose = 1'b1;
       foreach (expect_q[far][near][p][i]) expect_q[far][near][p][i].may_lose = 1'b1;
     end
-    lose_until[near][far] = cycle + 2;
+    lose_until[near][far]  = cycle + 2;
     resync_wait[far][near] = 1'b1;
+    rounds_clear(near, far);
+    credit_restart(near, far);
+    credit_lost(far, near);
     mon_lenient_until[near][far] = settle;
     mon_lenient_until[far][near] = settle;
     mon_ack_known[near][far] = 1'b0;
@@ -2039,6 +2385,7 @@ module tb_pls_xmsg;
     int sender;
     int receiver;
     int replays;
+    int downs_at_cut;
     int unsigned waited;
     int unsigned limit;
     longint unsigned start;
@@ -2073,6 +2420,7 @@ module tb_pls_xmsg;
              ));
 
       // Link down after the programmed replays at the same pace
+      downs_at_cut = downs_seen[sender][receiver];
       waited = 0;
       while (ls_link_up[sender][receiver]) begin
         cycles(1);
@@ -2081,6 +2429,7 @@ module tb_pls_xmsg;
           break;
         end
       end
+      check_down_pulse(sender, receiver, downs_at_cut);
       if (cycle - start > (timers.link_down_replays + 1) * (limit + 8) + 64)
         fail($sformatf("link down %0d cycles after the cut, link limit %0d", cycle - start, limit));
       if (replay_events[sender][receiver] - replays != int'(timers.link_down_replays))
@@ -2167,6 +2516,18 @@ module tb_pls_xmsg;
         mon_ack_known[a][b] = 1'b0;
         replay_events[a][b] = 0;
         for (int s = 0; s < 256; s++) mon_id[a][b][s] = -1;
+        init_ack_replayed[a][b] = 1'b0;
+        down_rounds[a][b] = 0;
+        down_due[a][b] = 0;
+        down_grace[a][b] = 0;
+        down_replay_known[a][b] = 1'b0;
+        down_ack_known[a][b] = 1'b0;
+        down_prev[a][b] = 1'b0;
+        downs_seen[a][b] = 0;
+        down_cycle[a][b] = 0;
+        credit_known[a][b] = 1'b0;
+        credit_wait[a][b] = 1'b0;
+        credit_quiet[a][b] = 0;
       end
       for (int p = 0; p < int'(NumProducers); p++) tx_valid[a][p] = 1'b0;
     end
@@ -2222,6 +2583,8 @@ module tb_pls_xmsg;
         cycles(6000);
         if (test_name == "unused_port" && junk_flits == 0) fail("no flit reached an unused port");
         if (test_name == "replay" && replays_seen == 0) fail("no replay happened");
+        if (test_name == "replay" && replayed_deliveries == 0)
+          fail("no delivery was flagged as replayed");
         if ((test_name == "dup" || test_name == "loss") && resyncs == 0)
           fail("no repeated Init reached a running peer");
       end
@@ -2279,10 +2642,28 @@ module tb_pls_xmsg;
     endcase
 
     drain();
-    $display(
-        "RESULT PASS: %0d cycles, %0d messages, %0d deliveries, %0d replays, %0d reports, %0d InitAck, %0d repeated Init, %0d fenced",
-        cycle, next_id, deliveries, replays_seen, reports_seen, init_acks_seen, resyncs,
-        fence_drops);
+    if (credit_checks == 0) fail("the credits were never compared with the model");
+    if (init_flag_errors != 0)
+      fail($sformatf(
+           "%0d deliveries of Init or InitAck with a wrong replayed flag, the first at %s",
+           init_flag_errors,
+           init_flag_first
+           ));
+    if (!failed)
+      $display(
+          "RESULT PASS: %0d cycles, %0d messages, %0d deliveries, %0d replays, %0d reports, %0d InitAck, %0d repeated Init, %0d fenced, %0d replayed deliveries, %0d links down, %0d credit checks",
+          cycle,
+          next_id,
+          deliveries,
+          replays_seen,
+          reports_seen,
+          init_acks_seen,
+          resyncs,
+          fence_drops,
+          replayed_deliveries,
+          link_downs,
+          credit_checks
+      );
     $finish;
   end
 
