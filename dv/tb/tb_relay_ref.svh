@@ -6,6 +6,8 @@ localparam int unsigned RelayInitSlack = 256;
 // already be on its way out in the cycles after the Init is taken: one cycle
 // in the relay, the messenger's send stage and the port register.
 localparam int unsigned RelayForwardSlack = 4;
+// Credits of the upward link that a LockReq leaves free
+localparam int unsigned RelayKeptCredits = 2;
 
 // Reference of the relay of a grouped build, from the messages on its links:
 // what it forwards to each member, what it sends up, its collections and
@@ -50,6 +52,14 @@ class tb_relay_ref;
   longint init_taken = -1;
   longint init_acked[MaxSockets];
   bit init_late_reported = 1'b0;
+
+  // UPWARD WINDOW
+  // Sequence numbers sent toward the system master and not yet covered by an
+  // acknowledgement arriving at the relay's port
+  seq_t up_unacked[$];
+  seq_t up_last_ack = '0;
+  int unsigned up_lockreqs = 0;
+  int unsigned up_window_worst = 0;
 
   int unsigned forwarded = 0;
   int unsigned answers = 0;
@@ -503,6 +513,54 @@ class tb_relay_ref;
     end
   endfunction
 
+  // UPWARD CREDITS
+  // A LockReq leaves only while two credits of the upward link stay free, so
+  // it may find at most six messages unacknowledged, itself included. Init
+  // and InitAck start the window over, and a replay takes no new credit.
+  function void upward_sent(link_flit_t flit);
+    if (flit.replayed) return;
+    if (flit.msg.mtype inside {MsgInit, MsgInitAck}) up_unacked.delete();
+    up_unacked.push_back(flit.seq);
+    if (flit.msg.mtype != MsgLockReq) return;
+    up_lockreqs++;
+    if (up_unacked.size() > up_window_worst) up_window_worst = up_unacked.size();
+    if (up_unacked.size() > ReplayDepth - RelayKeptCredits)
+      error($sformatf(
+            "sent LockReq of requester %0d with sequence %0d while %0d messages to the system master were unacknowledged, this one included, leaving %0d of %0d credits (last acknowledgement %0d)",
+            flit.msg.requester,
+            flit.seq,
+            up_unacked.size(),
+            int'(ReplayDepth) - int'(up_unacked.size()),
+            ReplayDepth,
+            up_last_ack
+            ));
+  endfunction
+
+  // The relay drops what it had in replay when it takes the master's Init.
+  function void upward_received(link_flit_t flit);
+    if (flit.msg_valid && flit.msg.mtype == MsgInit) up_unacked.delete();
+    if (!flit.ack_valid) return;
+    up_last_ack = flit.ack;
+    for (int i = up_unacked.size() - 1; i >= 0; i--)
+    if (seq_t'(flit.ack - up_unacked[i] - 1'b1) < 8'd128) up_unacked.delete(i);
+  endfunction
+
+  // Sent flits are taken before the acknowledgements of the same cycle, which
+  // the relay has not seen yet when it sends.
+  function void watch_upward();
+    int port;
+    virtual tb_socket_if v;
+    if (env.in_reset[socket]) begin
+      up_unacked.delete();
+      return;
+    end
+    port = cfg.port_of(socket, cfg.master);
+    v = env.vif[socket];
+    if (v.link_tx_valid_q[port] && v.link_tx_flit_q[port].msg_valid)
+      upward_sent(v.link_tx_flit_q[port]);
+    if (v.link_rx_valid[port]) upward_received(env.drive_link_rx[socket][port]);
+  endfunction
+
   // RESETS
   // The relay's new copy sends Init to every member and starts over.
   function void socket_reset(int unsigned reset_socket);
@@ -527,6 +585,7 @@ class tb_relay_ref;
   function void step();
     foreach (from_master[i]) apply_taken(from_master[i]);
     from_master.delete();
+    watch_upward();
     for (int m = 0; m < cfg.num_sockets; m++)
     if (init_answer_due[m] >= 0 && env.cycle > init_answer_due[m] && !env.in_reset[socket]) begin
       error($sformatf("did not answer the Init of member %0d within %0d cycles", m, RelayAnswerSlack
@@ -561,7 +620,8 @@ class tb_relay_ref;
     end
     if (init_owed) error("never answered the system master's Init");
     $display(
-        "[%0d] relay %0d: %0d messages sent on, %0d answers for the group, %0d Faults, %0d member messages dropped before InitAck",
-        env.cycle, socket, forwarded, answers, faults, dropped_before_init_ack);
+        "[%0d] relay %0d: %0d messages sent on, %0d answers for the group, %0d Faults, %0d member messages dropped before InitAck, %0d LockReq sent up with at most %0d unacknowledged",
+        env.cycle, socket, forwarded, answers, faults, dropped_before_init_ack, up_lockreqs,
+        up_window_worst);
   endfunction
 endclass
