@@ -31,5 +31,6 @@ package tb_pkg;
   `include "tb_test_corner.svh"
   `include "tb_test_group.svh"
   `include "tb_test_group_cex.svh"
+  `include "tb_test_group_links.svh"
   `include "tb_test.svh"
 endpackage

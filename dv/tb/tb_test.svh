@@ -811,6 +811,7 @@ class tb_test;
       "group_ack_after_abort", "group_relay_unlock", "group_member_stale", "group_master_grant",
           "group_master_own", "group_init_floor", "group_deny_burst", "group_lockreq_burst":
       group_cex.run_test();
+      "group_power_up", "group_lockreq_window": tb_test_group_links::run(this);
       default: env.error($sformatf("unknown test %s", cfg.test_name));
     endcase
     // Home scrubs are background traffic too. One that starts after the quiet
@@ -885,6 +886,7 @@ class tb_test;
     corner.configure();
     group.configure();
     group_cex.configure();
+    tb_test_group_links::configure(this);
     void'($value$plusargs("max_cycles=%d", cfg.max_cycles));
     void'($value$plusargs("lock_permille=%d", cfg.lock_permille));
     void'($value$plusargs("dma_permille=%d", cfg.dma_permille));
