@@ -365,6 +365,43 @@ unused ports left out of reset, and the straps read one port off. The bound
 checker's assertion that no message names a socket without a port fired when
 the testbench was changed to address every socket.
 
+Every messenger test, at four and at eight sockets, also checks the outputs
+that the delivery port and the link state give the relay and the register file.
+The testbench derives each of them from its own model of the links.
+
+* ``msg_rx.replayed`` must be high with a delivery exactly when the flit that
+  brought it was a replay, for ``Init`` and ``InitAck`` as for lock messages,
+  and never with a loopback delivery.
+* ``link_down`` must pulse for one cycle, and only after ``link_down_replays``
+  replay rounds without progress on that link. Progress is an acknowledgement
+  that moves, or the far end's ``Init`` or ``InitAck``. Once a link has had its
+  programmed rounds, the pulse must come within the link limit plus 64 cycles.
+  ``restart_links`` and a peer's ``Init`` start the count over, so a pulse at
+  either fails.
+* ``send_credits`` must read 8 toward the own socket. Toward a linked socket it
+  must read 8 less the messages queued for that link and those sent and not
+  yet acknowledged, and 0 when they fill the window. The value may trail the
+  model by three cycles. ``Init`` and ``InitAck`` count in the window, and a
+  copy that waits for the answer to its own ``Init`` takes no acknowledgement
+  but that answer's. After a restart at either end the model leaves the link
+  unchecked until its window has emptied with the link up, because a restart
+  can drop queued messages without a sign at the ports.
+
+The credits test also expects 0 credits toward the slow link once its window is
+full, and 8 once the last acknowledgement is back. The link_down and link_limit
+tests expect exactly one pulse, in the cycle in which the link falls or the one
+before. A replayed ``Init`` or ``InitAck`` delivered with a wrong flag fails
+the test at its end, so that the other checks of the run still apply.
+
+We ran both units on commit ``189d7c6``, with the messenger of ``d6915b5``. In
+``xmsg`` 21 of the 32 runs pass, and in ``xmsg8`` 12 of the 20. Every other run
+fails at its end on the same case and on no other check: a replayed ``Init``
+is delivered with ``msg_rx.replayed`` low (39 deliveries in all). These are loss, replay (seed 2), link_down, both_restart, init_fence and
+link_limit in ``xmsg``, and loss, link_down, unused_port and hold_init_ack in
+``xmsg8``. The specification reports a replayed message at both ends
+(Messenger) and has the replays of ``Init`` logged on an unjoined link and on a
+member link (Eight sockets, Decision 21 and Fault), so we keep the check.
+
 The group topology testbench drives ``pls_topology`` at eight sockets with
 40 strap sets per seed and every socket number of each set, with a reset
 before each. Its model says that two sockets are joined when they share a
@@ -1567,6 +1604,11 @@ with nine link timeouts. The relay is checked against these rules:
   member's ``InitAck``.
 * Every ``LockReq`` and ``Unlock`` that it sends up was taken from a member, or
   comes from its own socket. ``Unlock`` keeps its debt.
+* A ``LockReq`` that leaves on the upward link finds at most six messages
+  sent on that link and not yet acknowledged, itself included, so two of the
+  eight credits stay free. A message counts as acknowledged once an
+  acknowledgement that covers it has reached the relay's port, and ``Init``
+  and ``InitAck`` start the count over.
 * A ``StopAck``, ``FlushAck`` or ``AbortAck`` leaves only for the collection
   that is open and only after every member has answered it. No ``StopAck(E)``
   leaves after the relay took ``Abort(E)``, and no ``FlushAck(E)`` unless a
@@ -1662,6 +1704,18 @@ group_link_timeout        The relay's ``TIMER_LINK`` is twice the stop timeout a
                           plus 64 cycles and send ``Fault``, and the epoch must
                           abort with ``CauseLinkLoss`` (fault H5 of the design
                           review).
+group_power_up            No fault, each link 2 to 3 cycles inside a group and
+                          13 to 17 cycles across. The relay brings its member
+                          link up, then takes the system master's ``Init`` and
+                          starts that link over. After 300 cycles
+                          ``IRQ_STATUS`` and every ``LINK_DOWN_COUNT`` read 0 on
+                          every copy.
+group_lockreq_window      Every link 2 to 3 cycles and the default
+                          ``TIMER_ACK_INTERVAL``. The 32 requesters of the
+                          relayed group (seed 242), or all 64 (seed 243), offer
+                          one lock each in one cycle, and every lock gets
+                          ``RspOk``. The relay's upward window is checked at
+                          every ``LockReq``.
 ========================= ====================================================
 
 The eight-socket lines are in ``dv/tests/cases/group_long.list`` and run with
@@ -1691,6 +1745,10 @@ group_stuck               Use case 6 at eight sockets: two home slices of socket
 group_loss_member         A ``StopReq`` lost from the relay to socket 5.
 group_loss_masters        A ``StopAck`` lost from the relay to the system master.
 group_reset_member        Socket 5 is reset while a lock is held.
+group_power_up            As at four sockets, with the relay starting its three
+                          member links over.
+group_lockreq_window      The 64 requesters of sockets 4 to 7 (seed 245), or
+                          all 128 (seed 246).
 ========================= ====================================================
 
 Status
@@ -1771,6 +1829,23 @@ On commit ``133f8c4`` we ran all 22 lines of ``group.list`` with ``make group``.
 Twenty-one passed and ``group_link_timeout`` failed, as it did until the fix
 of H5 was built. The eight lines of ``group_long.list`` were not run again after
 the model's change for Decision 26.
+
+We ran the three new lines of each list with ``dv/run_tests.sh`` on the RTL of
+``d6915b5``.
+
+* ``group_power_up`` passes at four and at eight sockets.
+* ``group_lockreq_window`` fails on all four lines, on the upward window check
+  alone. Every lock gets ``RspOk``, and the burst is offered in one cycle. The
+  relay sends ``LockReq`` messages with 7 and then 8 messages unacknowledged on
+  the upward link, which leaves one credit and then none. The first is
+  sequence 10 with the last acknowledgement at 4 at four sockets (seed 242),
+  and sequence 11 with 5 at eight sockets (seed 245). The lines end within
+  5,400 to 16,200 cycles.
+
+The other lines of both lists were not run with the window check. A line whose
+relayed group sends a burst of ``LockReq`` messages, such as
+``group_contention`` or ``group_lockreq_burst``, can fail on it until the relay
+keeps its two credits.
 
 Functional coverage
 -------------------
