@@ -396,9 +396,9 @@ the test at its end, so that the other checks of the run still apply.
 We ran both units on commit ``189d7c6``, with the messenger of ``d6915b5``. In
 ``xmsg`` 21 of the 32 runs pass, and in ``xmsg8`` 12 of the 20. Every other run
 fails at its end on the same case and on no other check: a replayed ``Init``
-is delivered with ``msg_rx.replayed`` low (39 deliveries in all). These are loss, replay (seed 2), link_down, both_restart, init_fence and
-link_limit in ``xmsg``, and loss, link_down, unused_port and hold_init_ack in
-``xmsg8``. The specification reports a replayed message at both ends
+is delivered with ``msg_rx.replayed`` low (39 deliveries in all). These are
+loss, replay (seed 2), link_down, both_restart, init_fence and link_limit in
+``xmsg``, and loss, link_down, unused_port and hold_init_ack in ``xmsg8``. The specification reports a replayed message at both ends
 (Messenger) and has the replays of ``Init`` logged on an unjoined link and on a
 member link (Eight sockets, Decision 21 and Fault), so we keep the check.
 
