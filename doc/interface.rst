@@ -751,7 +751,9 @@ the master's ``Init`` waits until the socket's executor has no access
 outstanding and none left to issue.
 
 A replay is reported to the recovery unit of the sending socket, and a replayed
-message is reported by the receiving socket when delivered. On the master, a
+message is reported by the receiving socket when delivered. Replays of ``Init``
+and ``InitAck`` are not reported, because every ``Init`` already counts as a
+restart of its sender. On the master, a
 report of a message of the open epoch aborts that epoch with cause
 ``CauseLinkLoss``. A replayed ``LockReq``, ``Deny`` or ``Unlock``, or a message
 of an epoch that has ended, is only logged. The master learns that an
@@ -1521,9 +1523,9 @@ field            content
 ================ ==========================================================
 
 The relay sends ``Fault`` for every replay report on a member link, sent or
-received, of a message that carries an epoch. A replay of ``LockReq``,
-``Deny``, ``Init`` or ``InitAck`` on a member link is logged by the relay and
-not forwarded. The system master treats a ``Fault`` as a replay report of
+received, of a message that carries an epoch. A replay of ``LockReq`` or
+``Deny`` on a member link is logged by the relay and not forwarded, and one of
+``Init`` or ``InitAck`` is not reported (see Messenger). The system master treats a ``Fault`` as a replay report of
 ``lost_type`` in ``epoch``, so it aborts that epoch with ``CauseLinkLoss`` if it
 is still open, and otherwise only logs it. A replayed ``Fault`` is logged and
 acted on once.

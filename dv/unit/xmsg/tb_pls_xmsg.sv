@@ -270,7 +270,6 @@ module tb_pls_xmsg;
   // Replayed flag of the flit that brought each message to its receiver
   bit arrived_replayed[int];  // key is id times the socket count plus the receiver
   bit init_arrival_replayed[NumSockets][NumSockets][$];  // Init from a at b, not yet delivered
-  bit init_ack_replayed[NumSockets][NumSockets];  // last InitAck from a at b
   int replayed_deliveries = 0;
   int init_flag_errors = 0;
   string init_flag_first = "";
@@ -734,7 +733,6 @@ module tb_pls_xmsg;
     int key;
     bit owes;
     int producer;
-    bit expected_replayed;
     expect_t head;
     if (msg.src != socket_t'(source))
       fail($sformatf(
@@ -746,10 +744,11 @@ module tb_pls_xmsg;
         dropped = init_delivered[source][receiver] == init_arrived[source][receiver] &&
             (cut[receiver][source] || !ls_link_up[receiver][source]);
         if (dropped) init_arrived[source][receiver]++;
-        expected_replayed = 1'b0;
+        // Every Init counts as a restart of its sender, so a replayed one is
+        // not reported and its delivery carries no replayed flag.
         if (!dropped && init_arrival_replayed[source][receiver].size() != 0)
-          expected_replayed = init_arrival_replayed[source][receiver].pop_front();
-        check_replayed(receiver, source, msg, replayed, expected_replayed);
+          void'(init_arrival_replayed[source][receiver].pop_front());
+        check_replayed(receiver, source, msg, replayed, 1'b0);
         if (source == int'(master_of[receiver]) && source != receiver)
           fence_begin(receiver, dropped);
         init_delivered[source][receiver]++;
@@ -762,7 +761,7 @@ module tb_pls_xmsg;
         init_seen[source][receiver]++;
         resync_wait[receiver][source] = 1'b0;
       end else begin
-        check_replayed(receiver, source, msg, replayed, init_ack_replayed[source][receiver]);
+        check_replayed(receiver, source, msg, replayed, 1'b0);
         init_acks_seen++;
         init_ack_rx_cycle[source][receiver] = cycle;
         init_ack_rx_msg[source][receiver]   = msg;
@@ -1072,7 +1071,6 @@ module tb_pls_xmsg;
       credit_drop_messages(b, a);
     end
     if (flit.msg_valid && flit.msg.mtype == MsgInitAck) begin
-      init_ack_replayed[a][b] = flit.replayed;
       credit_lost(b, a);
     end
     credit_acked(b, a, flit);
@@ -2516,7 +2514,6 @@ module tb_pls_xmsg;
         mon_ack_known[a][b] = 1'b0;
         replay_events[a][b] = 0;
         for (int s = 0; s < 256; s++) mon_id[a][b][s] = -1;
-        init_ack_replayed[a][b] = 1'b0;
         down_rounds[a][b] = 0;
         down_due[a][b] = 0;
         down_grace[a][b] = 0;
