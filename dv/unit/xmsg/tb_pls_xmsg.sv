@@ -269,7 +269,6 @@ module tb_pls_xmsg;
 
   // Replayed flag of the flit that brought each message to its receiver
   bit arrived_replayed[int];  // key is id times the socket count plus the receiver
-  bit init_arrival_replayed[NumSockets][NumSockets][$];  // Init from a at b, not yet delivered
   int replayed_deliveries = 0;
   int init_flag_errors = 0;
   string init_flag_first = "";
@@ -746,8 +745,6 @@ module tb_pls_xmsg;
         if (dropped) init_arrived[source][receiver]++;
         // Every Init counts as a restart of its sender, so a replayed one is
         // not reported and its delivery carries no replayed flag.
-        if (!dropped && init_arrival_replayed[source][receiver].size() != 0)
-          void'(init_arrival_replayed[source][receiver].pop_front());
         check_replayed(receiver, source, msg, replayed, 1'b0);
         if (source == int'(master_of[receiver]) && source != receiver)
           fence_begin(receiver, dropped);
@@ -1067,7 +1064,6 @@ module tb_pls_xmsg;
     int id;
     if (flit.msg_valid && flit.msg.mtype == MsgInit) begin
       init_arrived[a][b]++;
-      init_arrival_replayed[a][b].push_back(flit.replayed);
       credit_drop_messages(b, a);
     end
     if (flit.msg_valid && flit.msg.mtype == MsgInitAck) begin
@@ -1218,8 +1214,7 @@ module tb_pls_xmsg;
       if (!linked[r][b]) continue;
       init_expected[r][b] = 1'b1;
       init_deadline[r][b] = 0;
-      init_arrived[b][r]  = 0;
-      init_arrival_replayed[b][r].delete();
+      init_arrived[b][r] = 0;
       init_delivered[b][r] = 0;
       resync_wait[b][r] = 1'b1;
       mon_known[r][b] = 1'b0;
