@@ -1211,10 +1211,11 @@ bits, and the flow's timing step had not reported after 105 minutes. The
 timing script therefore wraps the netlist (``syn/sta_ring.py``) so that every
 data input is driven by a flop on a second clock, which rises 60 ps before the
 20% budget, through the same ``BUFx2_ASAP7_75t_R`` that the constraint file
-names as the driving cell. The launch delay depends on the load, so the inputs of the
-reported paths arrive at 611 to 642 ps, slightly later than the 600 ps budget.
-Outputs keep their 600 ps output delay. The whole block is timed in 3 minutes
-48 s with 3.3 GB.
+names as the driving cell. The launch flop's output switches at about 605 ps
+and the buffer's at about 640 ps, so the reported input paths start slightly
+later than the 600 ps budget. Outputs keep their 600 ps output delay and carry
+the 4 fF load. The whole block (commit ``7e48b6d``) was timed in about one
+minute after its ring was written.
 
 Before placement the reset net has no buffers, so ``rst_n`` gets no launch
 flop and ``make sta`` does not time its paths. The reset is still timed in
@@ -1232,12 +1233,9 @@ the three shapes are in ``syn/models``. They share one parameterised body
 Results
 ~~~~~~~
 
-The ``pls_top`` netlist is of commit ``3f10338``, the RTL with the tail floor,
-the executor's registered ``access_idle``, the arbiter's two-bank path (not
-built at four sockets) and the regulator's and the register file's tables in
-``fakeregfile_64x64`` macros. The group wiring that came later is not built
-with ``GROUP_ENABLE`` at 0 (section Equivalence of the formal notes).
-Synthesis and timing of the whole block took 37 minutes.
+The ``pls_top`` netlist is of commit ``7e48b6d``, whose RTL is that of main,
+with the port drive and load of the constraint file. Synthesis and timing of
+the whole block took 22 minutes.
 
 .. list-table::
    :header-rows: 1
@@ -1247,19 +1245,19 @@ Synthesis and timing of the whole block took 37 minutes.
      - value
      - measured by
    * - ``pls_top``: cells, flops, area incl. macros
-     - 576,225, 79,711, 91,668 um²
+     - 585,390, 80,816, 92,858 um²
      - ``make synth``
    * - ``pls_top``: macros
      - 65 ``fakeregfile_32x46``, 50 ``fakeregfile_64x64``
      - ``make synth``
    * - ``pls_top``: worst and total negative slack
-     - +205 ps, 0 ps
+     - +224 ps, 0 ps
      - ``make sta``
 
 The worst paths start at the root ports' input flits. The worst runs from a
-non-posted flit (``rp_in_np_i``) into the hold buffer's stored flags and read
-pointer of the root-port shim, then from a completion flit (``rp_in_cpl_i``)
-to its ready (``rp_in_cpl_ready_o``). The shim extends the completion's stamp
+non-posted flit (``rp_in_np_i``) into the root-port shim's stamp mark
+(``mark_q``), then from a completion flit (``rp_in_cpl_i``) to its ready
+(``rp_in_cpl_ready_o``). The shim extends the completion's stamp
 against ``mark_q`` and compares it with the held and in-flight posted writes
 before it raises ready, so that path spends both port budgets in one cycle.
 The worst slack of each class of path, as ``make sta`` prints it:
@@ -1270,17 +1268,17 @@ The worst slack of each class of path, as ``make sta`` prints it:
 
    * - paths
      - worst slack
-   * - input port to register (``rp_in_np_i`` to the hold buffer's
-       ``stored_q``)
-     - +205 ps
+   * - input port to register (``rp_in_np_i`` to the root-port shim's
+       ``mark_q``)
+     - +224 ps
    * - input port to output port (``rp_in_cpl_i`` to ``rp_in_cpl_ready_o``)
-     - +275 ps
+     - +242 ps
    * - register to output port (the root-port shim's ``posted_order_q`` to
        ``rp_in_cpl_ready_o``)
-     - +900 ps
-   * - register to register (the root-port shim's ``mark_q`` to its hold
-       buffer's ``stored_q``)
-     - +774 ps
+     - +832 ps
+   * - register to register (the quiesced-cycle tally's ``update_tenant_q`` in
+       the register file to the regulator's ``forward_level_q``)
+     - +712 ps
 
 The regulator's charge read addresses its level and flag tables straight from
 the sequencer's tenure tenant flops. We timed its paths in the netlist of
@@ -1325,11 +1323,11 @@ budgets:
      - +1,560 ps
      - +2,051 ps
    * - ``pls_xmsg`` (``pls_xmsg_syn``)
-     - 27,083
-     - 3,927
-     - 3,579 um²
-     - +1,003 ps
-     - +1,536 ps
+     - 35,469
+     - 4,790
+     - 4,544 um²
+     - +744 ps
+     - +1,290 ps
    * - ``pls_arb`` (``pls_arb_syn``)
      - 22,783
      - 2,762
@@ -1349,11 +1347,11 @@ budgets:
      - +1,183 ps
      - +2,102 ps
    * - ``pls_rmw`` (``pls_rmw_syn``)
-     - 18,618
-     - 1,646
-     - 2,219 um²
-     - +1,536 ps
-     - +2,078 ps
+     - 18,894
+     - 1,696
+     - 2,244 um²
+     - +1,357 ps
+     - +2,098 ps
    * - ``pls_reg`` (``pls_reg_syn``)
      - 12,638
      - 1,352
@@ -1361,11 +1359,11 @@ budgets:
      - +1,488 ps
      - +1,488 ps
    * - ``pls_csr`` (``pls_csr_syn``)
-     - 15,793
+     - 15,807
      - 2,390
-     - 4,462 um², of which 2,293 in 10 macros
-     - +1,479 ps
-     - +1,802 ps
+     - 4,458 um², of which 2,293 in 10 macros
+     - +1,466 ps
+     - +1,932 ps
    * - ``pls_far`` (``pls_far_syn``)
      - 59,265
      - 9,146
@@ -1430,11 +1428,12 @@ regulator's row is of commit ``ca5680e`` and the eight-socket rows of commit
 ``21c5286``. The stop controller and recovery rows were taken once more on
 the RTL of commit ``a127528``, which has the restart rules of the master,
 and the recovery row again on commit ``fed8799``, with the local watchdog's
-init phase bound. The cluster shim, messenger, arbiter and far-atomics rows
-are of earlier RTL. The messenger, intake and executor were synthesized on
-the RTL with the restart rules only without their shells, whose channels
-then stay one bit wide, so those figures are not comparable with the rows
-above. They met 3.0 ns with +814 ps, +1,458 ps and +1,431 ps.
+init phase bound. The messenger, executor and register file rows are of the
+synthesis step of their layouts (commits ``4b1995e``, ``d6915b5`` and
+``42852ec``), timed by ``make sta`` with ``SYN_DIR`` set to the layout's
+folder, and are the only rows taken with the port drive and load of the
+constraint file. The cluster shim, arbiter and far-atomics rows are of earlier
+RTL, and the intake's of the RTL before the restart rules.
 
 The far-atomics engine alone keeps more than half the period as slack on its
 internal paths, so the engine has no extra pipeline stage:
@@ -1706,27 +1705,27 @@ the tool's default switching activity. Cells exclude tap and filler cells.
      - 0
      - 0.446 mW
    * - ``pls_rmw``
-     - +1,384 ps
+     - +1,053.9 ps
      - 0 ps
-     - +31 ps
-     - 5,513 um²
-     - 44.1%
-     - 20,619
-     - 1,647
+     - +50.3 ps
+     - 8,230 um²
+     - 28.5%
+     - 19,065
+     - 1,696
      - 0
      - 0
-     - 4.62 mW
+     - 4.34 mW
    * - ``pls_xmsg``
-     - +426 ps
+     - +54.7 ps
      - 0 ps
-     - +44 ps
-     - 8,981 um²
-     - 42.6%
-     - 28,408
-     - 3,927
+     - +49.1 ps
+     - 11,374 um²
+     - 41.5%
+     - 35,186
+     - 4,790
      - 0
      - 0
-     - 9.23 mW
+     - 10.3 mW
    * - ``pls_arb``
      - +1,209 ps
      - 0 ps
@@ -1750,12 +1749,12 @@ the tool's default switching activity. Cells exclude tap and filler cells.
      - 0
      - 40.1 mW
    * - ``pls_csr``
-     - +1,040 ps
+     - +866.9 ps
      - 0 ps
-     - +5 ps
-     - 11,202 um²
-     - 43.7%
-     - 19,785
+     - +19.1 ps
+     - 11,145 um²
+     - 42.4%
+     - 17,554
      - 2,390
      - 10
      - 0
@@ -1785,20 +1784,25 @@ pass to none by the 7th iteration, and the table gives its row. Its worst setup
 slack over both corners is at the slow corner and its worst hold slack, +12 ps,
 at the fast one. The 20 macros take 38.5 mW of its 40.0 mW in the platform's
 placeholder register-file models, so that figure says little about a real
-array. Its reset check passed after both attempts. The register file took 57
-minutes and 11,707 s of processor time with 8 threads, with a peak of 8.8 GB.
-Detailed routing took 39 minutes of it and cleared its 4,650 violations by the
-7th iteration. Its worst hold slack, +5 ps, is at the fast corner, and its 10
-macros take 19.2 mW of its 21.1 mW. The messenger (commit ``60ad1d2``, whose
-messenger RTL is that of ``4200e8c``) took 46 minutes with 4 threads, 30 of
-them in detailed routing, with a peak of 9.5 GB, and had every pin on every
-track. The recovery unit was laid out again on commit ``4200e8c``, after the
+array. Its reset check passed after both attempts.
+
+The executor (commit ``d6915b5``), the register file (``42852ec``) and the
+messenger (``4b1995e``) were laid out again on the RTL with the restart rules,
+the link-loss decision at delivery and the link-state changes, and with the
+port drive and load of the constraint file, each with 4 threads and its pins
+on every second track. The executor took 32 minutes, 23 of them in detailed
+routing, with a peak of 7.8 GB. The register file took 24 minutes, 16 of them
+in detailed routing, with a peak of 7.5 GB, and its 10 macros take most of its
+21.1 mW. The messenger took 43 minutes, 26 of them in detailed routing, with a
+peak of 11.6 GB. Its worst setup path, +54.7 ps at the slow corner, starts at
+the ``socket_id`` strap, which is timed as a data input with its 600 ps of
+external delay and the ``BUFx2`` drive, and ends in a replay-buffer entry of a
+link's ``pls_xmsg_tx``. All three routed without violations and pass
+``make pnr_gate``. The recovery unit was laid out again on commit ``4200e8c``, after the
 tail floor changed it, in 15 minutes with 6 threads, 7 of them in detailed
 routing, with a peak of 3.2 GB and with the pins on every second track. Its
 worst hold slack over both corners is +9 ps, at the slow corner. The earlier
-recovery row (+745 ps setup, 4,802 cells) was of an older RTL. The executor
-(commit ``c83264d``) took 39 minutes with 4 threads, 25 of them in detailed
-routing, with a peak of 7.2 GB and its pins on every second track. The stop
+recovery row (+745 ps setup, 4,802 cells) was of an older RTL. The stop
 controller was laid out again on commit ``0443b19``, because its RTL had
 changed since its first layout (+1,263 ps setup, 2,652 cells), in 4 minutes
 with 4 threads.

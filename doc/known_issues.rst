@@ -130,12 +130,24 @@ second track. The root-port shim has no routed layout.
   present constraint. The layouts before commit ``40e2994`` put the pins on
   every track where the ports set the die, among them the cluster shim and
   the messenger.
+* Only the rows of the executor, the register file, the messenger, the stop
+  controller and the recovery unit were taken with the port drive and load of
+  ``syn/constraint.sdc`` (``BUFx2`` on every input, 4 fF on every output). The
+  cluster shim, the arbiter, the regulator, the far-atomics engine and the
+  intake were laid out with ideal input edges and unloaded outputs, and their
+  port paths may have less slack than their rows give. Their logic is unchanged
+  since, although the message and link-state interfaces gained fields that
+  they do not read.
+* The messenger meets setup by only +54.7 ps at the slow corner (``make pnr
+  DESIGN=pls_xmsg``, commit ``4b1995e``). The worst path starts at the
+  ``socket_id`` strap, which is timed as a data input, although it is sampled
+  in reset only.
 * ``make pnr`` stops detailed routing after 16 iterations. A unit whose last
   violations take longer ends with them in its DRC column.
 * The reset check's proof (``make pnr_gate``) is bounded. The messenger's
-  ``msg_tx_ready``, ``msg_rx.valid`` and ``linkstat.replay_valid`` stay unknown
-  in the cell models' simulation (X pessimism on bit 1 of its two round-robin
-  pointers). The proof shows them independent of the initial state for 8 cycles
+  ``msg_tx_ready`` and ``msg_rx.valid`` stay unknown in the cell models'
+  simulation of its layout of commit ``4b1995e`` (X pessimism in its
+  round-robin pointers). The proof shows them independent of the initial state for 8 cycles
   after reset, not for ever. A bound of 16 did not finish in 10 minutes,
   because the unreset queue and replay storage must be shown not to reach the
   outputs.
@@ -148,19 +160,15 @@ Whole-block synthesis
 ---------------------
 
 * The whole-block netlist (``make synth`` and ``make sta``) is of commit
-  ``3f10338``, which has the tail floor, the executor's registered
-  ``access_idle`` and the arbiter's two-bank path (not built at four sockets).
-  The default build on main differs from it by the group wiring of
-  ``pls_top``, which is not built with ``GROUP_ENABLE`` at 0. ``make equiv``
-  proves the messenger, the quiesce unit, the recovery unit and the register
-  file at their defaults equivalent to their RTL before the groups, and the
-  flattened default netlist has the same cells by type and count.
+  ``7e48b6d``, whose RTL is that of main, timed with the port drive and load.
+  It is not laid out (see the README).
 * The regulator's charge read addresses its level and flag tables straight
   from the grant and tenure tenants of the sequencer, without a register of
   its own. In the whole-block netlist of commit ``4200e8c`` its worst path kept
   +968 ps (design notes, section Synthesis and timing). It was not timed apart
-  in the netlist of commit ``3f10338``, whose worst register-to-register slack
-  is +774 ps.
+  in the netlist of commit ``7e48b6d``, whose worst register-to-register path,
+  +712 ps, runs from the register file's quiesced-cycle tally
+  (``update_tenant_q``) into the regulator's ``forward_level_q``.
 * The straps ``socket_id_i`` and ``master_socket_i`` are timed as data inputs,
   and they are among the worst paths of the whole-block timing.
 

@@ -137,7 +137,7 @@ system testbench (`TB_CXX` names another compiler).
 | one-bank arbiter at two and four sockets against its RTL of commit `a28f75b` | equivalent: 7,564 and 2,620 partitions, each closed by SAT induction, 14 min 22 s and 4 min 2 s. The messenger's pairs held before the restart rules and were taken out with them | equivalent | `make equiv` | `abe75a1` |
 | flat lock model and messenger models, with the master's restart rules | 14 lock configurations (61,048 to 2,281,155 states, 2 to 117 s) and 6 link configurations (9,014 to 2,691,274 states, 0 to 58 s), two threads | pass, each under 5 minutes | `make model` | `58dc375` |
 | two-level lock protocol model (eight sockets) | 25 configurations: 23 pass with 3 to 103 s each, `group_report_down` and `group_report_cut` fail (G6 and G7 of the model notes) | pass, each under 5 minutes | `make model` | `58dc375` |
-| whole `pls_top` in ASAP7, 4 sockets, 3.0 ns, slow corner | 576,225 cells, 79,711 flops, 91,668 um2, 65 fakeregfile_32x46 and 50 fakeregfile_64x64 macros. +205 ps worst slack, TNS 0 (input to register +205 ps, input to output +275 ps, register to output +900 ps, register to register +774 ps) | positive slack | `make synth`, then `make sta` | `3f10338` |
+| whole `pls_top` in ASAP7, 4 sockets, 3.0 ns, slow corner, every input driven by BUFx2 and every output loaded with 4 fF | 585,390 cells, 80,816 flops, 92,858 um2, 65 fakeregfile_32x46 and 50 fakeregfile_64x64 macros. +224 ps worst slack, TNS 0 (input to register +224 ps, input to output +242 ps, register to output +832 ps, register to register +712 ps) | positive slack | `make synth`, then `make sta` | `7e48b6d` |
 
 The block is laid out unit by unit. The whole `pls_top` is synthesized and
 timed but not laid out, because at 576,225 cells it is about ten times the
@@ -153,9 +153,9 @@ and hold at the fast corner after routing, and power at the slow corner:
 | recovery (`pls_ras`) | `4200e8c`, before the restart rules | +1,002 ps | 0 | +31 ps | 1,139 | 48.4% | 4,408 | 449 | 0 | 0 | 0.446 mW |
 | arbiter (`pls_arb`) | `ca5680e`, equivalent at four sockets to the present one | +1,209 ps | 0 | +30 ps | 7,465 | 41.0% | 22,304 | 2,762 | 0 | 0 | 2.020 mW |
 | regulator (`pls_reg`) | `0443b19` | +871 ps | 0 | +13 ps | 15,426 | 42.3% | 15,670 | 1,352 | 20 | 0 | 40.1 mW |
-| register file (`pls_csr`) | `9eaa3eb` | +1,040 ps | 0 | +5 ps | 11,202 | 43.7% | 19,785 | 2,390 | 10 | 0 | 21.1 mW |
-| messenger (`pls_xmsg`) | `60ad1d2`, before the restart rules | +426 ps | 0 | +44 ps | 8,981 | 42.6% | 28,408 | 3,927 | 0 | 0 | 9.23 mW |
-| executor (`pls_rmw`) | `c83264d`, before the restart rules | +1,384 ps | 0 | +31 ps | 5,513 | 44.1% | 20,619 | 1,647 | 0 | 0 | 4.62 mW |
+| register file (`pls_csr`) | `42852ec`, the logic of main (the link-state interface has since gained fields it does not read), with port drive and load | +866.9 ps | 0 | +19.1 ps | 11,145 | 42.4% | 17,554 | 2,390 | 10 | 0 | 21.1 mW |
+| messenger (`pls_xmsg`) | `4b1995e`, the RTL of main, with port drive and load | +54.7 ps | 0 | +49.1 ps | 11,374 | 41.5% | 35,186 | 4,790 | 0 | 0 | 10.3 mW |
+| executor (`pls_rmw`) | `d6915b5`, the RTL of main, with port drive and load | +1,053.9 ps | 0 | +50.3 ps | 8,230 | 28.5% | 19,065 | 1,696 | 0 | 0 | 4.34 mW |
 | far-atomics engine (`pls_far`) at 16 trackers, against 64 in its full-size synthesis (59,265 cells, +1,690 ps) | its RTL of `fa68c0b`, that of main but for the define, with the hold margin of `02d5af7` | +1,091.7 ps | 0 | +14.4 ps | 14,113 | 43.0% | 37,338 | 6,180 | 7 | 0 | 20.6 mW |
 | intake (`pls_intake`) with 4 cluster ports, against 16 in its full-size synthesis (19,634 cells, +1,560 ps) | `e61a23f` | +962.1 ps | 0 | +39.1 ps | 29,860 | 8.6% | 17,394 | 3,053 | 0 | 0 | 4.23 mW |
 
