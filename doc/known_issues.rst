@@ -373,6 +373,11 @@ Recovery and flush
 * An MMIO write that had reached the device before a reset of its target copy
   is still answered ``RspError``, although it took effect, because the
   specification makes no exception for it.
+* The master judges a replay of its own ``StopReq``, ``Grant``, ``Flush``,
+  ``Abort`` or ``Resume`` in the cycle its replay round starts on the link.
+  No test has a queued replay report that would have trailed the answer to
+  such a message, so no test fails without this path. The ``link_fault``
+  lines, which lose each of these messages, pass with it.
 
 Testbench and reference model
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -493,7 +498,7 @@ elaboration in CI at four sockets and with ``PLS_MAX_SOCKETS=8`` at eight. The
 default test list also passes on a build with ``GROUP_ENABLE`` at 1 and the
 straps naming one group, which runs the one-level rules.
 
-* ``make group`` runs 22 lines on the four-socket build strapped as two groups
+* ``make group`` runs 25 lines on the four-socket build strapped as two groups
   of two, with a two-level reference model written from the specification and
   the invariant checkers on. The lines cover a lock from each group,
   contention, a stuck agent in the relayed group, lost messages on a member
@@ -605,3 +610,10 @@ straps naming one group, which runs the one-level rules.
   ``abe75a1``, ``make synth DESIGN=pls_arb8``), where the scan is the worst
   path at +1,688 ps. They have not been laid out, nor timed inside an
   eight-socket ``pls_top``.
+* The relay builds the ``Fault`` for a replay on a member link from the
+  messenger's queued report, not from the delivery. A member's replayed last
+  ``StopAck`` or ``FlushAck`` can therefore complete the relay's collection,
+  and the relay's answer can reach the system master ahead of the ``Fault``.
+  The epoch then completes and the ``Fault`` is only logged, against the
+  Messenger and Relay rules of the specification. The four-socket build judges
+  every replay at its delivery. No group test loses such a message.
