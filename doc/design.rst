@@ -1335,17 +1335,17 @@ budgets:
      - +1,722 ps
      - +1,903 ps
    * - ``pls_quiesce`` (``pls_quiesce_syn``)
-     - 2,779
-     - 435
-     - 377 um²
-     - +1,306 ps
-     - +2,339 ps
+     - 2,766
+     - 436
+     - 376 um²
+     - +1,261 ps
+     - +2,335 ps
    * - ``pls_ras`` (none)
-     - 4,758
+     - 5,049
      - 700
-     - 667 um²
-     - +1,183 ps
-     - +2,102 ps
+     - 700 um²
+     - +1,113 ps
+     - +2,200 ps
    * - ``pls_rmw`` (``pls_rmw_syn``)
      - 18,894
      - 1,696
@@ -1401,9 +1401,8 @@ register-to-register path from ``queue_count`` of link port 1 into the same
 queue. Trimming the root-port shim's queues removed no
 synthesized flop (6,135 before and after), because Yosys had already removed
 the flops of the constant fields. The worst port paths of the intake and the
-messenger start at the straps. The stop controller's runs from the init limit
-in use (``watch.init_limit``) through the init timeout compare to the
-arbiter's ``take``. The register file's
+messenger start at the straps. The stop controller's runs from the
+``master_socket`` strap to the arbiter's ``take``. The register file's
 worst path runs from a far-atomics response status (``far_rsp_status``) through
 the status decode to its 32-bit event counter, and its worst
 register-to-register path from the denied tally's update stage through the
@@ -1428,9 +1427,9 @@ regulator's row is of commit ``ca5680e`` and the eight-socket rows of commit
 ``21c5286``. The stop controller and recovery rows were taken once more on
 the RTL of commit ``a127528``, which has the restart rules of the master,
 and the recovery row again on commit ``fed8799``, with the local watchdog's
-init phase bound. The messenger, executor and register file rows are of the
-synthesis step of their layouts (commits ``4b1995e``, ``d6915b5`` and
-``42852ec``), timed by ``make sta`` with ``SYN_DIR`` set to the layout's
+init phase bound. The messenger, executor, register file, stop controller and
+recovery rows are of the synthesis step of their layouts (commits ``4b1995e``,
+``d6915b5``, ``42852ec`` and ``7e48b6d``), timed by ``make sta`` with ``SYN_DIR`` set to the layout's
 folder, and are the only rows taken with the port drive and load of the
 constraint file. The cluster shim, arbiter and far-atomics rows are of earlier
 RTL, and the intake's of the RTL before the restart rules.
@@ -1683,27 +1682,27 @@ the tool's default switching activity. Cells exclude tap and filler cells.
      - 0
      - 0.179 mW
    * - ``pls_quiesce``
-     - +1,281 ps
+     - +1,122.9 ps
      - 0 ps
-     - +29 ps
-     - 773 um²
-     - 45.2%
-     - 2,640
-     - 371
+     - +45.1 ps
+     - 947 um²
+     - 44.6%
+     - 3,238
+     - 436
      - 0
      - 0
-     - 0.259 mW
+     - 0.309 mW
    * - ``pls_ras``
-     - +1,002 ps
+     - +942.6 ps
      - 0 ps
-     - +31 ps
-     - 1,139 um²
-     - 48.4%
-     - 4,408
-     - 449
+     - +48.4 ps
+     - 1,751 um²
+     - 43.8%
+     - 5,640
+     - 700
      - 0
      - 0
-     - 0.446 mW
+     - 0.657 mW
    * - ``pls_rmw``
      - +1,053.9 ps
      - 0 ps
@@ -1786,18 +1785,20 @@ at the fast one. The 20 macros take 38.5 mW of its 40.0 mW in the platform's
 placeholder register-file models, so that figure says little about a real
 array. Its reset check passed after both attempts.
 
-The executor (commit ``d6915b5``), the register file (``42852ec``) and the
-messenger (``4b1995e``) were laid out again on the RTL with the restart rules,
-the link-loss decision at delivery and the link-state changes, and with the
-port drive and load of the constraint file, each with 4 threads and its pins
-on every second track. The executor took 32 minutes, 23 of them in detailed
+The executor (commit ``d6915b5``), the register file (``42852ec``), the
+messenger (``4b1995e``), the stop controller and the recovery unit (both
+``7e48b6d``) were laid out again on the RTL with the restart rules, the
+link-loss decision at delivery and the link-state changes, and with the port
+drive and load of the constraint file, each with 4 threads and its pins on
+every second track. The stop controller took 4 minutes and the recovery unit
+7, each with a peak under 4 GB. The executor took 32 minutes, 23 of them in detailed
 routing, with a peak of 7.8 GB. The register file took 24 minutes, 16 of them
 in detailed routing, with a peak of 7.5 GB, and its 10 macros take most of its
 21.1 mW. The messenger took 43 minutes, 26 of them in detailed routing, with a
 peak of 11.6 GB. Its worst setup path, +54.7 ps at the slow corner, starts at
 the ``socket_id`` strap, which is timed as a data input with its 600 ps of
 external delay and the ``BUFx2`` drive, and ends in a replay-buffer entry of a
-link's ``pls_xmsg_tx``. All three routed without violations and pass
+link's ``pls_xmsg_tx``. All five routed without violations and pass
 ``make pnr_gate``. The recovery unit was laid out again on commit ``4200e8c``, after the
 tail floor changed it, in 15 minutes with 6 threads, 7 of them in detailed
 routing, with a peak of 3.2 GB and with the pins on every second track. Its

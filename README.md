@@ -20,9 +20,11 @@ ps setup, +3.30 ps hold, no overflow; the router passed 19 GB in detailed
 routing). The far-atomics engine and the intake are laid out at reduced sizes
 set by defines of the shipped RTL (`PLS_FAR_TRACKERS`, `PLS_CLUSTERS`).
 
-The layouts of the stop controller, the recovery unit, the messenger and the
-executor are of their RTL before the restart rules. Their synthesis alone on
-the present RTL meets 3.0 ns (`doc/design.rst`).
+The executor, the register file, the messenger, the stop controller and the
+recovery unit are laid out on the present RTL, and they and the whole-block
+timing take every input from a `BUFx2` driver and load every output with 4 fF
+(`syn/constraint.sdc`). The other layout rows were taken with ideal input edges
+and unloaded outputs, on logic that has not changed since.
 
 Every feature below is in the RTL, wired into `pls_top` and tested at the top
 level, and the whole block is synthesized and timed. Ten of its eleven units
@@ -149,8 +151,8 @@ and hold at the fast corner after routing, and power at the slow corner:
 | unit | commit | setup WNS | setup TNS | hold WNS | core area (um2) | utilisation | cells | flops | macros | DRC | power |
 |---|---|---|---|---|---|---|---|---|---|---|---|
 | cluster shim (`pls_cshim`) | its RTL of `27ead8c`, unchanged since | +1,057 ps | 0 | +28 ps | 11,664 | 2.3% | 1,934 | 155 | 0 | 0 | 0.179 mW |
-| stop controller (`pls_quiesce`) | `0443b19`, before the restart rules | +1,281 ps | 0 | +29 ps | 773 | 45.2% | 2,640 | 371 | 0 | 0 | 0.259 mW |
-| recovery (`pls_ras`) | `4200e8c`, before the restart rules | +1,002 ps | 0 | +31 ps | 1,139 | 48.4% | 4,408 | 449 | 0 | 0 | 0.446 mW |
+| stop controller (`pls_quiesce`) | `7e48b6d`, the RTL of main, with port drive and load | +1,122.9 ps | 0 | +45.1 ps | 947 | 44.6% | 3,238 | 436 | 0 | 0 | 0.309 mW |
+| recovery (`pls_ras`) | `7e48b6d`, the RTL of main, with port drive and load | +942.6 ps | 0 | +48.4 ps | 1,751 | 43.8% | 5,640 | 700 | 0 | 0 | 0.657 mW |
 | arbiter (`pls_arb`) | `ca5680e`, equivalent at four sockets to the present one | +1,209 ps | 0 | +30 ps | 7,465 | 41.0% | 22,304 | 2,762 | 0 | 0 | 2.020 mW |
 | regulator (`pls_reg`) | `0443b19` | +871 ps | 0 | +13 ps | 15,426 | 42.3% | 15,670 | 1,352 | 20 | 0 | 40.1 mW |
 | register file (`pls_csr`) | `42852ec`, the logic of main (the link-state interface has since gained fields it does not read), with port drive and load | +866.9 ps | 0 | +19.1 ps | 11,145 | 42.4% | 17,554 | 2,390 | 10 | 0 | 21.1 mW |
