@@ -12,11 +12,11 @@ Targets missed
 
 * The whole CI run meets its 30-minute aim on 8 cores but not on 2. Pinned to
   2 cores (``taskset -c 0,1 .ci/run``, a clean clone, an empty HOME) it took
-  49.2 minutes (2,950 s) and 5,891 s of processor time on commit
-  ``8f476c9``, 109 s under the 6,000 s limit, with a layout running on the
-  other cores. The 8-core figure (17.2 minutes, commit ``347b7b1``) was not
-  measured again. Little room is left for new lines. The stages of the
-  pinned run took:
+  43.5 minutes (2,612 s) and 5,206 s of processor time on commit
+  ``925d3c9``, 794 s under the 6,000 s limit, with a whole-block synthesis
+  and layouts running on the other cores. The 8-core figure (17.2 minutes,
+  commit ``347b7b1``) was not measured again. The stages of the pinned run
+  took:
 
   .. list-table::
      :header-rows: 1
@@ -26,20 +26,20 @@ Targets missed
        - wall time
        - processor time
      * - lint
-       - 170 s
-       - 43 s
+       - 145 s
+       - 34 s
      * - elaboration
-       - 209 s
-       - 57 s
+       - 172 s
+       - 46 s
      * - proofs (beside the test stage)
-       - 402 s
-       - 115 s
+       - 319 s
+       - 90 s
      * - test, with coverage
-       - 2,300 s
-       - 3,762 s
+       - 2,183 s
+       - 3,427 s
      * - mutants
-       - 1,428 s
-       - 1,912 s
+       - 1,277 s
+       - 1,602 s
 
 Layouts
 -------
