@@ -490,8 +490,8 @@ module pls_csr
   assign err_clear = write && addr == ErrStatusOffset && pstrb[0] && pwdata[0];
 
   // LINK STATE
-  // Only a link that the messenger declared down counts. A peer's restart,
-  // or a relay starting its member links over, also drops link_up.
+  // Only a link that the messenger declared down counts. A relay starting its
+  // member links over also drops link_up.
   socket_mask_t link_down_q;
 
   always_ff @(posedge clk) begin

@@ -198,17 +198,18 @@ module pls_xmsg
   epoch_t                                      rx_report_epoch    [NumPeers];
   report_t                                     rx_report          [NumPeers];
 
-  // Link state read only by the bound checker
-  /* verilator lint_off UNUSEDSIGNAL */
   logic       [NumPeers-1:0][ QueueCountW-1:0] peer_queue_count;
   logic       [NumPeers-1:0][BufferCountW-1:0] peer_buffer_count;
+  logic       [NumPeers-1:0]                   peer_link_lost;
+
+  // Link state read only by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
   logic       [NumPeers-1:0][BufferCountW-1:0] peer_sent_count;
   logic       [NumPeers-1:0]                   peer_master;
   logic       [NumPeers-1:0]                   peer_push;
   logic       [NumPeers-1:0]                   peer_fence;
   logic       [NumPeers-1:0]                   peer_answer_build;
   logic       [NumPeers-1:0]                   peer_init_in;
-  logic       [NumPeers-1:0]                   peer_link_lost;
   logic       [NumPeers-1:0]                   peer_rx_up;
   seq_t       [NumPeers-1:0]                   peer_rx_expected;
   logic       [NumPeers-1:0]                   peer_ack_in_valid;
