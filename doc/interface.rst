@@ -979,9 +979,10 @@ cycle in which it would leave on ``link_tx``.
 ============ ======================== ===================================================
 watchdog     fires in cycle           the answer is in time if it is on ``link_rx`` by
 ============ ======================== ===================================================
-stop         T + limit - 1            T + limit - 2 (the last ``StopAck``). Otherwise
-                                      ``Abort`` leaves 3 cycles after the firing, in
-                                      place of ``Grant``.
+stop         T + limit - 1            T + limit - 4 (the last ``StopAck``). Otherwise
+                                      ``Abort`` leaves in T + limit + 2 in place of
+                                      ``Grant``, or in T + limit + 3 when the last
+                                      ``StopAck`` is on ``link_rx`` in T + limit - 2.
 hold         T + limit - 1            T + limit - 2 (``Unlock``)
 flush        T + limit - 1            T + limit - 2 (the last ``FlushAck``)
 abort-ack    T + limit - 1            T + limit - 3 (the last ``AbortAck``). One a cycle
