@@ -761,7 +761,8 @@ class tb_test;
       "init_floor": recovery.init_floor();
       "init_timeout": recovery.init_timeout();
       "resync_old_unlock", "resync_old_stopack", "init_floor_lost_init", "init_floor_link_down",
-          "commit_deadline", "commit_deadline_cut", "restart_old_commit", "resync_lockreq":
+          "commit_deadline", "commit_deadline_cut", "restart_old_commit", "resync_lockreq",
+          "resync_double_restart":
       resync.run_test();
       "init_debt_flush": initphase.init_debt_flush();
       "init_third_restart": initphase.init_third_restart();

@@ -704,6 +704,242 @@ class tb_test_resync;
     recovery.expect_lock_ok(requester, addr, what);
   endtask
 
+  // COPY RESET TWICE BEFORE ITS FIRST INIT IS ANSWERED
+  // A peer of the master is reset, and reset again so that the Init of its
+  // second copy is on the port in the cycle in which the InitAck messages to
+  // the first copy's Init arrive. Both Init messages are numbered 0, so those
+  // InitAck messages count as answers and the links come up on them.
+  bit   ack_seen[MaxSockets][MaxSockets];
+  seq_t ack_last[MaxSockets][MaxSockets];
+
+  // Last acknowledgement on each link of the socket, as it leaves the port
+  task watch_acks(int unsigned socket);
+    foreach (ack_seen[s, d]) ack_seen[s][d] = 1'b0;
+    while (!env.finished) begin
+      env.wait_cycles(1);
+      for (int s = 0; s < cfg.num_sockets; s++)
+      for (int d = 0; d < cfg.num_sockets; d++) begin
+        int port;
+        if ((s != socket && d != socket) || !cfg.linked(s, d) || env.in_reset[s]) continue;
+        port = cfg.port_of(s, d);
+        if (env.vif[s].link_tx_valid_q[port] && env.vif[s].link_tx_flit_q[port].ack_valid) begin
+          ack_seen[s][d] = 1'b1;
+          ack_last[s][d] = env.vif[s].link_tx_flit_q[port].ack;
+        end
+      end
+    end
+  endtask
+
+  // InitAck from the peer that reached the socket in the given cycle, or the
+  // first one after it when exact is clear
+  function int init_ack_at(int unsigned socket, int unsigned peer, longint cycle, bit exact);
+    foreach (env.rx_log[socket][i]) begin
+      link_flit_t flit;
+      flit = env.rx_log[socket][i];
+      if (flit.msg.mtype != MsgInitAck || flit.replayed || int'(flit.msg.src) != peer) continue;
+      if (exact ? env.rx_log_cycle[socket][i] == cycle : env.rx_log_cycle[socket][i] > cycle)
+        return i;
+    end
+    return -1;
+  endfunction
+
+  task double_restart();
+    localparam int unsigned FirstReset = 19;
+    localparam int unsigned SecondReset = 5;
+    string what;
+    int unsigned target;
+    int unsigned waited;
+    int unsigned done[MaxSockets];
+    int answer;
+    int later;
+    bit pending;
+    longint first_start;
+    longint second_start;
+    longint first_init;
+    longint lead;  // reset release to Init on the port
+    longint arrival;
+    what   = "copy reset twice before its first Init is answered";
+    target = base.non_master(0);
+    env.wait_cycles(1200);
+    env.keep_rx[target] = 1'b1;
+
+    // First copy, until its peers' answers are on the wire
+    first_start = env.cycle;
+    env.reset_socket(target, FirstReset);
+    waited = 0;
+    do begin
+      env.wait_cycles(1);
+      waited++;
+      pending = 1'b0;
+      for (int d = 0; d < cfg.num_sockets; d++)
+      if (cfg.linked(target, d) && env.init_left[target][d] <= first_start) pending = 1'b1;
+    end while (pending && waited < 1000 && !env.finished);
+    if (pending) begin
+      env.error($sformatf("%s: socket %0d sent no Init after its first reset", what, target));
+      return;
+    end
+    first_init = -1;
+    for (int d = 0; d < cfg.num_sockets; d++)
+      if (cfg.linked(target, d) && env.init_left[target][d] > first_init)
+        first_init = env.init_left[target][d];
+    lead = first_init - env.reset_release[target];
+
+    arrival = -1;
+    waited = 0;
+    do begin
+      env.wait_cycles(1);
+      waited++;
+      pending = 1'b0;
+      for (int d = 0; d < cfg.num_sockets; d++) begin
+        longint due;
+        if (!cfg.linked(d, target)) continue;
+        due = -1;
+        foreach (env.links[d][target].wire_q.items[i])
+        if (env.links[d][target].wire_q.items[i].msg_valid &&
+            env.links[d][target].wire_q.items[i].msg.mtype == MsgInitAck &&
+            !env.links[d][target].wire_q.items[i].replayed)
+          due = env.links[d][target].wire_q.due[i];
+        if (due < 0) pending = 1'b1;
+        else if (arrival >= 0 && due != arrival) begin
+          env.error($sformatf(
+                    "%s: the InitAck messages to socket %0d arrive in cycles %0d and %0d",
+                    what,
+                    target,
+                    arrival,
+                    due
+                    ));
+          return;
+        end else arrival = due;
+      end
+      if (pending) arrival = -1;
+    end while (pending && waited < 1000 && !env.finished);
+    if (pending) begin
+      env.error($sformatf("%s: the peers never answered the Init of socket %0d", what, target));
+      return;
+    end
+
+    // Second copy, timed so that its Init leaves as those answers arrive
+    second_start = arrival - lead - SecondReset;
+    if (second_start <= first_init || env.cycle > second_start) begin
+      env.error($sformatf(
+                "%s: a second reset in cycle %0d cannot follow the Init of cycle %0d and meet the InitAck arrival in cycle %0d",
+                what,
+                second_start,
+                first_init,
+                arrival
+                ));
+      return;
+    end
+    while (env.cycle < second_start && !env.finished) env.wait_cycles(1);
+    env.reset_socket(target, SecondReset);
+    fork
+      watch_acks(target);
+    join_none
+    waited = 0;
+    do begin
+      env.wait_cycles(1);
+      waited++;
+      pending = 1'b0;
+      for (int d = 0; d < cfg.num_sockets; d++)
+      if (cfg.linked(target, d) && env.init_left[target][d] <= second_start) pending = 1'b1;
+    end while (pending && waited < 1000 && !env.finished);
+    if (pending) begin
+      env.error($sformatf("%s: socket %0d sent no Init after its second reset", what, target));
+      return;
+    end
+
+    // The alignment aimed for, then the peers' answers to the second Init
+    for (int d = 0; d < cfg.num_sockets; d++) begin
+      if (!cfg.linked(target, d)) continue;
+      answer = init_ack_at(target, d, env.init_left[target][d], 1'b1);
+      $display("%s: socket %0d Init to %0d in cycles %0d and %0d, answer to the first in cycle %0d",
+               what, target, d, first_init, env.init_left[target][d], arrival);
+      if (answer < 0) begin
+        env.error($sformatf(
+                  "%s: no InitAck from socket %0d reached socket %0d in cycle %0d with its second Init, so the case was missed",
+                  what,
+                  d,
+                  target,
+                  env.init_left[target][d]
+                  ));
+        continue;
+      end
+      if (env.rx_log[target][answer].ack != seq_t'(1))
+        env.error($sformatf(
+                  "%s: the InitAck from socket %0d in cycle %0d names %0d, not the Init numbered 0",
+                  what,
+                  d,
+                  env.init_left[target][d],
+                  env.rx_log[target][answer].ack
+                  ));
+    end
+    env.wait_cycles(1000);
+    for (int d = 0; d < cfg.num_sockets; d++) begin
+      if (!cfg.linked(target, d)) continue;
+      answer = init_ack_at(target, d, env.init_left[target][d], 1'b1);
+      if (answer < 0) continue;
+      later = init_ack_at(target, d, env.init_left[target][d], 1'b0);
+      if (later < 0)
+        env.error($sformatf(
+                  "%s: socket %0d never answered the second Init of socket %0d", what, d, target));
+      else if (env.rx_log[target][later].seq != env.rx_log[target][answer].seq + 1'b1)
+        env.error($sformatf(
+                  "%s: the answer of socket %0d to the second Init is numbered %0d after %0d",
+                  what,
+                  d,
+                  env.rx_log[target][later].seq,
+                  env.rx_log[target][answer].seq
+                  ));
+    end
+
+    // Every socket locks once more, and each lock is answered once
+    for (int s = 0; s < cfg.num_sockets; s++) begin
+      done[s] = env.clusters[s][2].locks_done;
+      recovery.expect_lock_ok(env.clusters[s][2], tb_mem_addr(RegionUncached, s, 20, 0), what);
+    end
+    env.wait_cycles(2000);
+    for (int s = 0; s < cfg.num_sockets; s++)
+      if (env.clusters[s][2].locks_done != done[s] + 1)
+        env.error($sformatf(
+                  "%s: cluster %0d.2 got %0d answers to one lock",
+                  what,
+                  s,
+                  env.clusters[s][2].locks_done - done[s]
+                  ));
+
+    // Both ends of every link of the restarted socket in step, with every
+    // message numbered on it acknowledged
+    for (int d = 0; d < cfg.num_sockets; d++) begin
+      if (!cfg.linked(target, d)) continue;
+      for (int way = 0; way < 2; way++) begin
+        int unsigned source;
+        int unsigned sink;
+        source = way == 0 ? target : d;
+        sink   = way == 0 ? d : target;
+        if (!env.model.tx_synced[source][sink] || !env.model.rx_synced[source][sink] ||
+            env.model.tx_next[source][sink] != env.model.rx_next[source][sink])
+          env.error($sformatf(
+                    "%s: link %0d to %0d sent up to %0d and delivered up to %0d",
+                    what,
+                    source,
+                    sink,
+                    env.model.tx_next[source][sink],
+                    env.model.rx_next[source][sink]
+                    ));
+        else if (!ack_seen[sink][source] ||
+                 int'(ack_last[sink][source]) != env.model.tx_next[source][sink])
+          env.error($sformatf(
+                    "%s: socket %0d last acknowledged %0d from socket %0d, which sent up to %0d",
+                    what,
+                    sink,
+                    ack_seen[sink][source] ? int'(ack_last[sink][source]) : -1,
+                    source,
+                    env.model.tx_next[source][sink]
+                    ));
+      end
+    end
+  endtask
+
   // CONFIGURATION
   function void configure();
     case (cfg.test_name)
@@ -724,6 +960,10 @@ class tb_test_resync;
         cfg.scrub_permille = 0;
         cfg.max_cycles = 200000;
       end
+      "resync_double_restart": begin
+        foreach (cfg.link_latency_fixed[i, j]) cfg.link_latency_fixed[i][j] = 8;
+        cfg.scrub_permille = 0;
+      end
       default: ;
     endcase
   endfunction
@@ -738,6 +978,7 @@ class tb_test_resync;
       "init_floor_link_down": init_floor_fault(1'b1);
       "commit_deadline": commit_deadline();
       "commit_deadline_cut": commit_deadline_cut();
+      "resync_double_restart": double_restart();
       default: env.error($sformatf("unknown resynchronization test %s", cfg.test_name));
     endcase
   endtask

@@ -40,9 +40,9 @@ case $unit in
     module=group
     ;;
   far) tests="ops errors random backpressure rate chain close same_cycle reset" ;;
-  xmsg) tests="deliver loss dup replay credits broadcast idle_ack link_down per_source init_wait both_restart restart_answer wrap_restart init_fence init_ack_fields link_limit" ;;
+  xmsg) tests="deliver loss dup replay credits broadcast idle_ack link_down per_source init_wait both_restart restart_answer wrap_restart init_fence init_ack_fields link_limit double_restart" ;;
   xmsg8)
-    tests="deliver replay loss broadcast credits link_down unused_port restart_links restart_answer hold_init_ack"
+    tests="deliver replay loss broadcast credits link_down unused_port restart_links restart_answer hold_init_ack double_restart"
     module=xmsg
     bench=xmsg
     defines=(+define+PLS_MAX_SOCKETS=8)

@@ -207,6 +207,9 @@ module tb_pls_xmsg;
   int resyncs = 0;
   longint unsigned init_ack_cycle[NumSockets][NumSockets];
   seq_t init_tx_seq[NumSockets][NumSockets];  // last Init sent from a to b
+  longint unsigned init_tx_cycle[NumSockets][NumSockets];
+  longint unsigned answer_arrival[NumSockets][NumSockets];  // last fresh InitAck from a at b
+  seq_t answer_ack[NumSockets][NumSockets];
   longint unsigned init_named_cycle[NumSockets][NumSockets];  // InitAck from a naming b's last Init
 
   // A link restart timed from the arrival of the far end's Init
@@ -970,7 +973,10 @@ module tb_pls_xmsg;
       fence_on[a]   = 1'b0;
       answer_due[a] = 1'b0;
     end
-    if (flit.msg.mtype == MsgInit && !flit.replayed) init_tx_seq[a][b] = flit.seq;
+    if (flit.msg.mtype == MsgInit && !flit.replayed) begin
+      init_tx_seq[a][b]   = flit.seq;
+      init_tx_cycle[a][b] = cycle;
+    end
     if (flit.msg.mtype == MsgInitAck && !flit.replayed && flit.ack == init_tx_seq[b][a] + 1'b1)
       init_named_cycle[a][b] = cycle;
     seq = flit.seq;
@@ -1068,6 +1074,10 @@ module tb_pls_xmsg;
     end
     if (flit.msg_valid && flit.msg.mtype == MsgInitAck) begin
       credit_lost(b, a);
+      if (!flit.replayed) begin
+        answer_arrival[a][b] = cycle;
+        answer_ack[a][b] = flit.ack;
+      end
     end
     credit_acked(b, a, flit);
     link_progress(a, b, flit);
@@ -2444,6 +2454,133 @@ module tb_pls_xmsg;
     end
   endtask
 
+  // A child copy is reset, and reset again so that the Init of its second
+  // copy is on every port in the cycle in which the InitAck messages to the
+  // first copy's Init arrive. Both Init messages are numbered 0, so those
+  // answers count for the second copy. Its links must come up and carry
+  // messages in order both ways.
+  task automatic scenario_double_restart();
+    localparam int unsigned Latency = 8;
+    localparam int unsigned SecondReset = 2;
+    int child;
+    int peers[$];
+    int unsigned waited;
+    bit pending;
+    seq_t first_seq[NumSockets];
+    longint unsigned released;
+    longint unsigned first_init;
+    longint unsigned lead;  // reset release to Init on the port
+    longint unsigned arrival;
+    longint unsigned second_start;
+    wait_idle();
+    child = pick_child();
+    for (int b = 0; b < int'(NumSockets); b++) begin
+      if (!linked[child][b]) continue;
+      latency[child][b] = Latency;
+      latency[b][child] = Latency;
+      peers.push_back(b);
+    end
+    wait_idle();
+
+    // First copy
+    @(negedge clk);
+    rst_n[child] = 1'b0;
+    cycles(3);
+    rst_n[child] = 1'b1;
+    released = cycle + 1;
+    waited = 0;
+    do begin
+      cycles(1);
+      pending = 1'b0;
+      foreach (peers[i]) if (init_tx_cycle[child][peers[i]] < released) pending = 1'b1;
+      if (++waited > 64) fail($sformatf("socket %0d sent no Init after its reset", child));
+    end while (pending);
+    first_init = 0;
+    foreach (peers[i]) begin
+      first_seq[peers[i]] = init_tx_seq[child][peers[i]];
+      if (init_tx_cycle[child][peers[i]] > first_init) first_init = init_tx_cycle[child][peers[i]];
+    end
+    lead = first_init - released;
+
+    // Arrival of the answers, from the wire
+    arrival = 0;
+    waited = 0;
+    do begin
+      cycles(1);
+      pending = 1'b0;
+      foreach (peers[i]) begin
+        longint unsigned due;
+        due = 0;
+        foreach (wire_q[peers[i]][child][k])
+        if (wire_q[peers[i]][child][k].flit.msg_valid &&
+            wire_q[peers[i]][child][k].flit.msg.mtype == MsgInitAck &&
+            !wire_q[peers[i]][child][k].flit.replayed)
+          due = wire_q[peers[i]][child][k].due;
+        if (due == 0) pending = 1'b1;
+        else if (arrival != 0 && due != arrival)
+          fail($sformatf(
+               "the answers to socket %0d arrive in cycles %0d and %0d", child, arrival, due));
+        else arrival = due;
+      end
+      if (pending) arrival = 0;
+      if (++waited > 4 * Latency + 64) fail($sformatf("no peer answered the Init of %0d", child));
+    end while (pending);
+
+    // Second copy, its Init on the ports as the answers arrive
+    second_start = arrival - lead - SecondReset;
+    if (second_start <= first_init || cycle + 1 >= second_start)
+      fail($sformatf(
+           "a reset from cycle %0d cannot follow the Init of cycle %0d and meet the answers in cycle %0d",
+           second_start,
+           first_init,
+           arrival
+           ));
+    while (cycle + 1 < second_start) cycles(1);
+    rst_n[child] = 1'b0;
+    cycles(SecondReset);
+    rst_n[child] = 1'b1;
+    released = cycle + 1;
+    waited = 0;
+    do begin
+      cycles(1);
+      pending = 1'b0;
+      foreach (peers[i]) if (init_tx_cycle[child][peers[i]] < released) pending = 1'b1;
+      if (++waited > 64) fail($sformatf("socket %0d sent no Init after its second reset", child));
+    end while (pending);
+    foreach (peers[i]) begin
+      int b;
+      b = peers[i];
+      if (trace_on)
+        $display(
+            "cycle %0d socket %0d Init to %0d in cycles %0d and %0d, answer in cycle %0d",
+            cycle,
+            child,
+            b,
+            first_init,
+            init_tx_cycle[child][b],
+            answer_arrival[b][child]
+        );
+      if (init_tx_seq[child][b] != first_seq[b])
+        fail($sformatf(
+             "the two copies of %0d numbered their Init to %0d %0d and %0d",
+             child,
+             b,
+             first_seq[b],
+             init_tx_seq[child][b]
+             ));
+      if (answer_arrival[b][child] != init_tx_cycle[child][b] ||
+          answer_ack[b][child] != first_seq[b] + 1'b1)
+        fail($sformatf(
+             "the answer of %0d to the first Init of %0d arrived in cycle %0d, not with the second Init in cycle %0d",
+             b,
+             child,
+             answer_arrival[b][child],
+             init_tx_cycle[child][b]
+             ));
+    end
+    foreach (peers[i]) check_restarted_link(child, peers[i]);
+  endtask
+
   // MAIN
   initial begin
     int victim;
@@ -2500,6 +2637,9 @@ module tb_pls_xmsg;
         lose_until[a][b] = 0;
         init_ack_cycle[a][b] = 0;
         init_tx_seq[a][b] = '0;
+        init_tx_cycle[a][b] = 0;
+        answer_arrival[a][b] = 0;
+        answer_ack[a][b] = '0;
         init_named_cycle[a][b] = 0;
         init_ack_rx_cycle[a][b] = 0;
         last_replay_gap[a][b] = 0;
@@ -2629,6 +2769,10 @@ module tb_pls_xmsg;
       "link_limit": begin
         traffic_on = 1'b0;
         scenario_link_limit();
+      end
+      "double_restart": begin
+        traffic_on = 1'b0;
+        scenario_double_restart();
       end
       default: fail({"unknown test ", test_name});
     endcase
