@@ -351,7 +351,9 @@ only its own copy. ``pls_xmsg_tx`` holds the 8-entry replay buffer in flops, wit
 a send time per entry for the link timeout, and builds acknowledgement-only
 flits after the quiet interval or a duplicate. ``pls_xmsg_rx`` delivers in order
 and drops duplicates and gaps. Both halves carry the resynchronisation rules of
-the messenger model. The answer to the master's ``Init`` waits for the
+the messenger model. The receive half counts its own ``Init`` as sent from the
+cycle in which it is on the link, so an ``InitAck`` that arrives in that cycle
+can bring the link up. The answer to the master's ``Init`` waits for the
 executor's ``access_idle``. In this design the 8 entries include
 ``Init`` and ``InitAck``, so the data window is 7 while an ``InitAck`` is
 unacknowledged.

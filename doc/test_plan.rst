@@ -29,10 +29,10 @@ pls_arb        order, same_cycle, deny, eligible, drop_init, fairness,
 pls_arb at     saturate, stale_head, stale_both, mixed (unit ``arb_banks``,
 8 sockets      built with ``+define+PLS_MAX_SOCKETS=8``)
 pls_xmsg       deliver, loss, dup, replay, credits, broadcast, idle_ack,
-               link_down, per_source, init_wait, both_restart
+               link_down, per_source, init_wait, both_restart, double_restart
 pls_xmsg at    deliver, replay, loss, broadcast, credits, link_down,
-8 sockets      unused_port, restart_links, hold_init_ack (unit ``xmsg8``,
-               built with ``+define+PLS_MAX_SOCKETS=8``)
+8 sockets      unused_port, restart_links, hold_init_ack, double_restart (unit
+               ``xmsg8``, built with ``+define+PLS_MAX_SOCKETS=8``)
 pls_topology   masters, single, route, held (unit ``topology``, built with
                ``+define+PLS_MAX_SOCKETS=8``)
 pls_reg        refill, debit, charge, eligibility, collide, reprogram, share,
@@ -368,6 +368,9 @@ must never send. The tests are as follows.
    * - hold_init_ack
      - 14,310 deliveries, 36 ``InitAck``
      - 19,719 deliveries, 38 ``InitAck``
+   * - double_restart
+     - 19,137 deliveries, 36 ``InitAck``
+     - 16,381 deliveries, 35 ``InitAck``
 
 Each test takes under two seconds of simulation. Five faults put into a copy of
 the RTL by hand were each caught by the test aimed at them: a restart request
@@ -375,6 +378,15 @@ ignored, a restart delivered as the peer's restart, ``hold_init_ack`` ignored,
 unused ports left out of reset, and the straps read one port off. The bound
 checker's assertion that no message names a socket without a port fired when
 the testbench was changed to address every socket.
+
+The double_restart test runs in both builds. A copy whose master is another
+socket is reset with its links at 8 cycles each way. Once the answers to its
+``Init`` are on the wire, it is reset again so that the ``Init`` of its next
+copy is on every port in the cycle in which those answers arrive. Both ``Init``
+messages are numbered 0, so the receiver takes the earlier copy's answers as
+its own, and the bound checker must accept the link coming up on them. The run
+fails if an answer misses that cycle. Each link of the copy must then come up
+and carry 16 messages each way in order.
 
 Every messenger test, at four and at eight sockets, also checks the outputs
 that the delivery port and the link state give the relay and the register file.
@@ -967,6 +979,16 @@ init_timeout         The master reset with its peer held in reset. The init
 status_running_abort A socket released by its local watchdog answers the
                      ``Abort`` of an epoch whose ``StopReq`` it lost.
 ==================== ============================================================
+
+``resync_double_restart`` checks the messenger rather than a rule of the
+master. It runs at four sockets with master 2 and every link at 8 cycles one
+way. Socket 3 is reset, and reset again so that its second ``Init`` is on every
+port in the cycle in which the ``InitAck`` messages to its first ``Init``
+arrive. The test fails if it misses that cycle. Each peer must then answer the
+second ``Init`` with the next sequence number, and the next lock of every socket
+must be answered once with ``RspOk`` and no abort. At the end both directions
+of every link of socket 3 must be in step in the reference model, with the
+last acknowledgement at each end naming the next number the other end sends.
 
 Status tests
 ~~~~~~~~~~~~

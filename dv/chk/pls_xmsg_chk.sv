@@ -164,7 +164,11 @@ module pls_xmsg_chk
   // A receiver that is not up delivers only Init and InitAck and ignores
   // acknowledgements. It comes up only on a fresh InitAck that names the last
   // Init sent on the port, and numbering starts again behind that InitAck.
+  // An Init counts as sent from the cycle in which it is on the port, as in
+  // the receiver. A restarted copy can take the answer to its earlier copy's
+  // Init in the cycle in which its own Init of the same number leaves.
   for (genvar p = 0; p < NumPeers; p++) begin : g_resync
+    logic       init_now;
     logic       init_known;
     seq_t       init_seq;
     logic       rx_valid_before;
@@ -172,11 +176,13 @@ module pls_xmsg_chk
     logic       init_before;
     seq_t       init_seq_before;
 
+    assign init_now = peer_tx_valid[p] && peer_tx_flit[p].msg_valid &&
+        !peer_tx_flit[p].replayed && peer_tx_flit[p].msg.mtype == MsgInit;
+
     always_ff @(posedge clk) begin
       if (!rst_n) begin
         init_known <= 1'b0;
-      end else if (peer_tx_valid[p] && peer_tx_flit[p].msg_valid && !peer_tx_flit[p].replayed &&
-                   peer_tx_flit[p].msg.mtype == MsgInit) begin
+      end else if (init_now) begin
         init_known <= 1'b1;
         init_seq   <= peer_tx_flit[p].seq;
       end
@@ -187,8 +193,8 @@ module pls_xmsg_chk
     always_ff @(posedge clk) begin
       rx_valid_before <= peer_rx_valid[p];
       rx_flit_before  <= peer_rx_flit[p];
-      init_before     <= init_known;
-      init_seq_before <= init_seq;
+      init_before     <= init_known || init_now;
+      init_seq_before <= init_now ? peer_tx_flit[p].seq : init_seq;
     end
 
     assert property (@(posedge clk) disable iff (!rst_n)

@@ -916,6 +916,9 @@ class tb_test_resync;
         int unsigned sink;
         source = way == 0 ? target : d;
         sink   = way == 0 ? d : target;
+        $display("%s: link %0d to %0d next %0d, delivered up to %0d, acknowledged %0d", what,
+                 source, sink, env.model.tx_next[source][sink], env.model.rx_next[source][sink],
+                 ack_seen[sink][source] ? int'(ack_last[sink][source]) : -1);
         if (!env.model.tx_synced[source][sink] || !env.model.rx_synced[source][sink] ||
             env.model.tx_next[source][sink] != env.model.rx_next[source][sink])
           env.error($sformatf(
