@@ -4,7 +4,9 @@ module pls_group_chk
 #(
     parameter int unsigned SLOTS = MaxGroupSockets,
     parameter int unsigned LOCKREQ_ROOM = 3,
-    parameter int unsigned LOCKREQ_CREDITS = 3
+    parameter int unsigned LOCKREQ_CREDITS = 3,
+    parameter int unsigned ACK_DEPTH = 16,
+    parameter int unsigned FAULT_LIMIT = 8
 ) (
     input logic    clk,
     input logic    rst_n,
@@ -13,6 +15,10 @@ module pls_group_chk
 
     input logic      [MaxSockets-1:0] rx_valid,
     input lock_msg_t [MaxSockets-1:0] rx_msg,
+    input logic      [MaxSockets-1:0] rx_replayed,
+
+    input socket_mask_t                  round_valid,
+    input msg_type_e    [MaxSockets-1:0] round_type,
 
     input socket_t [SLOTS-1:0] slot_socket,
     input logic    [SLOTS-1:0] slot_used,
@@ -25,9 +31,10 @@ module pls_group_chk
     input logic    [MaxSockets-1:0][SendRoomW-1:0] send_room,
     input logic    [MaxSockets-1:0][  CreditW-1:0] send_credits,
 
-    input logic [SLOTS-1:0] down_overflow,
-    input logic             lockreq_overflow,
-    input logic             ack_overflow,
+    input logic [              SLOTS-1:0] down_overflow,
+    input logic                           lockreq_overflow,
+    input logic                           ack_overflow,
+    input logic [$clog2(ACK_DEPTH+1)-1:0] ack_count,
 
     input logic         hold_init_ack,
     input socket_mask_t restart_links
@@ -60,6 +67,10 @@ module pls_group_chk
 
   function automatic int unsigned answer_index(msg_type_e mtype);
     return (mtype == MsgStopAck) ? 0 : (mtype == MsgFlushAck) ? 1 : 2;
+  endfunction
+
+  function automatic logic has_epoch(msg_type_e mtype);
+    return !(mtype inside {MsgLockReq, MsgDeny, MsgInit, MsgInitAck, MsgFault});
   endfunction
 
   // HANDSHAKE AND ACTIVITY
@@ -257,6 +268,85 @@ module pls_group_chk
   ) && snap_count_q != '0 |-> unlock_out_q >= snap_q[0])
   else $error("answer sent ahead of an Unlock that arrived before it");
 
+  // FAULT AHEAD OF THE ANSWER
+  // A member's replayed acknowledgement that completes a collection owes a
+  // Fault that leaves before the answer. The Fault may be missing only while
+  // InitAck is owed, or when the replays of the cycle can reach the limit.
+  // Answers of the same type still queued at the completion leave first, so
+  // they are counted off before the answer in question.
+  logic      [SLOTS-1:0] replay_in;
+  logic      [SLOTS-1:0] round_in;
+  logic      [SLOTS-1:0] counted_now;
+  logic      [SLOTS-1:0] fault_owed;
+  logic                  refusable;
+  msg_type_e             sent_lost;
+  socket_t               sent_socket;
+
+  assign sent_lost   = msg_lost_type(sent_msg);
+  assign sent_socket = msg_fault_socket(sent_msg);
+
+  always_comb begin
+    int unsigned replays;
+    replays = 0;
+    for (int k = 0; k < SLOTS; k++) begin
+      replay_in[k] = member_valid[k] && !slot_own[k] && rx_replayed[slot_socket[k]] &&
+          has_epoch(member_msg[k].mtype);
+      round_in[k] = live && slot_used[k] && !slot_own[k] && round_valid[slot_socket[k]] &&
+          has_epoch(round_type[slot_socket[k]]);
+      counted_now[k] = member_take[k] && open_q && member_msg[k].mtype == open_type_q &&
+          member_msg[k].epoch == open_epoch_q && !got_q[k];
+      replays = replays + int'(replay_in[k]) + int'(round_in[k]);
+    end
+    refusable  = int'(ack_count) + replays > FAULT_LIMIT;
+    fault_owed = counted_now & replay_in & {SLOTS{!hold_init_ack && !refusable}};
+  end
+
+  for (genvar t = 0; t < 3; t++) begin : g_fault_ahead
+    localparam msg_type_e Answer = (t == 0) ? MsgStopAck : (t == 1) ? MsgFlushAck : MsgAbortAck;
+
+    logic               pending_q;
+    logic   [SLOTS-1:0] slots_q;  // Faults not yet sent
+    epoch_t             epoch_q;
+    count_t             skip_q;  // earlier answers of this type to leave first
+    count_t             queued_q;
+    logic               completes;
+    logic               answer_sent;
+    logic               fault_sent;
+    count_t             queued_now;
+
+    assign completes = complete && answer_index(open_type_q) == t;
+    assign answer_sent = sent_up && is_answer(sent_msg.mtype) && answer_index(sent_msg.mtype) == t;
+    assign fault_sent = sent_up && sent_msg.mtype == MsgFault && sent_lost == Answer &&
+        sent_msg.epoch == epoch_q;
+    assign queued_now = queued_q - count_t'(answer_sent && queued_q != '0);
+
+    always_ff @(posedge clk) begin
+      if (!live || master_init) begin
+        pending_q <= 1'b0;
+        queued_q  <= '0;
+      end else begin
+        queued_q <= queued_now + count_t'(completes);
+        if (answer_sent && pending_q) begin
+          if (skip_q != '0) skip_q <= skip_q - 1'b1;
+          else pending_q <= 1'b0;
+        end
+        for (int k = 0; k < SLOTS; k++) begin
+          if (fault_sent && sent_socket == slot_socket[k]) slots_q[k] <= 1'b0;
+        end
+        if (completes && fault_owed != '0 && !pending_q) begin
+          pending_q <= 1'b1;
+          slots_q   <= fault_owed;
+          epoch_q   <= open_epoch_q;
+          skip_q    <= queued_now;
+        end
+      end
+    end
+
+    assert property (@(posedge clk) disable iff (!live || master_init)
+        answer_sent && pending_q && skip_q == '0 |-> slots_q == '0)
+    else $error("answer sent ahead of the Fault of a replayed acknowledgement it counts");
+  end
+
 endmodule
 
 bind pls_group pls_group_chk #(
@@ -268,6 +358,9 @@ bind pls_group pls_group_chk #(
     .system_master   (system_master),
     .rx_valid        (msg_rx.valid),
     .rx_msg          (msg_rx.msg),
+    .rx_replayed     (msg_rx.replayed),
+    .round_valid     (linkstat.round_valid),
+    .round_type      (linkstat.round_type),
     .slot_socket     (slot_socket_q),
     .slot_used       (slot_used_q),
     .slot_own        (slot_own_q),
@@ -280,6 +373,7 @@ bind pls_group pls_group_chk #(
     .down_overflow   (down_overflow),
     .lockreq_overflow(lockreq_overflow),
     .ack_overflow    (ack_overflow),
+    .ack_count       (ack_count),
     .hold_init_ack   (hold_init_ack),
     .restart_links   (restart_links)
 );

@@ -32,11 +32,11 @@ case $unit in
     defines=(+define+PLS_MAX_SOCKETS=8)
     ;;
   group)
-    tests="broadcast grant upward collect stale room ack_first unlock_order depth member_init replay master_init upward_down init_offer init_wait member_down inactive random"
+    tests="broadcast grant upward collect stale room ack_first unlock_order depth member_init replay replay_answer replay_burst replay_round master_init upward_down init_offer init_wait member_down inactive random"
     defines=(+define+PLS_MAX_SOCKETS=8)
     ;;
   group4)
-    tests="broadcast grant upward collect stale room ack_first unlock_order depth member_init replay master_init upward_down init_offer init_wait member_down inactive random"
+    tests="broadcast grant upward collect stale room ack_first unlock_order depth member_init replay replay_answer replay_burst replay_round master_init upward_down init_offer init_wait member_down inactive random"
     module=group
     ;;
   far) tests="ops errors random backpressure rate chain close same_cycle reset" ;;

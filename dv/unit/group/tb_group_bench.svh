@@ -32,6 +32,16 @@ typedef struct {
   epoch_t    epoch;
 } report_t;
 
+typedef struct {
+  report_t         report;
+  longint unsigned due;
+} queued_report_t;
+
+typedef struct {
+  lock_msg_t msg;
+  bit        replayed;
+} delivery_t;
+
 typedef enum int {
   CollectNone,
   CollectStop,
@@ -109,13 +119,16 @@ bit drain_stall[MaxSockets];
 bit ack_stall[MaxSockets];  // the far end withholds its acknowledgements
 int unsigned ack_low = 4;  // cycles from sending a message to its acknowledgement
 int unsigned ack_high = 24;
+int unsigned report_lag_low = 2;  // cycles from a replay to the messenger's queued report of it
+int unsigned report_lag_high = 8;
 bit quiet = 1'b0;  // tight forwarding bounds, used while little is in flight
 bit strict_forward = 1'b0;  // a broadcast into empty queues leaves in the next cycle
 bit agents_on = 1'b0;  // members and master answer what they get
 
 // Stimulus
-lock_msg_t rx_outbox[MaxSockets][$];
-report_t report_outbox[$];
+delivery_t rx_outbox[MaxSockets][$];
+report_t round_outbox[MaxSockets][$];  // replay rounds toward each socket, one per cycle
+queued_report_t report_outbox[$];
 socket_mask_t link_up_now = '0;
 logic exec_idle_now = 1'b1;
 int unsigned occupancy[MaxSockets];
@@ -130,6 +143,9 @@ item_t down_q[MaxSockets][$];
 item_t lockreq_q[$];
 item_t answer_q[$];  // Unlock, collection answers and Fault
 longint unsigned counted_step[int];  // answer id and member to the step of the counted ack
+int counted_fault[int];  // answer id and member to the Fault of the replayed ack it counts
+int replay_fault_id = -1;  // Fault of the replayed message being taken
+int ack_fault[MaxSockets];
 int next_id = 0;
 
 collect_e collect = CollectNone;
@@ -188,6 +204,8 @@ int acks_dropped = 0;
 int members_dropped = 0;
 int bcast_checked = 0;
 int acks_past_lockreqs = 0;  // upward messages that left while a LockReq was due
+int replays_seen = 0;
+int faults_ahead = 0;  // answers that left behind the Fault of a replayed ack they count
 
 // HELPERS
 // With +keep_going a run goes on after its first failure and shows the later ones
@@ -267,6 +285,7 @@ function automatic void model_reset();
   for (int s = 0; s < int'(MaxSockets); s++) begin
     down_q[s].delete();
     got[s] = 1'b0;
+    ack_fault[s] = -1;
     waiting[s] = member_mask[s] && s != int'(own);
     free_since[s] = cycle;
     clear_link(s);
@@ -296,7 +315,10 @@ function automatic void open_collection(collect_e kind, epoch_t e);
   collect = kind;
   epoch = e;
   answer_loose = 1'b0;
-  for (int s = 0; s < int'(MaxSockets); s++) got[s] = 1'b0;
+  for (int s = 0; s < int'(MaxSockets); s++) begin
+    got[s] = 1'b0;
+    ack_fault[s] = -1;
+  end
 endfunction
 
 function automatic bit forward_idle();
@@ -341,7 +363,10 @@ function automatic void send_answer();
   item = make_item(answer);
   item.optional = answer_loose;
   item.last_offer = Never;
-  foreach (list[i]) counted_step[item.id*MaxSockets+list[i]] = answer_step[list[i]];
+  foreach (list[i]) begin
+    counted_step[item.id*MaxSockets+list[i]] = answer_step[list[i]];
+    if (ack_fault[list[i]] >= 0) counted_fault[item.id*MaxSockets+list[i]] = ack_fault[list[i]];
+  end
   answer_q.push_back(item);
   collect = CollectNone;
 endfunction
@@ -349,6 +374,7 @@ endfunction
 function automatic void collect_ack(int s, lock_msg_t msg, collect_e kind);
   if (collect == kind && msg.epoch == epoch && !got[s]) begin
     got[s] = 1'b1;
+    ack_fault[s] = replay_fault_id;
     answer_of[s] = msg;
     answer_step[s] = cycle;
     if (all_got()) send_answer();
@@ -423,6 +449,7 @@ function automatic void member_init(int s);
   else push_fault(MsgInit, '0, socket_t'(s));
   if (collect == CollectAbort) begin
     got[s] = 1'b0;
+    ack_fault[s] = -1;
     push_down(s, abort_msg);
   end else if (collect != CollectNone && got[s]) begin
     answer_loose = 1'b1;
@@ -486,22 +513,36 @@ function automatic void member_message(int s, lock_msg_t msg);
   endcase
 endfunction
 
+// A replay on a member link is judged when the replayed message is delivered
+// or when the replay round toward the member starts. The messenger's queued
+// report of the same replay follows later and adds nothing.
 function automatic void replay_report(report_t report);
   if (report.socket == master) return;
-  if (!member_mask[report.socket] || report.socket == own) begin
+  if (!member_mask[report.socket] || report.socket == own)
     fail($sformatf("testbench: replay report for socket %0d", report.socket));
-    return;
+endfunction
+
+// Returns the id of the Fault due, or -1
+function automatic int replay_fault(report_t replay, bit owe_now);
+  if (replay.socket == master) return -1;
+  if (!member_mask[replay.socket] || replay.socket == own) begin
+    fail($sformatf("testbench: replay on the link to socket %0d", replay.socket));
+    return -1;
   end
-  if (!carries_epoch(report.mtype) || owe) begin
+  replays_seen++;
+  if (!carries_epoch(replay.mtype) || owe_now) begin
     event_cause(EvReplayLogged, 1'b1);
-  end else if (answer_q.size() >= ReplayRoomLow) begin
-    push_fault(report.mtype, report.epoch, report.socket);
+    return -1;
+  end
+  if (answer_q.size() >= ReplayRoomLow) begin
+    push_fault(replay.mtype, replay.epoch, replay.socket);
     answer_q[$].optional   = 1'b1;
     answer_q[$].last_offer = Never;
     event_cause(EvReplayLogged, 1'b0);
   end else begin
-    push_fault(report.mtype, report.epoch, report.socket);
+    push_fault(replay.mtype, replay.epoch, replay.socket);
   end
+  return answer_q[$].id;
 endfunction
 
 function automatic void check_release();
@@ -531,17 +572,32 @@ function automatic void take_init_acks();
   end
 endfunction
 
-// Every member's message of a cycle is taken before the system master's
+// Every member's message of a cycle is taken before the system master's. The
+// Fault of a replayed message is due ahead of anything the message completes.
 function automatic void take_inputs();
+  bit owe_now;
+  owe_now = owe || (msg_rx.valid[master] && msg_rx.msg[master].mtype == MsgInit);
   for (int s = 0; s < int'(NumSockets); s++) begin
     if (!msg_rx.valid[s] || s == int'(master)) continue;
     if (!member_mask[s]) begin
       fail($sformatf("testbench: message from socket %0d outside the group", s));
       continue;
     end
+    replay_fault_id = -1;
+    if (msg_rx.replayed[s])
+      replay_fault_id = replay_fault(
+          '{socket_t'(s), msg_rx.msg[s].mtype, msg_rx.msg[s].epoch}, owe_now
+      );
     member_message(s, msg_rx.msg[s]);
+    replay_fault_id = -1;
   end
   if (msg_rx.valid[master]) master_message(msg_rx.msg[master]);
+  for (int s = 0; s < int'(NumSockets); s++) begin
+    if (linkstat.round_valid[s])
+      void'(replay_fault(
+          '{socket_t'(s), linkstat.round_type[s], linkstat.round_epoch[s]}, owe_now
+      ));
+  end
   if (linkstat.replay_valid)
     replay_report('{linkstat.replay_socket, linkstat.replay_type, linkstat.replay_epoch});
 
@@ -751,6 +807,36 @@ function automatic void take_lockreq(lock_msg_t msg);
   if (agents_on) master_seen(msg);
 endfunction
 
+// The Fault of a replayed acknowledgement that an answer counts leaves ahead
+// of the answer. One that is still due when the answer leaves was refused.
+function automatic void check_fault_ahead(item_t item);
+  int key;
+  int refused[$];
+  for (int s = 0; s < int'(NumSockets); s++) begin
+    key = item.id * MaxSockets + s;
+    if (!counted_fault.exists(key)) continue;
+    refused.delete();
+    foreach (answer_q[i]) begin
+      if (answer_q[i].id != counted_fault[key]) continue;
+      if (!answer_q[i].optional)
+        fail($sformatf(
+             "%s sent ahead of %s, the Fault of the replayed acknowledgement of socket %0d",
+             describe_up(
+                 item.msg
+             ),
+             describe_up(
+                 answer_q[i].msg
+             ),
+             s
+             ));
+      refused.push_back(i);
+    end
+    if (refused.size() == 0) faults_ahead++;
+    foreach (refused[i]) answer_q.delete(refused[i]);
+    counted_fault.delete(key);
+  end
+endfunction
+
 function automatic void take_answer(lock_msg_t msg);
   int index;
   item_t item;
@@ -805,6 +891,7 @@ function automatic void take_answer(lock_msg_t msg);
   if (msg.mtype == MsgFault) faults_sent++;
   if (msg.mtype == MsgUnlock) unlocks_sent++;
   answer_q.delete(index);
+  if (msg.mtype inside {MsgStopAck, MsgFlushAck, MsgAbortAck}) check_fault_ahead(item);
   if (agents_on) master_seen(msg);
 endfunction
 
@@ -1069,25 +1156,64 @@ function automatic void update_rooms();
   end
 endfunction
 
+// The messenger queues its report of a replay and gives it some cycles later
+function automatic void queue_report(int s, msg_type_e mtype, epoch_t e);
+  longint unsigned due;
+  due = cycle + urange(report_lag_low, report_lag_high);
+  if (report_outbox.size() > 0) due = later(due, report_outbox[$].due);
+  report_outbox.push_back('{'{socket_t'(s), mtype, e}, due});
+endfunction
+
 task automatic drive_inputs();
-  report_t   report;
-  lock_msg_t msg;
+  report_t        report;
+  queued_report_t queued;
+  delivery_t      delivery;
   for (int s = 0; s < int'(MaxSockets); s++) begin
     if (s < int'(NumSockets) && rx_outbox[s].size() > 0) begin
-      msg = rx_outbox[s].pop_front();
-      msg_rx.valid[s] <= 1'b1;
-      msg_rx.msg[s]   <= msg;
-      if (trace_on) $display("[%0d] msg_rx from %0d: %s", cycle, s, describe(msg));
+      delivery = rx_outbox[s].pop_front();
+      msg_rx.valid[s]    <= 1'b1;
+      msg_rx.msg[s]      <= delivery.msg;
+      msg_rx.replayed[s] <= delivery.replayed;
+      if (delivery.replayed) queue_report(s, delivery.msg.mtype, delivery.msg.epoch);
+      if (trace_on)
+        $display(
+            "[%0d] msg_rx from %0d: %s%s",
+            cycle,
+            s,
+            describe(
+                delivery.msg
+            ),
+            delivery.replayed ? " (replayed)" : ""
+        );
     end else begin
-      msg_rx.valid[s] <= 1'b0;
+      msg_rx.valid[s]    <= 1'b0;
+      msg_rx.replayed[s] <= 1'b0;
+    end
+    if (s < int'(NumSockets) && round_outbox[s].size() > 0) begin
+      report = round_outbox[s].pop_front();
+      linkstat.round_valid[s] <= 1'b1;
+      linkstat.round_type[s]  <= report.mtype;
+      linkstat.round_epoch[s] <= report.epoch;
+      queue_report(s, report.mtype, report.epoch);
+      if (trace_on)
+        $display(
+            "[%0d] replay round to %0d from %s epoch %0d",
+            cycle,
+            s,
+            report.mtype.name(),
+            report.epoch
+        );
+    end else begin
+      linkstat.round_valid[s] <= 1'b0;
     end
     linkstat.send_room[s] <= SendRoomW'(SendDepth - occupancy[s]);
     linkstat.send_credits[s] <= CreditW'(free_credits(s));
     if (plant == "room" && s == int'(master)) linkstat.send_credits[s] <= CreditW'(ReplayDepth);
     room_mask[s] <= s == int'(own) || occupancy[s] < SendDepth;
   end
-  if (report_outbox.size() > 0) begin
-    report = report_outbox.pop_front();
+  if (report_outbox.size() > 0 && report_outbox[0].due <= cycle) begin
+    queued = report_outbox.pop_front();
+    report = queued.report;
     if (trace_on)
       $display(
           "[%0d] replay report %s epoch %0d socket %0d",
@@ -1185,6 +1311,10 @@ initial begin
     initack_hold[s] = 1'b0;
     msg_rx.valid[s] = 1'b0;
     msg_rx.msg[s] = '0;
+    msg_rx.replayed[s] = 1'b0;
+    linkstat.round_valid[s] = 1'b0;
+    linkstat.round_type[s] = MsgLockReq;
+    linkstat.round_epoch[s] = '0;
     linkstat.send_room[s] = SendRoomW'(SendDepth);
     linkstat.send_credits[s] = CreditW'(ReplayDepth);
   end
@@ -1204,8 +1334,8 @@ initial begin
 
   case (test_name)
     "broadcast", "grant", "upward", "collect", "stale", "room", "ack_first", "unlock_order",
-        "depth", "member_init", "replay", "master_init", "upward_down", "init_offer", "init_wait",
-        "member_down", "inactive", "random":
+        "depth", "member_init", "replay", "replay_answer", "replay_burst", "replay_round",
+        "master_init", "upward_down", "init_offer", "init_wait", "member_down", "inactive", "random":
     ;
     default: fail({"unknown test ", test_name});
   endcase
@@ -1231,6 +1361,9 @@ initial begin
     "depth": test_depth();
     "member_init": test_member_init();
     "replay": test_replay();
+    "replay_answer": test_replay_answer();
+    "replay_burst": test_replay_burst();
+    "replay_round": test_replay_round();
     "master_init": master_init_common(1'b0);
     "upward_down": master_init_common(1'b1);
     "init_offer": test_init_offer();
@@ -1259,11 +1392,13 @@ initial begin
     );
   if (!failed && test_name == "random")
     $display(
-        "random events: %0d master restarts, %0d member restarts, %0d link losses, %0d resets",
+        "random events: %0d master restarts, %0d member restarts, %0d link losses, %0d resets, %0d replays, %0d answers behind a replay's Fault",
         master_inits,
         member_inits,
         link_downs,
-        relay_resets
+        relay_resets,
+        replays_seen,
+        faults_ahead
     );
   $finish;
 end

@@ -73,7 +73,12 @@ function automatic lock_msg_t abort_ack(int s, epoch_t e, bit committed, bit deb
 endfunction
 
 function automatic void send(int s, lock_msg_t msg);
-  rx_outbox[s].push_back(msg);
+  rx_outbox[s].push_back('{msg, 1'b0});
+endfunction
+
+// Delivered as a replay, with the messenger's queued report of it some cycles later
+function automatic void send_replayed(int s, lock_msg_t msg);
+  rx_outbox[s].push_back('{msg, 1'b1});
 endfunction
 
 // A master message that changes the collection never shares its cycle with a
@@ -96,8 +101,10 @@ task automatic master_says(lock_msg_t msg);
   cycles(1);
 endtask
 
-function automatic void report(int s, msg_type_e mtype, epoch_t e);
-  report_outbox.push_back('{socket_t'(s), mtype, e});
+// The messenger starts a replay round toward socket s, whose oldest message is
+// mtype of epoch e, and reports it again from its queue later
+function automatic void round_start(int s, msg_type_e mtype, epoch_t e);
+  round_outbox[s].push_back('{socket_t'(s), mtype, e});
 endfunction
 
 // SCENARIO HELPERS
@@ -127,7 +134,7 @@ endfunction
 function automatic bit model_idle();
   for (int s = 0; s < int'(NumSockets); s++) begin
     foreach (down_q[s][i]) if (!down_q[s][i].optional) return 1'b0;
-    if (rx_outbox[s].size() != 0) return 1'b0;
+    if (rx_outbox[s].size() != 0 || round_outbox[s].size() != 0) return 1'b0;
   end
   foreach (lockreq_q[i]) if (!lockreq_q[i].optional) return 1'b0;
   foreach (answer_q[i]) if (!answer_q[i].optional) return 1'b0;
@@ -187,7 +194,7 @@ function automatic void messenger_step();
     if (initack_due[s] > cycle) continue;
     initack_due[s] = Never;
     link_up_now[s] = 1'b1;
-    rx_outbox[s].push_back(lock_message(MsgInitAck, s, '0));
+    send(s, lock_message(MsgInitAck, s, '0));
   end
 endfunction
 
@@ -250,6 +257,7 @@ function automatic void agents_reset();
   for (int s = 0; s < int'(MaxSockets); s++) begin
     member_todo[s].delete();
     rx_outbox[s].delete();
+    round_outbox[s].delete();
     stop_open[s] = 1'b0;
   end
   report_outbox.delete();
@@ -330,8 +338,15 @@ function automatic void master_phase_to(master_phase_e phase);
 endfunction
 
 function automatic void master_send(lock_msg_t msg);
-  send(master, msg);
+  if (msg.mtype != MsgInit && permille(20)) send_replayed(master, msg);
+  else send(master, msg);
   if (msg.mtype == MsgInit) quiet_until = cycle + 2;
+endfunction
+
+// Some of a member's messages arrive as replays
+function automatic void member_send(int s, lock_msg_t msg);
+  if (s != int'(own) && permille(40)) send_replayed(s, msg);
+  else send(s, msg);
 endfunction
 
 function automatic void master_abort(abort_cause_e cause);
@@ -438,7 +453,7 @@ function automatic void members_act();
     if (rx_outbox[s].size() != 0) continue;
     foreach (member_todo[s][i]) begin
       if (member_todo[s][i].due > cycle || !member_may_send(s, member_todo[s][i].msg)) continue;
-      send(s, member_todo[s][i].msg);
+      member_send(s, member_todo[s][i].msg);
       member_todo[s].delete(i);
       break;
     end
@@ -451,14 +466,14 @@ function automatic void members_act();
       requester = member_requester(s, cluster);
       if (!requester_busy[requester]) begin
         requester_busy[requester] = 1'b1;
-        send(s, lock_req(s, cluster));
+        member_send(s, lock_req(s, cluster));
       end
     end else if (permille(3) && cycle > quiet_until) begin
       msg = lock_message(msg_type_e'(MsgStopAck + 2 * ($urandom % 4)), s,
                          master_epoch + epoch_t'(urange(1, 3)));
       if (msg.mtype == MsgUnlock) msg.mtype = MsgStopAck;
       if (msg.mtype == MsgAbortAck) msg = abort_ack(s, msg.epoch, 1'b0, chance(50), 1'b0, 0);
-      send(s, msg);
+      member_send(s, msg);
     end
   end
 endfunction
@@ -473,9 +488,9 @@ function automatic void faults_act();
   if (!calm) return;
   s = member_other_than(-1);
   if (permille(4)) begin
-    report(s, msg_type_e'($urandom % 13), epoch_t'($urandom));
+    round_start(s, msg_type_e'($urandom % 13), epoch_t'($urandom));
   end else if (permille(1)) begin
-    report(master, msg_type_e'($urandom % 13), epoch_t'($urandom));
+    round_start(master, msg_type_e'($urandom % 13), epoch_t'($urandom));
   end else if (permille(1) && !waiting[s] && link_up_now[s] && rx_outbox[s].size() == 0) begin
     member_todo[s].delete();
     clear_link(s);
@@ -792,7 +807,7 @@ task automatic test_room();
   lockreqs_before = lockreqs_sent;
   cycles(20);
   if (lockreqs_sent != lockreqs_before) fail("LockReq sent with one credit free");
-  report(member_other_than(-1), MsgGrant, test_epoch);
+  round_start(member_other_than(-1), MsgGrant, test_epoch);
   cycles(20);
   if (faults_sent != 1 || free_credits(master) != 0 || lockreqs_sent != lockreqs_before)
     fail("a returned credit did not go to the Fault alone");
@@ -828,7 +843,7 @@ task automatic test_ack_first();
     master_says(stop_req(test_epoch, random_member_requester()));
     cycles(3);
     answer_all(MsgStopAck, test_epoch, -1);
-    report(member_other_than(-1), MsgStopReq, test_epoch);
+    round_start(member_other_than(-1), MsgStopReq, test_epoch);
     send(list[0], unlock(list[0], test_epoch, member_requester(list[0], 1), 1'b1));
     cycles(urange(1, 4));
     master_says(lock_message(MsgFlush, master, test_epoch));
@@ -980,25 +995,44 @@ task automatic test_replay();
   int d;
   member_list(list);
   ready_pct = 90;
+
+  // Every type in a replay round toward every member, and replayed deliveries
+  // of every upward type
   foreach (list[i]) begin
     if (list[i] == int'(own)) continue;
     for (int t = 0; t <= int'(MsgInitAck); t++) begin
-      report(list[i], msg_type_e'(t), epoch_t'($urandom));
+      round_start(list[i], msg_type_e'(t), epoch_t'($urandom));
       cycles(urange(1, 4));
     end
+    send_replayed(list[i], lock_req(list[i], 3));
+    send_replayed(list[i], unlock(list[i], test_epoch, member_requester(list[i], 3), 1'b0));
+    send_replayed(list[i], lock_message(MsgStopAck, list[i], epoch_t'($urandom)));
+    send_replayed(list[i], lock_message(MsgFlushAck, list[i], epoch_t'($urandom)));
+    send_replayed(list[i], abort_ack(list[i], epoch_t'($urandom), 1'b0, 1'b1, 1'b0, 0));
+    cycles(urange(1, 4));
   end
-  for (int t = 0; t <= int'(MsgInitAck); t++) report(master, msg_type_e'(t), epoch_t'($urandom));
+
+  // The upward link's replays are not the relay's to report
+  for (int t = 0; t <= int'(MsgInitAck); t++) begin
+    round_start(master, msg_type_e'(t), epoch_t'($urandom));
+    queue_report(master, msg_type_e'(t), epoch_t'($urandom));
+  end
+  send_replayed(master, deny(member_requester(list[0], 2)));
+  send_replayed(master, grant(test_epoch, member_requester(list[0], 3)));
   settle();
 
-  // While InitAck is owed, replays are only logged
+  // While InitAck is owed, the cycle of the master's Init included, replays
+  // are only logged
   d = member_other_than(-1);
   initack_hold[d] = 1'b1;
+  wait_members_quiet();
   send(master, lock_message(MsgInit, master, '0));
+  foreach (list[i]) if (list[i] != int'(own)) round_start(list[i], MsgAbort, test_epoch);
   cycles(80);
   foreach (list[i]) begin
     if (list[i] == int'(own)) continue;
-    report(list[i], MsgAbort, test_epoch);
-    report(list[i], MsgUnlock, test_epoch);
+    round_start(list[i], MsgAbort, test_epoch);
+    send_replayed(list[i], unlock(list[i], test_epoch, member_requester(list[i], 4), 1'b0));
     cycles(3);
   end
   cycles(20);
@@ -1006,8 +1040,216 @@ task automatic test_replay();
   answer_init(d);
   wait_release();
   cycles(10);
-  report(d, MsgFlushAck, test_epoch);
+  send_replayed(d, lock_message(MsgFlushAck, d, test_epoch));
   settle();
+endtask
+
+// A member's replayed StopAck, FlushAck and AbortAck each complete the
+// collection. The Fault of the replay leaves ahead of the group's answer.
+int expect_ahead = 0;
+
+function automatic lock_msg_t ack_of(msg_type_e mtype, int s, epoch_t e);
+  if (mtype == MsgAbortAck)
+    return abort_ack(s, e, chance(20), chance(30), chance(40), $urandom % NumStopAgents);
+  return lock_message(mtype, s, e);
+endfunction
+
+task automatic replay_last(msg_type_e mtype, epoch_t e, int last, int round);
+  int list[$];
+  int partner;
+  member_list(list);
+  shuffle(list);
+  partner = -1;
+  foreach (list[i]) begin
+    if (list[i] == last) continue;
+    if (round % 4 == 2 && partner < 0) begin
+      partner = list[i];
+      continue;
+    end
+    if (round % 2 == 1 && list[i] != int'(own)) begin
+      send_replayed(list[i], ack_of(mtype, list[i], e));
+      expect_ahead++;
+    end else begin
+      send(list[i], ack_of(mtype, list[i], e));
+    end
+    cycles(urange(1, 3));
+  end
+  wait_members_quiet();
+
+  // In one round in four another member's last answer arrives in the same
+  // cycle, and in another a replay round toward a member starts with it
+  send_replayed(last, ack_of(mtype, last, e));
+  expect_ahead++;
+  if (partner >= 0) send(partner, ack_of(mtype, partner, e));
+  if (round % 4 == 1) round_start(member_other_than(-1), MsgGrant, e);
+  cycles(12);
+endtask
+
+task automatic test_replay_answer();
+  int last;
+  quiet_setup();
+  strict_forward = 1'b0;
+  for (int round = 0; round < 8; round++) begin
+    test_epoch++;
+    last = member_other_than(-1);
+
+    // With the upward link stalled the answer and its Fault wait together
+    drain_stall[master] = round % 4 == 3;
+    master_says(stop_req(test_epoch, member_requester(last, 0)));
+    cycles(3);
+    replay_last(MsgStopAck, test_epoch, last, round);
+    master_says(lock_message(MsgFlush, master, test_epoch));
+    cycles(3);
+    replay_last(MsgFlushAck, test_epoch, last, round);
+    master_says(abort(test_epoch, CauseLinkLoss, member_requester(last, 0)));
+    cycles(3);
+    replay_last(MsgAbortAck, test_epoch, last, round);
+    drain_stall[master] = 1'b0;
+    master_says(lock_message(MsgResume, master, test_epoch));
+    settle();
+  end
+  if (answers_sent != 24 || faults_ahead != expect_ahead)
+    fail($sformatf(
+         "%0d answers and %0d behind the Fault of a replayed acknowledgement, expected 24 and %0d",
+         answers_sent,
+         faults_ahead,
+         expect_ahead
+         ));
+endtask
+
+// Replays of several members, and rounds toward several, in one cycle
+task automatic test_replay_burst();
+  int list[$];
+  int others[$];
+  int logged_before;
+  int faults_before;
+  member_list(list);
+  foreach (list[i]) if (list[i] != int'(own)) others.push_back(list[i]);
+  quiet_setup();
+  strict_forward  = 1'b0;
+  report_lag_low  = 10;
+  report_lag_high = 30;
+  for (int round = 0; round < 6; round++) begin
+    test_epoch++;
+    master_says(stop_req(test_epoch, member_requester(others[0], 1)));
+    cycles(3);
+    send(own, lock_message(MsgStopAck, own, test_epoch));
+    wait_members_quiet();
+
+    // Every other member's StopAck replayed in one cycle, the last of them
+    // completing the stop, with a round toward each member and the master
+    foreach (others[i]) begin
+      send_replayed(others[i], lock_message(MsgStopAck, others[i], test_epoch));
+      round_start(others[i], round % 2 ? MsgStopReq : MsgGrant, test_epoch);
+    end
+    round_start(master, MsgStopAck, test_epoch);
+    expect_ahead += others.size();
+    cycles(10);
+
+    // A replayed Unlock, stale FlushAck and LockReq in one cycle
+    send_replayed(others[0], unlock(others[0], test_epoch, member_requester(others[0], 1), 1'b1));
+    if (others.size() > 1)
+      send_replayed(others[1], lock_message(MsgFlushAck, others[1], test_epoch - 1));
+    if (others.size() > 2) send_replayed(others[2], lock_req(others[2], 7));
+    send_replayed(master, deny(member_requester(others[0], 9)));
+    cycles(10);
+    master_says(lock_message(MsgResume, master, test_epoch));
+    settle();
+  end
+  if (faults_ahead != expect_ahead)
+    fail($sformatf(
+         "%0d answers behind the Fault of a replayed acknowledgement, expected %0d",
+         faults_ahead,
+         expect_ahead
+         ));
+
+  // With the upward link stalled, replays fill the acknowledgement queue to
+  // the limit and the rest are refused, while answers and Unlocks still fit
+  quiet = 1'b0;
+  test_epoch++;
+  master_says(stop_req(test_epoch, member_requester(others[0], 2)));
+  cycles(3);
+  drain_stall[master] = 1'b1;
+  logged_before = ev_seen[EvReplayLogged];
+  faults_before = faults_sent;
+  for (int k = 0; k < 12; k++) begin
+    foreach (others[i]) begin
+      send_replayed(others[i], lock_message(MsgFlushAck, others[i], test_epoch + epoch_t'(k + 1)));
+      round_start(others[i], MsgGrant, test_epoch);
+    end
+  end
+  cycles(4);
+  answer_all(MsgStopAck, test_epoch, -1);
+  send(others[0], unlock(others[0], test_epoch, member_requester(others[0], 2), 1'b0));
+  cycles(40);
+  drain_stall[master] = 1'b0;
+  master_says(lock_message(MsgResume, master, test_epoch));
+  settle();
+  if (ev_seen[EvReplayLogged] == logged_before)
+    fail($sformatf("no replay refused after %0d with the upward link stalled", 24 * others.size()));
+  if (faults_sent - faults_before < 8)
+    fail($sformatf(
+         "%0d Faults of %0d replays with the upward link stalled, expected at least 8",
+         faults_sent - faults_before,
+         24 * others.size()
+         ));
+endtask
+
+// The Fault of a round follows the round start, not the messenger's queued
+// report of it, which lags by up to 40 cycles here
+task automatic test_replay_round();
+  int list[$];
+  int others[$];
+  int due;
+  msg_type_e kinds[6] = '{MsgStopReq, MsgFlush, MsgAbort, MsgResume, MsgGrant, MsgDeny};
+  member_list(list);
+  foreach (list[i]) if (list[i] != int'(own)) others.push_back(list[i]);
+  quiet_setup();
+  report_lag_low = 16;
+  report_lag_high = 40;
+
+  // Every type toward each member alone
+  due = 0;
+  foreach (others[i]) begin
+    for (int t = 0; t <= int'(MsgInitAck); t++) begin
+      round_start(others[i], msg_type_e'(t), epoch_t'($urandom));
+      if (carries_epoch(msg_type_e'(t))) due++;
+      cycles(urange(4, 8));
+    end
+  end
+  settle();
+  if (faults_sent != due) fail($sformatf("%0d Faults of %0d rounds", faults_sent, due));
+
+  // Rounds toward every member in one cycle, with a member's replayed Unlock
+  for (int k = 0; k < 8; k++) begin
+    foreach (others[i]) round_start(others[i], kinds[$urandom%6], test_epoch + epoch_t'(k));
+    send_replayed(
+        others[k%others.size()], unlock(
+        others[k%others.size()], test_epoch, member_requester(others[k%others.size()], k), 1'b0));
+    round_start(master, MsgGrant, test_epoch);
+    cycles(urange(1, 5));
+  end
+  settle();
+
+  // While InitAck is owed, the cycle of the master's Init included, rounds
+  // are only logged
+  quiet = 1'b0;
+  initack_hold[others[0]] = 1'b1;
+  wait_members_quiet();
+  send(master, lock_message(MsgInit, master, '0));
+  foreach (others[i]) round_start(others[i], MsgAbort, test_epoch);
+  cycles(40);
+  foreach (others[i]) round_start(others[i], MsgFlush, test_epoch);
+  cycles(10);
+  if (!owe) fail("testbench: the relay no longer owes InitAck");
+  due = faults_sent;
+  answer_init(others[0]);
+  wait_release();
+  cycles(4);
+  round_start(others[$], MsgResume, test_epoch);
+  settle();
+  if (faults_sent != due + 1)
+    fail($sformatf("%0d Faults of one round after InitAck", faults_sent - due));
 endtask
 
 // The master restarts with work queued both ways
@@ -1213,7 +1455,11 @@ task automatic test_inactive();
       else if (permille(5) && list[i] != int'(own))
         send(list[i], lock_message(MsgInit, list[i], '0));
     end
-    if (chance(3)) report(list[0], MsgAbort, epoch_t'(k));
+    if (chance(3)) round_start(member_other_than(-1), MsgAbort, epoch_t'(k));
+    if (chance(3)) begin
+      automatic int r = member_other_than(-1);
+      send_replayed(r, lock_message(MsgFlushAck, r, epoch_t'(k)));
+    end
     if (chance(3)) link_up_now[list[$urandom%list.size()]] ^= 1'b1;
   end
   cycles(20);
