@@ -9,11 +9,9 @@ lint_off -rule UNUSEDSIGNAL -file "*/pls_chan_if.sv"
 lint_off -rule WIDTHTRUNC -file "*/pls_group.sv" -match "*'out_flit_q'*"
 lint_off -rule UNUSEDSIGNAL -file "*/pls_group.sv" -match "*'out_flit_q'*"
 
-// The relay reads neither the replayed flag of a delivery, the link-down
-// events nor the starts of replay rounds.
-lint_off -rule UNUSEDSIGNAL -file "*/pls_msg_rx_if.sv" -match "*'replayed'*"
+// The relay reads neither the link-down events nor the queued replay reports.
 lint_off -rule UNUSEDSIGNAL -file "*/pls_linkstat_if.sv" -match "*'link_down'*"
-lint_off -rule UNUSEDSIGNAL -file "*/pls_linkstat_if.sv" -match "*'round_*'*"
+lint_off -rule UNUSEDSIGNAL -file "*/pls_linkstat_if.sv" -match "*'replay_*'*"
 
 // The file list carries the packages of every unit, and the relay imports
 // only pls_pkg.

@@ -208,10 +208,10 @@ module pls_group
   logic      [                 Slots-1:0] lockreq_valid;
   logic      [                 Slots-1:0] urgent_valid;
   lock_msg_t [                 Slots-1:0] urgent_msg;
-  logic                                   replay_member;
-  logic                                   replay_valid;
-  lock_msg_t                              replay_msg;
-  logic                                   replay_refused;
+  logic      [               2*Slots-1:0] replay_seen;  // deliveries, then round starts
+  logic      [               2*Slots-1:0] replay_valid;
+  lock_msg_t [               2*Slots-1:0] replay_msg;
+  logic      [               2*Slots-1:0] replay_refused;
   logic                                   lockreq_head_valid;
   lock_msg_t                              lockreq_head;
   logic                                   lockreq_take;
@@ -239,21 +239,31 @@ module pls_group
     ) : member_msg[k];
   end
 
-  always_comb begin
-    replay_member = 1'b0;
-    for (int k = 0; k < Slots; k++) begin
-      if (slot_used_q[k] && !slot_own_q[k] && slot_socket_q[k] == linkstat.replay_socket) begin
-        replay_member = 1'b1;
-      end
-    end
-  end
+  // REPLAY FAULTS
+  // A member's replayed message is judged in the cycle it is delivered, so its
+  // Fault is queued ahead of any answer it completes. A replay round toward a
+  // member is judged in the cycle it starts. The messenger's queued reports of
+  // both arrive later and are not read.
+  for (genvar k = 0; k < Slots; k++) begin : g_replay
+    socket_t   member_socket;
+    msg_type_e round_type;
+    epoch_t    round_epoch;
 
-  assign replay_valid = live && linkstat.replay_valid && replay_member && has_epoch(
-      linkstat.replay_type
-  ) && !owe;
-  assign replay_msg = fault_msg(
-      socket_id, linkstat.replay_type, linkstat.replay_epoch, linkstat.replay_socket
-  );
+    assign member_socket = slot_socket_q[k];
+    assign round_type = linkstat.round_type[member_socket];
+    assign round_epoch = linkstat.round_epoch[member_socket];
+
+    assign replay_seen[k] = member_valid[k] && !slot_own_q[k] && msg_rx.replayed[member_socket];
+    assign replay_valid[k] = replay_seen[k] && has_epoch(member_msg[k].mtype) && !owe;
+    assign replay_msg[k] = fault_msg(
+        socket_id, member_msg[k].mtype, member_msg[k].epoch, member_socket
+    );
+
+    assign replay_seen[Slots+k] = live && slot_used_q[k] && !slot_own_q[k] &&
+        linkstat.round_valid[member_socket];
+    assign replay_valid[Slots+k] = replay_seen[Slots+k] && has_epoch(round_type) && !owe;
+    assign replay_msg[Slots+k] = fault_msg(socket_id, round_type, round_epoch, member_socket);
+  end
 
   pls_group_up #(
       .SLOTS        (Slots),
@@ -460,8 +470,8 @@ module pls_group
       events.member_drop <= member_blocked != '0;
       events.lockreq_drop <= lockreq_dropped ||
           (master_init && out_valid_q && out_flit_q.msg.mtype == MsgLockReq);
-      events.replay_logged <= (linkstat.replay_valid && replay_member && !replay_valid) ||
-          replay_refused || ((member_init & slot_used_q) != '0 && owe);
+      events.replay_logged <= (replay_seen & ~replay_valid) != '0 || replay_refused != '0 ||
+          ((member_init & slot_used_q) != '0 && owe);
       events.init_expired <= init_expire;
     end
   end

@@ -6,7 +6,8 @@ module pls_group_up
     parameter int unsigned LOCKREQ_DEPTH = MaxGroupSockets * NumClusters,
     parameter int unsigned ACK_DEPTH = 16,
     parameter int unsigned FAULT_LIMIT = 8,  // replay Faults taken only below this level
-    localparam int unsigned AckPushes = SLOTS + 2,
+    localparam int unsigned Replays = 2 * SLOTS,
+    localparam int unsigned AckPushes = SLOTS + Replays + 1,
     localparam int unsigned LockReqCountW = $clog2(LOCKREQ_DEPTH + 1),
     localparam int unsigned AckCountW = $clog2(ACK_DEPTH + 1)
 ) (
@@ -22,17 +23,17 @@ module pls_group_up
     input  logic                  lockreq_take,
     output logic                  lockreq_dropped,     // cleared while holding LockReqs
 
-    // ANSWERS, UNLOCK AND FAULT, IN ORDER: MEMBERS, REPLAY FAULT, ANSWER
-    input  logic      [SLOTS-1:0] member_valid,
-    input  lock_msg_t [SLOTS-1:0] member_msg,
-    input  logic                  replay_valid,
-    input  lock_msg_t             replay_msg,
-    input  logic                  answer_valid,
-    input  lock_msg_t             answer_msg,
-    output logic                  replay_refused,
-    output logic                  ack_head_valid,
-    output lock_msg_t             ack_head,
-    input  logic                  ack_take,
+    // ANSWERS, UNLOCK AND FAULT, IN ORDER: MEMBERS, REPLAY FAULTS, ANSWER
+    input  logic      [  SLOTS-1:0] member_valid,
+    input  lock_msg_t [  SLOTS-1:0] member_msg,
+    input  logic      [Replays-1:0] replay_valid,
+    input  lock_msg_t [Replays-1:0] replay_msg,
+    input  logic                    answer_valid,
+    input  lock_msg_t               answer_msg,
+    output logic      [Replays-1:0] replay_refused,
+    output logic                    ack_head_valid,
+    output lock_msg_t               ack_head,
+    input  logic                    ack_take,
 
     output logic [LockReqCountW-1:0] lockreq_count,
     output logic                     lockreq_overflow,
@@ -91,22 +92,32 @@ module pls_group_up
 
   // ACKNOWLEDGEMENT QUEUE
   // Replay Faults stop at FAULT_LIMIT entries, so answers and Unlocks always
-  // find room while the upward link is slow. What arrives in the cycle of the
-  // master's Init is dropped with the queues.
+  // find room while the upward link is slow. A replay Fault counts the entries
+  // in use and the replay Faults ahead of it in the same cycle. What arrives in
+  // the cycle of the master's Init is dropped with the queues.
   logic      [AckPushes-1:0] ack_push;
   lock_msg_t [AckPushes-1:0] ack_data;
 
-  assign replay_refused = replay_valid && ack_count >= AckCountW'(FAULT_LIMIT);
+  always_comb begin
+    logic [AckCountW:0] level;
+    level = (AckCountW + 1)'(ack_count);
+    for (int r = 0; r < Replays; r++) begin
+      replay_refused[r] = replay_valid[r] && level >= (AckCountW + 1)'(FAULT_LIMIT);
+      level = level + (AckCountW + 1)'(replay_valid[r]);
+    end
+  end
 
   always_comb begin
     for (int k = 0; k < SLOTS; k++) begin
       ack_push[k] = member_valid[k];
       ack_data[k] = member_msg[k];
     end
-    ack_push[SLOTS]   = replay_valid && !replay_refused;
-    ack_data[SLOTS]   = replay_msg;
-    ack_push[SLOTS+1] = answer_valid;
-    ack_data[SLOTS+1] = answer_msg;
+    for (int r = 0; r < Replays; r++) begin
+      ack_push[SLOTS+r] = replay_valid[r] && !replay_refused[r];
+      ack_data[SLOTS+r] = replay_msg[r];
+    end
+    ack_push[AckPushes-1] = answer_valid;
+    ack_data[AckPushes-1] = answer_msg;
   end
 
   pls_group_queue #(
