@@ -803,13 +803,15 @@ A build without groups leaves it out. Its boundary:
      - ``link_timeout`` sets the init wait of 6 x 2,048 + ``link_timeout``.
    * - ``msg_rx``
      - ``pls_msg_rx_if.consumer``
-     - Every delivered message, one per source socket per cycle, no ready. The
-       relay takes the system master's messages and its members' ``LockReq``,
-       ``Unlock``, ``StopAck``, ``FlushAck``, ``AbortAck``, ``Init`` and
-       ``InitAck``, its own socket's through the loopback.
+     - Every delivered message, one per source socket per cycle, no ready, and
+       its ``replayed`` flag. The relay takes the system master's messages and
+       its members' ``LockReq``, ``Unlock``, ``StopAck``, ``FlushAck``,
+       ``AbortAck``, ``Init`` and ``InitAck``, its own socket's through the
+       loopback.
    * - ``linkstat``
      - ``pls_linkstat_if.mon``
-     - Replay reports, ``link_up`` per socket, ``send_room``, the free
+     - The starts of replay rounds (``round_valid``, ``round_type``,
+       ``round_epoch``), ``link_up`` per socket, ``send_room``, the free
        entries of the messenger's send queue toward each socket, and
        ``send_credits``, the free credits of each link. The relay reads both
        toward the system master to keep two of each for its answers.
@@ -930,9 +932,11 @@ Upward queues
        group of four.
    * - acknowledgement
      - 16
-     - 6
-     - In arrival order: each member's ``Unlock`` or the ``Fault`` of its
-       ``Init``, one replay ``Fault``, and the collection's answer.
+     - 13
+     - In this order: each member's ``Unlock`` or the ``Fault`` of its
+       ``Init``, the replay ``Fault`` messages (two per member slot, one for a
+       delivered replay and one for a replay round), and the collection's
+       answer.
 
 A ``LockReq`` is loaded into the send stage only while the upward link is up
 and at least three of its credits (``send_credits``) and three entries of its
@@ -951,16 +955,20 @@ that ``InitAck`` is unacknowledged.
 
 An ``Unlock`` and the answer that counts a later message of the same member
 pass through the one acknowledgement queue in arrival order. The answer is
-pushed in the cycle of the last member's answer, after the member messages of
-that cycle, so every ``Unlock`` that arrived before it leaves before it.
+pushed in the cycle of the last member's answer, after the member messages and
+the replay ``Fault`` messages of that cycle. Every ``Unlock`` that arrived
+before it therefore leaves before it, and so does the ``Fault`` of a replayed
+answer that completes the collection.
 
-A replay ``Fault`` is pushed only while fewer than 8 entries are in use. The
-other pushes of one cycle are at most 5, and ``Unlock``, answers and restart
-``Fault`` messages are bounded by the epochs in flight, so 16 entries leave them
-room while the upward link is slow. A refused replay is counted as logged
-(interface specification, section Eight sockets, Decisions). Both queues are
-cleared when the master's ``Init`` is taken, together with whatever arrives in
-that cycle.
+A replay ``Fault`` is pushed only while fewer than 8 entries are in use,
+counting the replay ``Fault`` messages pushed ahead of it in the same cycle.
+Replay ``Fault`` messages therefore never hold more than 8 entries, although up
+to 8 can arrive in one cycle. The other pushes of one cycle are at most 5, and
+``Unlock``, answers and restart ``Fault`` messages are bounded by the epochs in
+flight, so the remaining 8 entries leave them room while the upward link is
+slow. A refused replay is counted as logged (interface specification, section
+Eight sockets, Decisions). Both queues are cleared when the master's ``Init`` is
+taken, together with whatever arrives in that cycle.
 
 Collection
 ~~~~~~~~~~
@@ -1022,13 +1030,21 @@ An expiry with a member still waiting is counted (``init_expired``). A member
 that answers later ends its wait as usual.
 
 A member's ``Init`` is reported as ``Fault`` with ``lost_type`` ``Init``. A
-replay report on a member link of a message that carries an epoch becomes a
-``Fault`` of that type and epoch. Both are counted as logged instead while
-``InitAck`` is owed, the cycle of the master's ``Init`` included, and a replay
-report of ``LockReq``, ``Deny``, ``Init`` or ``InitAck`` is always only
-counted. The send stage loads nothing in the cycle of the master's ``Init``
-and withdraws what it offers then (see Send stage), so a ``Fault`` of a
-member's ``Init`` that has not left by then is dropped with the queues.
+replay on a member link of a message that carries an epoch becomes a ``Fault``
+of that type and epoch, with the member as ``fault_socket``. A replay from the
+member is taken in the cycle in which the replayed message is delivered with
+``msg_rx.replayed`` set, and a replay toward the member in the cycle in which
+its round starts (``linkstat.round_valid``), with the type and epoch of the
+oldest message of the round. The messenger's queued report of the same replay
+arrives later and is not read, so no replay is reported twice. Both kinds of
+``Fault`` are counted as logged instead while ``InitAck`` is owed, the cycle of
+the master's ``Init`` included, and a replay of ``LockReq``, ``Deny``, ``Init``
+or ``InitAck`` is always only counted. Each replay is counted once, in the
+cycle of its delivery or round start, whether it is suppressed, refused or of a
+type without an epoch. The send stage loads nothing in the cycle of the
+master's ``Init`` and withdraws what it offers then (see Send stage), so a
+``Fault`` of a member's ``Init`` that has not left by then is dropped with the
+queues.
 
 Send stage
 ~~~~~~~~~~
@@ -1109,7 +1125,7 @@ Engineering notes
   because each is 1,464 bits, below the 4,096 bits at which ``pls_ram_1r1w``
   turns to macros, and a queue must be cleared in one cycle.
 * ``pls_fifo`` takes one push per cycle and has no clear. The relay needs up to
-  six pushes per cycle into its acknowledgement queue and a clear on the
+  13 pushes per cycle into its acknowledgement queue and a clear on the
   master's ``Init``, so ``pls_group_queue`` is its own unit.
 * The ``LockReq`` queue keeps 18 of the message's 61 bits, which saves 2,752
   flops at 64 entries.
@@ -1126,7 +1142,9 @@ through ``pls_group_syn``, which flattens ``msg_tx``, with
 ``+define+PLS_MAX_SOCKETS=8`` passed to the flow. The figures below are of
 commit ``36d680c``, with the port drive and load of the constraint file. The
 run took 6 min 46 s of wall time and 295 s of processor time on the shared
-machine.
+machine. At that commit the acknowledgement queue took 6 pushes per cycle. The
+present relay, whose queue takes 13 with the replay ``Fault`` messages of every
+member slot, has not been synthesized.
 
 ABC in the flow's Yosys build aborted on an internal assertion
 (``Aig_ManDupDfs`` in its choice computation) with two earlier netlists of
@@ -1170,7 +1188,10 @@ Bound checker
   answers completed a collection of its type, and with the epoch the master
   opened last for that type;
 * an answer leaves only after every ``Unlock`` that arrived before its
-  collection completed.
+  collection completed;
+* the answer that a member's replayed acknowledgement completes leaves only
+  after the ``Fault`` of that replay, unless ``InitAck`` is owed or the replays
+  of that cycle could reach the limit of 8.
 
 Each assertion was made to fail once on a copy of the RTL with one line
 broken, with a directed scenario outside the repository: the send stage loading
@@ -1181,6 +1202,9 @@ room lowered to 2, the ``Fault`` of a member's ``Init`` sent while owing
 one, and the member's ``Unlock`` not forwarded. The same scenarios pass on the
 unbroken RTL. The credit assertion fails in the unit tests room, ack_first and
 random on a copy that leaves the message in the send stage out of the credits.
+The assertion on the ``Fault`` of a replayed acknowledgement fails in
+replay_answer and replay_burst on a relay that builds the ``Fault`` from the
+messenger's queued report.
 
 Synthesis and timing
 --------------------

@@ -1524,9 +1524,11 @@ field            content
 ================ ==========================================================
 
 The relay sends ``Fault`` for every replay report on a member link, sent or
-received, of a message that carries an epoch. A replay of ``LockReq`` or
-``Deny`` on a member link is logged by the relay and not forwarded, and one of
-``Init`` or ``InitAck`` is not reported (see Messenger). The system master treats a ``Fault`` as a replay report of
+received, of a message that carries an epoch. The ``Fault`` of a replayed
+member message is sent ahead of any answer that the message completes. A
+replay of ``LockReq`` or ``Deny`` on a member link is logged by the relay and
+not forwarded, and one of ``Init`` or ``InitAck`` is not reported (see
+Messenger). The system master treats a ``Fault`` as a replay report of
 ``lost_type`` in ``epoch``, so it aborts that epoch with ``CauseLinkLoss`` if it
 is still open, and otherwise only logs it. A replayed ``Fault`` is logged and
 acted on once.

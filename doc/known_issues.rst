@@ -576,9 +576,10 @@ straps naming one group, which runs the one-level rules.
   member queue's size and the stuck agent's number, and its runs with an
   abort have fewer than three requesters. Its timer figures for two levels are
   derived, not checked.
-* Mutant rows M70 to M75 are drawn on the relay, the group topology, the
-  messenger's strapped ports and the two-bank arbiter, and each is killed by
-  its unit testbench (``group``, ``topology``, ``xmsg8`` and ``arb_banks``). No
+* Mutant rows M70 to M75 and M92 are drawn on the relay, the group topology,
+  the messenger's strapped ports and the two-bank arbiter, and each is killed
+  by its unit testbench (``group``, ``topology``, ``xmsg8`` and
+  ``arb_banks``). No
   row is drawn yet on the group lines of ``pls_top``, the sequencer, the stop
   controller and the recovery unit, because their rows need a grouped system
   build, which CI does not have.
@@ -610,10 +611,3 @@ straps naming one group, which runs the one-level rules.
   ``abe75a1``, ``make synth DESIGN=pls_arb8``), where the scan is the worst
   path at +1,688 ps. They have not been laid out, nor timed inside an
   eight-socket ``pls_top``.
-* The relay builds the ``Fault`` for a replay on a member link from the
-  messenger's queued report, not from the delivery. A member's replayed last
-  ``StopAck`` or ``FlushAck`` can therefore complete the relay's collection,
-  and the relay's answer can reach the system master ahead of the ``Fault``.
-  The epoch then completes and the ``Fault`` is only logged, against the
-  Messenger and Relay rules of the specification. The four-socket build judges
-  every replay at its delivery. No group test loses such a message.

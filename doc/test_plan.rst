@@ -40,8 +40,9 @@ pls_reg        refill, debit, charge, eligibility, collide, reprogram, share,
 pls_far        ops, errors, random, backpressure, rate, chain, close,
                same_cycle, reset
 pls_group      broadcast, grant, upward, collect, stale, room, ack_first,
-               unlock_order, depth, member_init, replay, master_init,
-               upward_down, init_wait, member_down, inactive, random (unit
+               unlock_order, depth, member_init, replay, replay_answer,
+               replay_burst, replay_round, master_init, upward_down,
+               init_wait, member_down, inactive, random (unit
                ``group`` at 8 sockets, two groups of four, and ``group4`` in
                the four-socket build, two groups of two)
 pls_far_reject reject and reset: requests at random rates against random
@@ -124,7 +125,11 @@ link. Single links can be stalled, and their
 acknowledgements withheld. It answers ``restart_links`` by taking the link down
 and sending the member's ``InitAck`` later, and it reports a lost link as a
 falling ``link_up`` followed by the far end's ``Init`` in the next cycle. It
-also drives ``exec_idle`` and the replay reports.
+also drives ``exec_idle`` and the replays as the messenger gives them: the
+``replayed`` flag of a delivered message, the start of a replay round on
+``round_valid``, ``round_type`` and ``round_epoch``, and for each of these the
+queued report 2 to 8 cycles later (10 to 30 in replay_burst and 16 to 40 in
+replay_round).
 
 The reference model is written from the specification (section Eight sockets).
 It keeps the messages due for each member in order, the ``LockReq`` messages due
@@ -141,6 +146,10 @@ have left by the end of each test. The model also checks that:
   or ``Fault`` that is still due
 * an answer does not leave before an ``Unlock`` that its member sent ahead of
   the acknowledgement the answer counts
+* an answer does not leave before the ``Fault`` of a replayed acknowledgement
+  that it counts, unless that ``Fault`` may have been refused
+* a replay makes one ``Fault`` from its delivery or round start, and its queued
+  report makes none
 * nothing goes to a member that has not answered the relay's ``Init``, except
   the own socket's ``Init``
 * ``msg_tx`` holds its message until it is taken, except that nothing is
@@ -178,9 +187,11 @@ own socket's answer                 the first cycle with ``exec_idle`` high
 member's ``InitAck``                may open its queue in the cycle it is on
                                     ``msg_rx``
 message due                         six cycles after the last transfer in
-                                    broadcast, grant, upward, collect and
-                                    stale, otherwise 800 cycles after its
-                                    destination was last stalled or waiting
+                                    broadcast, grant, upward, collect,
+                                    stale, replay_answer, replay_round and
+                                    the first part of replay_burst, otherwise
+                                    800 cycles after its destination was last
+                                    stalled or waiting
 =================================== ==========================================
 
 The model reads the specification as follows where it could be read two ways.
@@ -242,8 +253,26 @@ member_init   A member's ``Init`` answered with ``Fault(Init)``. During an abort
               its earlier ``AbortAck`` (with debt and a stuck agent) is cleared
               and ``Abort`` is sent to it again. Messages queued for it survive
               the restart.
-replay        A replay report of every type on every member link, and on the
-              upward link, then reports while ``InitAck`` is owed (Decision 5).
+replay        A replay round of every type toward every member, replayed
+              deliveries of every upward type, and replays on the upward link,
+              then replays while ``InitAck`` is owed (Decision 5), the cycle of
+              the master's ``Init`` included.
+replay_answer A member's replayed ``StopAck``, ``FlushAck`` and ``AbortAck``
+              each complete the collection, in 8 epochs: behind other replayed
+              answers, in the cycle of another member's answer or of a replay
+              round, and with the upward link stalled. Each ``Fault`` must
+              leave ahead of the answer.
+replay_burst  Every other member's last ``StopAck`` replayed in one cycle with
+              a round toward each member, then a replayed ``Unlock``, stale
+              ``FlushAck`` and ``LockReq`` in one cycle. With the upward link
+              stalled, two replays per member per cycle for 12 cycles fill the
+              queue. At least 8 ``Fault`` messages leave and at least one
+              replay is refused and logged, while the answer and an ``Unlock``
+              still fit.
+replay_round  Rounds of every type toward each member, with queued reports up
+              to 40 cycles late, so each ``Fault`` must follow its round start.
+              Then rounds toward every member in one cycle with a replayed
+              ``Unlock``, and rounds while ``InitAck`` is owed.
 master_init   The master's ``Init`` with ``LockReq`` and member messages queued,
               a member that answers late and the own socket's executor busy.
               Members' messages before their ``InitAck`` are dropped, and
@@ -258,12 +287,12 @@ init_wait     The init wait with no member answering, at two ``link_timeout``
 member_down   A member's link goes down with messages queued for it, during a
               stop and during an abort. Only the resent ``Abort`` reaches it
               afterwards.
-inactive      3,000 cycles of traffic, ``Init``, replay reports and link changes
+inactive      3,000 cycles of traffic, ``Init``, replays and link changes
               with ``active`` low and nothing sent, then the grant test after a
               reset with ``active`` high.
 random        About 50,000 cycles. Members answer what reaches them and the
               master runs epochs from what reaches it, under random ready,
-              stalls, ``exec_idle``, replay reports and member restarts, with
+              stalls, ``exec_idle``, replays and member restarts, with
               six drawn events (a member's link loss, the master's ``Init`` or
               the upward link's loss) and one reset of the relay's copy.
 ============= ==================================================================
@@ -2794,6 +2823,13 @@ killed by its test.
 M91 was then run alone, with ``init_local_restart`` in its list, and the
 switched build passed the whole list with no plusarg. It was killed in
 ``init_local_restart``, the last test of the list.
+
+M92 was placed by hand on the relay's line that turns a member's delivered
+replay into a ``Fault``. It inverts the owed ``InitAck`` condition, so a
+delivered replay makes a ``Fault`` only while ``InitAck`` is owed. Applied to a
+copy of the RTL and run on ``group``, it was killed in replay_answer on both
+seeds by the bound checker's assertion that an answer leaves after the ``Fault``
+of the replayed acknowledgement it counts.
 
 ``dv/mutants/planted.tsv`` has the same format and holds faults placed by hand to
 show that a named unit test catches them. It is run with ``MUTANT_TABLE`` set to
