@@ -1142,11 +1142,9 @@ Synthesis
 ``make synth DESIGN=pls_group`` synthesizes the relay alone at eight sockets
 through ``pls_group_syn``, which flattens ``msg_tx``, with
 ``+define+PLS_MAX_SOCKETS=8`` passed to the flow. The figures below are of
-commit ``36d680c``, with the port drive and load of the constraint file. The
-run took 6 min 46 s of wall time and 295 s of processor time on the shared
-machine. At that commit the acknowledgement queue took 6 pushes per cycle. The
-present relay, whose queue takes 13 with the replay ``Fault`` messages of every
-member slot, has not been synthesized.
+commit ``b3d6b26``, with the port drive and load of the constraint file. The
+run took 5 min 36 s of wall time and 334 s of processor time for synthesis on
+the shared machine.
 
 ABC in the flow's Yosys build aborted on an internal assertion
 (``Aig_ManDupDfs`` in its choice computation) with two earlier netlists of
@@ -1163,15 +1161,17 @@ thing to try.
    * - figure
      - value
    * - cells, flops, area
-     - 87,938, 10,653, 10,899 um²
+     - 94,046, 10,653, 11,424 um²
    * - worst slack at 3,000 ps, slow corner
-     - +995 ps, TNS 0
+     - +802 ps, TNS 0
    * - worst slack by class
-     - input to output +995 ps, input to register +1,234 ps, register to
-       register +1,775 ps, register to output +2,147 ps
+     - input to output +802 ps, input to register +907 ps, register to
+       register +1,444 ps, register to output +2,132 ps
 
 The worst paths start at the ``system_master`` strap, which selects the
-master's entry of ``msg_rx``, and end at the entries of the ``LockReq`` queue.
+master's entry of ``msg_rx``. They end at ``msg_tx.valid``, which the master's
+``Init`` withdraws, and at the entries of the acknowledgement queue, whose 13
+pushes are placed in one cycle.
 
 Bound checker
 ~~~~~~~~~~~~~

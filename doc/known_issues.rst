@@ -591,8 +591,8 @@ straps naming one group, which runs the one-level rules.
   shell repeats the four-socket one but for its socket count and a check of
   the define, and the eight-socket messenger's repeats the four-socket one's
   producer flattening. They were left as they are.
-* The relay alone synthesizes to 87,938 cells at eight sockets (commit
-  ``36d680c``, ``make synth DESIGN=pls_group``), more than the far-atomics
+* The relay alone synthesizes to 94,046 cells at eight sockets (commit
+  ``b3d6b26``, ``make synth DESIGN=pls_group``), more than the far-atomics
   engine, because its 4 member queues of 24, its 64-entry ``LockReq`` queue
   and its 16-entry answer queue are flops. RAM macros for the member queues
   were not tried.
