@@ -974,7 +974,8 @@ Status tests
 These tests drive one fault or event and then read the error log, the interrupt
 registers and the event counters of every copy through the testbench's APB
 master. Each runs at two and four sockets, except ``status_down_abort`` and
-``status_stale_resume``, which run at two.
+``status_stale_resume``, which run at two, and ``status_relay_replays``, which
+runs at eight sockets as two groups in ``make long``.
 
 The counters below are compared exactly on every copy. A counter that the
 stimulus does not move must read zero, and each counter is read twice, so a read
@@ -1157,6 +1158,15 @@ status_far            At every slice of every copy, adds that succeed, misaligne
                       atomics to a poisoned line, in numbers that differ per
                       slice and status. Each copy's slice and status counts
                       match, and the trap, abort and deny counts are zero.
+status_relay_replays  At eight sockets as two groups of four, with links of 3
+                      to 6 cycles, the relay's ``StopAck`` to the system
+                      master is lost in two epochs, and each replay aborts its
+                      epoch with cause 4. Only the master and the relay are
+                      read, and only the four entries of ``LINK_DOWN_COUNT``
+                      (0) and ``REPLAY_COUNT`` (model), with the ``LINK_DOWN``
+                      interrupt clear. The master has no counter for its link
+                      to the relay, so the replays on it show in no entry
+                      there, while the relay counts them in its entry 0.
 ===================== ===========================================================
 
 We read the specification as follows where it leaves a field open:

@@ -797,6 +797,7 @@ class tb_test;
       "status_stale_stop_ack": tb_test_status::run(this);
       "status_far": tb_test_status::run(this);
       "status_replay_stuck": tb_test_status::run(this);
+      "status_relay_replays": tb_test_status::run(this);
       "counter_first_read": regs.counter_first_read();
       "throttle": corner.throttle();
       "deny_fault": corner.deny_fault();
@@ -862,6 +863,11 @@ class tb_test;
       end
       "status_stale_resume", "status_stale_flush": begin
         cfg.max_cycles = 120000;
+      end
+      "status_relay_replays": begin
+        cfg.link_latency_min = 3;
+        cfg.link_latency_max = 6;
+        cfg.max_cycles = 80000;
       end
       "resume_credits": begin
         cfg.link_latency_min = 8;

@@ -44,6 +44,7 @@ class tb_test_status;
       "status_stale_stop_ack": test.stale_stop_ack();
       "status_far": test.far_statuses();
       "status_replay_stuck": test.replay_stuck();
+      "status_relay_replays": test.relay_replays();
       default: base.env.error($sformatf("unknown status test %s", base.cfg.test_name));
     endcase
   endtask
@@ -730,6 +731,130 @@ class tb_test_status;
     env.homes[victim][1].refuse_stop = 1'b0;
     env.wait_cycles(500);
     base.recovery.expect_lock_ok(requester, tb_mem_addr(RegionUncached, cfg.master, 16, 0), what);
+  endtask
+
+  // REPLAYS WITHOUT A COUNTER
+  // Number of entries of a counter block in the register table
+  function int unsigned block_entries(string name);
+    int unsigned entries;
+    entries = 0;
+    for (int i = 0; i < TbNumRegs; i++)
+    if (TbRegName[i] == $sformatf("%s[%0d]", name, entries)) entries++;
+    return entries;
+  endfunction
+
+  // The relay's StopAck to the system master is lost in two epochs, and each
+  // replay aborts its epoch. With eight sockets the link to the relay has no
+  // counter on the master, so its replays must not show in any entry there.
+  task relay_replays();
+    localparam int unsigned Epochs = 2;
+    string what;
+    string name;
+    tb_cluster requester;
+    tb_link link;
+    fab_req_t request;
+    rsp_status_e status;
+    int epoch;
+    int unsigned readers[2];
+    int unsigned expected_value;
+    logic [31:0] data;
+    what = "relay's StopAck lost in two epochs";
+    if (!cfg.grouped || cfg.num_sockets <= MaxGroupSockets) begin
+      env.error($sformatf("%s: needs eight sockets in two groups", what));
+      return;
+    end
+    requester = env.clusters[base.group.master_member()][5];
+    link = env.links[cfg.relay][cfg.master];
+    prepare();
+    base.group.set_local_timeouts();
+
+    // Losses and replays
+    for (int i = 0; i < Epochs; i++) begin
+      link.hold_next(MsgStopAck);
+      request = base.locked(
+          tb_mem_addr(
+              RegionUncached, requester.socket, 24 + i, 0
+          ),
+          AttrUncached,
+          AmoAdd,
+          Size8,
+          128'h61 + i,
+          '0
+      );
+      base.recovery.run_lock(requester, request, 30000, status, epoch);
+      if (link.dropped != i + 1 || !link.holding || int'(link.held.msg.epoch) != epoch) begin
+        env.error(
+            $sformatf(
+            "%s: StopAck %0d of the relay was not lost (%0d lost so far)", what, epoch, link.dropped
+            ));
+        return;
+      end
+      if (status != RspFaultAbort)
+        env.error($sformatf(
+                  "%s: the lock of epoch %0d was answered %s, expected RspFaultAbort",
+                  what,
+                  epoch,
+                  status.name()
+                  ));
+      base.recovery.expect_abort(epoch, CauseLinkLoss, what);
+      base.recovery.wait_resume(epoch);
+      $display("%s: StopAck %0d lost in cycle %0d, answer %s", what, epoch, link.held_at,
+               status.name());
+    end
+    env.wait_cycles(200);
+    if (env.model.replay_reports(
+            cfg.master, cfg.relay
+        ) < Epochs || env.model.replay_reports(
+            cfg.relay, cfg.master
+        ) < Epochs)
+      env.error($sformatf(
+                "%s: the links show %0d replay reports on the master and %0d on the relay, expected at least %0d",
+                what,
+                env.model.replay_reports(
+                    cfg.master, cfg.relay
+                ),
+                env.model.replay_reports(
+                    cfg.relay, cfg.master
+                ),
+                Epochs
+                ));
+
+    // Counters of both ends of the link
+    readers = '{cfg.master, cfg.relay};
+    foreach (readers[r]) begin
+      for (int n = 0; n < block_entries("LINK_DOWN_COUNT"); n++) begin
+        name = $sformatf("LINK_DOWN_COUNT[%0d]", n);
+        read_reg(readers[r], name, data);
+        if (data !== '0)
+          env.error(
+              $sformatf(
+              "%s: %s of socket %0d reads %0d, but no link went down", what, name, readers[r], data
+              ));
+      end
+      for (int n = 0; n < block_entries("REPLAY_COUNT"); n++) begin
+        name = $sformatf("REPLAY_COUNT[%0d]", n);
+        expected_value = env.model.replay_reports(readers[r], n);
+        read_reg(readers[r], name, data);
+        $display("%s: %s of socket %0d reads %0d, expected %0d", what, name, readers[r], data,
+                 expected_value);
+        if (data !== 32'(expected_value))
+          env.error($sformatf(
+                    "%s: %s of socket %0d reads %0d, expected %0d",
+                    what,
+                    name,
+                    readers[r],
+                    data,
+                    expected_value
+                    ));
+      end
+      read_reg(readers[r], "IRQ_STATUS", data);
+      if (data[1])
+        env.error($sformatf(
+                  "%s: IRQ_STATUS of socket %0d reads %h with LINK_DOWN set", what, readers[r], data
+                  ));
+    end
+    base.recovery.expect_lock_ok(requester, tb_mem_addr(RegionUncached, requester.socket, 26, 0),
+                                 what);
   endtask
 
   // A posted write forwarded by the flush never completes
