@@ -50,6 +50,11 @@ pls_far_reject reject and reset: requests at random rates against random
 pls_csr_tally  200,000 random cycles of events and register reads on a 64-bit
                and a 32-bit tally against a model of the counts, with resets,
                once on the behavioural array and once on the macro models
+pls_csr        replay_links: a different number of replay reports on the link
+               to every socket, then ``REPLAY_COUNT`` and ``LINK_DOWN_COUNT``
+               read over APB (unit ``csr``, and ``csr8`` built with
+               ``+define+PLS_MAX_SOCKETS=8``, where the links to sockets 4 to 7
+               have no counter)
 ============== =================================================================
 
 The root-port shim testbench models the device, the fabric and the MMIO

@@ -38,7 +38,7 @@ jobs=${JOBS:-$(build_jobs)}
 (
   run alu bash dv/unit/alu/run.sh "$build/unit/alu"
   run tally env JOBS="$jobs" bash dv/unit/tally/run.sh "$build/unit/tally"
-  for unit in ioshim arb arb_banks xmsg xmsg8 topology far far_reject reg group group4; do
+  for unit in ioshim arb arb_banks xmsg xmsg8 topology far far_reject reg group group4 csr csr8; do
     run "unit_$unit" env JOBS="$jobs" bash dv/unit/run_unit.sh "$unit" "$build/unit/$unit"
   done
   run unit_reg_macro env JOBS="$jobs" UNIT_MACROS=1 bash dv/unit/run_unit.sh reg "$build/unit/reg_macro"

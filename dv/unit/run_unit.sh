@@ -23,6 +23,7 @@ opt_fast=${OPT_FAST:--Os}
 module=$unit
 bench=$unit
 defines=()
+includes=()
 case $unit in
   ioshim) tests="order drain_hold drain_push hold_debt link_order mmio reset_settle stamp_wrap" ;;
   arb) tests="order same_cycle deny eligible drop_init fairness non_master back_to_back" ;;
@@ -52,6 +53,17 @@ case $unit in
     defines=(+define+PLS_MAX_SOCKETS=8)
     ;;
   reg) tests="refill debit charge eligibility collide reprogram share" ;;
+  csr)
+    tests="replay_links"
+    includes=(-I"$root/dv/tb")
+    ;;
+  csr8)
+    tests="replay_links"
+    module=csr
+    bench=csr
+    includes=(-I"$root/dv/tb")
+    defines=(+define+PLS_MAX_SOCKETS=8)
+    ;;
   far_reject) tests="reject reset" ;;
   *) echo "FAIL $unit: unknown unit"; echo "0 passed, 1 failed"; exit 1 ;;
 esac
@@ -109,7 +121,7 @@ else
   rm -rf "$work/obj"
   if ! verilator --binary --timing --assert --timescale 1ns/1ps -Wno-fatal -Werror-PINMISSING -O2 -j "${JOBS:-4}" \
     -MAKEFLAGS "OPT_FAST=$opt_fast" --top-module "tb_pls_$bench" --Mdir "$work/obj" -o "tb_pls_$bench" \
-    -I"$rtl" -I"$tb_dir" -y "$rtl" +libext+.sv "${defines[@]}" \
+    -I"$rtl" -I"$tb_dir" "${includes[@]}" -y "$rtl" +libext+.sv "${defines[@]}" \
     "${sources[@]}" >"$work/build.log" 2>&1; then
     tail -n 20 "$work/build.log"
     fail_all "build failed, see $work/build.log"
