@@ -157,6 +157,7 @@ module pls_csr_chk
   int stale_local_at;
   int abort_at;
   int replay_at;
+  int replay_entries;
   int far_slice_at;
   int irq_status_at;
   int irq_enable_at;
@@ -171,6 +172,9 @@ module pls_csr_chk
     far_slice_at    = find_name("FAR_SLICE_COUNT[0]");
     irq_status_at   = find_name("IRQ_STATUS");
     irq_enable_at   = find_name("IRQ_ENABLE");
+
+    replay_entries  = 0;
+    while (find_name($sformatf("REPLAY_COUNT[%0d]", replay_entries)) >= 0) replay_entries++;
   end
 
   logic [31:0] count_q                                                        [TbNumRegs];
@@ -196,8 +200,10 @@ module pls_csr_chk
           count_q[abort_at+c-1] <= count_q[abort_at+c-1] + 1;
         end
       end
+      // With eight sockets the links to sockets 4 to 7 have no entry, so their
+      // replays must not spill into the LINK_DOWN_COUNT entries that follow.
       for (int s = 0; s < MaxSockets; s++) begin
-        if (replay_valid && int'(replay_socket) == s) begin
+        if (replay_valid && int'(replay_socket) == s && s < replay_entries) begin
           count_q[replay_at+s] <= count_q[replay_at+s] + 1;
         end
       end
@@ -216,7 +222,7 @@ module pls_csr_chk
         count_expect_q <= count_q[index];
         count_check_q <= index == stray_at || index == stale_intake_at || index == stale_seq_at ||
             index == stale_local_at || (index >= abort_at && index < abort_at + 5) ||
-            (index >= replay_at && index < replay_at + MaxSockets) ||
+            (index >= replay_at && index < replay_at + replay_entries) ||
             (index >= far_slice_at && index < far_slice_at + NumHomeSlices);
       end
     end
