@@ -1777,7 +1777,8 @@ group_lockreq_window      Every link 2 to 3 cycles and the default
 ========================= ====================================================
 
 The eight-socket lines are in ``dv/tests/cases/group_long.list`` and run with
-``make long``.
+``make long``. The list also holds ``status_relay_replays``, which is described
+with the status tests.
 
 ========================= ====================================================
 test                      what it shows
