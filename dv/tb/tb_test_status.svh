@@ -756,6 +756,8 @@ class tb_test_status;
     rsp_status_e status;
     int epoch;
     int unsigned readers[2];
+    int unsigned master_reports;
+    int unsigned relay_reports;
     int unsigned expected_value;
     logic [31:0] data;
     what = "relay's StopAck lost in two epochs";
@@ -802,20 +804,14 @@ class tb_test_status;
                status.name());
     end
     env.wait_cycles(200);
-    if (env.model.replay_reports(
-            cfg.master, cfg.relay
-        ) < Epochs || env.model.replay_reports(
-            cfg.relay, cfg.master
-        ) < Epochs)
+    master_reports = env.model.replay_reports(cfg.master, cfg.relay);
+    relay_reports  = env.model.replay_reports(cfg.relay, cfg.master);
+    if (master_reports < Epochs || relay_reports < Epochs)
       env.error($sformatf(
                 "%s: the links show %0d replay reports on the master and %0d on the relay, expected at least %0d",
                 what,
-                env.model.replay_reports(
-                    cfg.master, cfg.relay
-                ),
-                env.model.replay_reports(
-                    cfg.relay, cfg.master
-                ),
+                master_reports,
+                relay_reports,
                 Epochs
                 ));
 
