@@ -10,6 +10,7 @@ class tb_link;
   int unsigned dropped = 0;
   int unsigned duplicated = 0;
   epoch_t fault_epoch;
+  longint fault_at = -1;
   bit replayed_epoch[int];  // epochs of replayed messages that the master reports
   bit last_replayed = 1'b0;
   seq_t last_seq;
@@ -89,6 +90,7 @@ class tb_link;
       if (fault_seen == cfg.fault_occurrence) begin
         fault_done  = 1'b1;
         fault_epoch = flit.msg.epoch;
+        fault_at    = now;
         if (cfg.fault_duplicate) begin
           duplicated++;
           wire_q.push(flit, when);

@@ -37,6 +37,9 @@ localparam int unsigned CommitSlack = 16;
 // it, so one of them can follow a replay that the master sends by this much
 // and still have been decided before the report.
 localparam int unsigned ReportSlack = 8;
+// The relay's Fault of a member's replay leaves a few cycles after the relay
+// takes the replay, behind any answer that is already queued.
+localparam int unsigned FaultSlack = 32;
 
 // ACCESS LIMIT AND TAIL FLOOR
 localparam int unsigned AccessLimitMax = 2048;  // hardware maximum of the access limit
@@ -193,6 +196,11 @@ class tb_ref;
   longint replay_report[int];  // first report of a message of the open epoch
   bit replay_received[int];  // that report is of a message the master delivered
   msg_type_e replay_type[int];
+  int replay_member[int];  // relayed member whose replayed answer the relay took, or -1
+  longint fault_report[int];  // relay's Fault of the open epoch taken by the system master
+  msg_type_e fault_type[int];
+  int fault_member[int];
+  int unsigned member_reports_unchecked = 0;  // relay's upward window full at the report
 
   // ROOT-PORT ORDER DEBT
   longint port_debt_at[MaxSockets];  // last completion with debt, -1 once Resume cleared it
@@ -1349,6 +1357,7 @@ class tb_ref;
   // crossed the socket's is still waiting with its receiver down, so it answers
   // with ack_valid clear.
   function void on_rx(int unsigned source, int unsigned destination, link_flit_t flit);
+    bit from_member;
     if (!flit.msg_valid) return;
     if (env.links[source][destination].delivered_held) return;
     if (source == cfg.up_of(
@@ -1367,8 +1376,11 @@ class tb_ref;
     end
     if (int'(flit.seq) != rx_next[source][destination]) return;
     rx_next[source][destination] = (rx_next[source][destination] + 1) % 256;
-    if (relay != null && cfg.is_relay(destination) && cfg.relayed_member(source) && flit.replayed)
+    from_member = relay != null && cfg.is_relay(destination) && cfg.relayed_member(source);
+    if (from_member && flit.replayed) begin
       relay.replay_report(source, flit.msg);
+      member_replay_reported(source, flit.msg);
+    end
     if (flit.replayed && destination == master()) replay_reported(flit.msg, 1'b1);
     count_delivered(source, destination, flit);
     message_delivered(source, destination, flit.msg);
@@ -1648,6 +1660,10 @@ class tb_ref;
     replay_report.delete(epoch);
     replay_received.delete(epoch);
     replay_type.delete(epoch);
+    replay_member.delete(epoch);
+    fault_report.delete(epoch);
+    fault_type.delete(epoch);
+    fault_member.delete(epoch);
   endfunction
 
   function void message_delivered(int unsigned source, int unsigned destination, lock_msg_t msg);
@@ -1733,7 +1749,9 @@ class tb_ref;
     if (msg_lost_type(msg) == MsgInit) begin
       restart_cycle[member] = env.cycle;
       if (open_epoch >= 0) restart_aborted[open_epoch] = 1'b1;
+      return;
     end
+    fault_reported(member, msg);
   endfunction
 
   // Only peers are checked because the master's own AbortAck stays in its loopback.
@@ -1868,8 +1886,8 @@ class tb_ref;
   // The master reports each replay round that it sends, with the epoch of the
   // round's first message, and each replayed message that it delivers. A report
   // of a message of the open epoch aborts that epoch with CauseLinkLoss. In a
-  // grouped build the relay's Fault stands between a member's loss and the
-  // system master, so only the plain build is held to this here.
+  // grouped build the reports of the system master's own links are not held to
+  // this here. A relayed member's loss reaches it as the relay's Fault.
   function void replay_reported(lock_msg_t msg, bit received);
     int epoch;
     epoch = int'(msg.epoch);
@@ -1879,6 +1897,46 @@ class tb_ref;
     replay_report[epoch] = env.cycle;
     replay_received[epoch] = received;
     replay_type[epoch] = msg.mtype;
+    replay_member[epoch] = -1;
+  endfunction
+
+  // A member's StopAck or FlushAck that the relay delivers as a replay was lost
+  // on the member link, and the relay's answer for the group waits for it. The
+  // relay reports it as a Fault, so the epoch must end in an Abort with
+  // CauseLinkLoss, whether the relay's answer or the Fault reaches the system
+  // master first. A report that finds the relay's upward window full may be
+  // logged without a Fault, so it is not checked.
+  function void member_replay_reported(int unsigned member, lock_msg_t msg);
+    int epoch;
+    epoch = int'(msg.epoch);
+    if (!(msg.mtype inside {MsgStopAck, MsgFlushAck})) return;
+    if (epoch != open_epoch || replay_report.exists(epoch)) return;
+    if (under_abort(epoch) || resume_sent.exists(epoch) || relay.init_owed) return;
+    if (!relay.collecting || relay.collect_epoch != epoch || relay.collect_type != msg.mtype ||
+        relay.answered[member])
+      return;
+    if (relay.up_unacked.size() >= ReplayDepth) begin
+      member_reports_unchecked++;
+      return;
+    end
+    replay_report[epoch] = env.cycle;
+    replay_received[epoch] = 1'b1;
+    replay_type[epoch] = msg.mtype;
+    replay_member[epoch] = int'(member);
+  endfunction
+
+  // Every other Fault is a replay report of lost_type in the Fault's epoch.
+  function void fault_reported(int unsigned member, lock_msg_t msg);
+    int epoch;
+    msg_type_e lost;
+    epoch = int'(msg.epoch);
+    lost  = msg_lost_type(msg);
+    if (lost inside {MsgLockReq, MsgDeny, MsgUnlock, MsgInitAck, MsgFault}) return;
+    if (epoch != open_epoch || fault_report.exists(epoch)) return;
+    if (under_abort(epoch) || resume_sent.exists(epoch)) return;
+    fault_report[epoch] = env.cycle;
+    fault_type[epoch]   = lost;
+    fault_member[epoch] = int'(member);
   endfunction
 
   // A delivered replay is a message that the phase still waited for, so no
@@ -1887,7 +1945,29 @@ class tb_ref;
     return replay_report[epoch] + (replay_received[epoch] ? 0 : ReportSlack);
   endfunction
 
+  // Last cycle in which an Abort of the epoch may still carry another cause.
+  // The relay's Fault of a member's replay first crosses the upward link.
+  function longint replay_cause_free(int epoch);
+    longint last;
+    last = -1;
+    if (replay_report.exists(epoch)) begin
+      last = replay_report[epoch] + ReportSlack;
+      if (replay_member[epoch] >= 0) last += link_latency_bound(cfg.relay) + FaultSlack;
+    end
+    if (fault_report.exists(epoch) && (last < 0 || fault_report[epoch] + ReportSlack < last))
+      last = fault_report[epoch] + ReportSlack;
+    return last;
+  endfunction
+
   function string replay_text(int epoch);
+    if (replay_member[epoch] >= 0)
+      return $sformatf(
+          "the relay's delivery of the replayed %s %0d of member %0d in cycle %0d",
+          replay_type[epoch].name(),
+          epoch,
+          replay_member[epoch],
+          replay_report[epoch]
+      );
     return $sformatf(
         "the master's report of the replayed %s %0d in cycle %0d",
         replay_type[epoch].name(),
@@ -1896,32 +1976,62 @@ class tb_ref;
     );
   endfunction
 
+  function string fault_text(int epoch);
+    return $sformatf(
+        "the relay's Fault of %s %0d of member %0d, taken in cycle %0d",
+        fault_type[epoch].name(),
+        epoch,
+        fault_member[epoch],
+        fault_report[epoch]
+    );
+  endfunction
+
+  function string report_text(int epoch);
+    return replay_report.exists(epoch) ? replay_text(epoch) : fault_text(epoch);
+  endfunction
+
+  // First cycle after which no Grant or Resume of the epoch can have been
+  // decided without the report, or -1. The relay's answer may reach the system
+  // master ahead of its Fault, so a member's replay bars Grant only once the
+  // Fault is in.
+  function longint report_decided(int epoch, bit grant);
+    if (replay_report.exists(epoch) && !(grant && replay_member[epoch] >= 0))
+      return replay_decided(epoch);
+    if (fault_report.exists(epoch)) return fault_report[epoch] + ReportSlack;
+    return -1;
+  endfunction
+
   function void check_replay_grant(int epoch);
-    if (!replay_report.exists(epoch) || env.cycle <= replay_decided(epoch)) return;
-    env.error($sformatf("Grant %0d left in cycle %0d after %s", epoch, env.cycle, replay_text(epoch)
+    longint decided;
+    decided = report_decided(epoch, 1'b1);
+    if (decided < 0 || env.cycle <= decided) return;
+    env.error($sformatf("Grant %0d left in cycle %0d after %s", epoch, env.cycle, report_text(epoch)
               ));
   endfunction
 
   function void check_replay_cause(int epoch, abort_cause_e cause);
-    if (!replay_report.exists(epoch) || cause == CauseLinkLoss) return;
-    if (env.cycle <= replay_report[epoch] + ReportSlack) return;
+    longint last;
+    if (cause == CauseLinkLoss) return;
+    last = replay_cause_free(epoch);
+    if (last < 0 || env.cycle <= last) return;
     env.error($sformatf(
               "Abort %0d with %s in cycle %0d, expected CauseLinkLoss after %s",
               epoch,
               cause.name(),
               env.cycle,
-              replay_text(
+              report_text(
                   epoch
               )
               ));
   endfunction
 
   function void check_replay_abort(int epoch);
-    if (!replay_report.exists(epoch) || under_abort(epoch) || env.cycle <= replay_decided(epoch))
-      return;
+    longint decided;
+    decided = report_decided(epoch, 1'b0);
+    if (under_abort(epoch) || decided < 0 || env.cycle <= decided) return;
     env.error(
         $sformatf(
-        "Resume %0d left in cycle %0d with no Abort after %s", epoch, env.cycle, replay_text(epoch)
+        "Resume %0d left in cycle %0d with no Abort after %s", epoch, env.cycle, report_text(epoch)
         ));
   endfunction
 
@@ -2474,6 +2584,10 @@ class tb_ref;
       replay_report.delete();
       replay_received.delete();
       replay_type.delete();
+      replay_member.delete();
+      fault_report.delete();
+      fault_type.delete();
+      fault_member.delete();
       open_epoch = -1;
       foreach (link_open[i]) link_open[i] = 1'b0;
     end

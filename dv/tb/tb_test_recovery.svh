@@ -565,12 +565,18 @@ class tb_test_recovery;
     epoch = int'(link.fault_epoch);
 
     // The epoch of a lost StopReq, StopAck or Grant is still waiting for it when
-    // the replay comes. A lost Unlock is known to the master only when its replay
-    // delivers it, and that is the commit. A lost Resume belongs to an epoch that
-    // has ended. Messages sent behind the lost one are replayed with it, and one
-    // of an open epoch aborts that epoch too.
+    // the replay comes, and so is that of a lost Flush or FlushAck unless the
+    // flush is the one that follows an abort. A lost Unlock is known to the
+    // master only when its replay delivers it, and that is the commit. A lost
+    // Resume belongs to an epoch that has ended. Messages sent behind the lost
+    // one are replayed with it, and one of an open epoch aborts that epoch too.
     case (cfg.fault_type)
       MsgStopReq, MsgStopAck, MsgGrant: open_at_replay = 1'b1;
+      MsgFlush, MsgFlushAck:
+      open_at_replay = env.model.stop_time.exists(epoch) &&
+          env.model.stop_time[epoch] < link.fault_at &&
+          !(env.model.resume_time.exists(epoch) && env.model.resume_time[epoch] < link.fault_at) &&
+          !(env.model.abort_time.exists(epoch) && env.model.abort_time[epoch] < link.fault_at);
       default: open_at_replay = 1'b0;
     endcase
     if (cfg.fault_duplicate) open_at_replay = 1'b0;
