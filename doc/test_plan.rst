@@ -1410,7 +1410,9 @@ specification's Abort section:
   the epoch of the round's first message, and each replayed message that it
   delivers. After a delivered replay no ``Grant`` or ``Resume`` of the epoch
   may leave before that ``Abort``. After a round that the master sends, they
-  may still leave within 8 cycles. The grouped build is not held to this rule.
+  may still leave within 8 cycles. In the grouped build the system master's
+  own links are not held to this rule, and a relayed member's replays are
+  judged by the relay's rules below.
 * An epoch with order debt has a flush before its ``Resume``. Without an abort,
   every peer has answered ``FlushAck`` by then. After an abort in which every
   peer's ``AbortAck`` arrived, a ``Flush`` leaves after the last ``AbortAck``,
@@ -1671,6 +1673,21 @@ with nine link timeouts. The relay is checked against these rules:
   reported when the relay takes the system master's ``Init`` is never reported
   (Decision 25). A report that reaches the upward port within 4 cycles of that
   ``Init`` is taken as sent before it.
+* A member's ``StopAck`` or ``FlushAck`` that the relay delivers as a replay,
+  while it collects that answer for an epoch that the system master has open
+  and is not aborting, ends the epoch in ``Abort`` with ``CauseLinkLoss``. The
+  relay's answer may reach the system master ahead of its ``Fault``, so a
+  ``Resume`` of the epoch without an ``Abort`` fails at once, and a ``Grant``
+  fails only from 8 cycles after the ``Fault`` arrived. An ``Abort`` with
+  another cause may leave until the longest link latency to the relay plus
+  40 cycles after the replay. We do not check a report that finds eight
+  messages unacknowledged on the upward link, because the relay may then log
+  it without a ``Fault`` (Decision 11).
+* Every other ``Fault`` that the system master takes, other than one of
+  ``Init``, ``LockReq``, ``Deny`` or ``Unlock``, is a replay report of its
+  epoch. If that epoch is open and not aborting, no ``Grant`` or ``Resume`` of
+  it may leave more than 8 cycles after the ``Fault`` arrived, and its
+  ``Abort`` carries ``CauseLinkLoss``.
 * After the system master's ``Init`` the relay answers only once every member
   has answered or its init wait (6 x 2,048 plus its link timeout) has run, and
   no later than 256 cycles after that wait. A member's own ``Init`` counts as
@@ -1759,6 +1776,27 @@ group_lockreq_window      Every link 2 to 3 cycles and the default
                           one lock each in one cycle, and every lock gets
                           ``RspOk``. The relay's upward window is checked at
                           every ``LockReq``.
+group_replay_answer       Every link 6 cycles, the home at 150 cycles and the
+                          system master's ``TIMER_STOP``, ``TIMER_HOLD`` and
+                          ``TIMER_FLUSH`` at 1,500. Cluster 12 of socket 1
+                          takes a lock, and the first answer of one type from
+                          socket 3 is lost on its link to the relay, so its
+                          replay is the last answer that the relay collects.
+                          With ``+lost_type=3`` (seed 247) the lock is
+                          uncacheable and the ``StopAck`` is lost. With 7
+                          (seed 248) the lock is an MMIO add to root port 0 of
+                          socket 3, which takes four posted writes after the
+                          stop, so ``Unlock`` carries debt, and the
+                          ``FlushAck`` is lost. With 9 (seed 249) the same lock
+                          is aborted by the loss of the relay's ``Flush`` to
+                          socket 3, and socket 3's ``AbortAck`` is lost. Every
+                          socket must get ``Abort`` with ``CauseLinkLoss`` and
+                          answer ``AbortAck``. An epoch with debt must run its
+                          flush again in full after the last ``AbortAck``, and
+                          one without debt has no ``Flush``. ``Resume`` follows
+                          the last answer, ``ABORT_LINK_LOSS`` of the system
+                          master reads one more than before the lock, and its
+                          error log names socket 3.
 ========================= ====================================================
 
 The eight-socket lines are in ``dv/tests/cases/group_long.list`` and run with
@@ -1792,6 +1830,10 @@ group_power_up            As at four sockets, with the relay starting its three
                           member links over.
 group_lockreq_window      The 64 requesters of sockets 4 to 7 (seed 245), or
                           all 128 (seed 246).
+group_replay_answer       The ``FlushAck`` line at eight sockets (seed 250).
+                          Requester 28 (cluster 12 of socket 1) locks a
+                          register of root port 0 of socket 5, and socket 5's
+                          ``FlushAck`` is lost.
 ========================= ====================================================
 
 Status

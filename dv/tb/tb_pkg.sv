@@ -33,5 +33,6 @@ package tb_pkg;
   `include "tb_test_group_cex.svh"
   `include "tb_test_epoch_end.svh"
   `include "tb_test_group_links.svh"
+  `include "tb_test_group_replay.svh"
   `include "tb_test.svh"
 endpackage

@@ -813,6 +813,7 @@ class tb_test;
           "group_master_own", "group_init_floor", "group_deny_burst", "group_lockreq_burst":
       group_cex.run_test();
       "group_power_up", "group_lockreq_window": tb_test_group_links::run(this);
+      "group_replay_answer": tb_test_group_replay::run(this);
       default: env.error($sformatf("unknown test %s", cfg.test_name));
     endcase
     // Home scrubs are background traffic too. One that starts after the quiet
@@ -888,6 +889,7 @@ class tb_test;
     group.configure();
     group_cex.configure();
     tb_test_group_links::configure(this);
+    tb_test_group_replay::configure(this);
     void'($value$plusargs("max_cycles=%d", cfg.max_cycles));
     void'($value$plusargs("lock_permille=%d", cfg.lock_permille));
     void'($value$plusargs("dma_permille=%d", cfg.dma_permille));
