@@ -175,7 +175,8 @@ Whole-block synthesis
 Tests not run or not yet passing
 --------------------------------
 
-* ``dv/tests/cases/known_failures.txt`` is empty.
+* ``dv/tests/cases/known_failures.txt`` lists the two ``FlushAck`` lines of
+  ``group_replay_answer`` and ``group_relay_unlock`` (see Eight sockets).
 * ``make seeds`` ran its fourth round on commit ``055c2e9``, whose RTL is
   that of the restart rules as landed. Each round ran the fixed list and 240
   fresh lines (20 seeds
@@ -498,14 +499,15 @@ elaboration in CI at four sockets and with ``PLS_MAX_SOCKETS=8`` at eight. The
 default test list also passes on a build with ``GROUP_ENABLE`` at 1 and the
 straps naming one group, which runs the one-level rules.
 
-* ``make group`` runs 25 lines on the four-socket build strapped as two groups
+* ``make group`` runs 28 lines on the four-socket build strapped as two groups
   of two, with a two-level reference model written from the specification and
   the invariant checkers on. The lines cover a lock from each group,
   contention, a stuck agent in the relayed group, lost messages on a member
-  link and between the group masters, restarts of a member, of the relay's
-  copy and of the system master, exhausted credits, the relay's link timeout,
-  and the system tests of the two-level model's counterexamples G1 to G5 and
-  of the design review's H1 to H3. On commit ``a127528`` all 22 passed, in 13
+  link and between the group masters, a member's last answer to the relay
+  lost and replayed, restarts of a member, of the relay's copy and of the
+  system master, exhausted credits, the relay's link timeout, and the system
+  tests of the two-level model's counterexamples G1 to G5 and of the design
+  review's H1 to H3. On commit ``a127528`` all 22 passed, in 13
   minutes and 1,026 s of processor time with the build, on a shared machine.
 * ``group_link_timeout`` passes since ``StopReq`` carries the master's link
   timeout. The relay forwards the message whole, so its members and its own
@@ -616,4 +618,18 @@ straps naming one group, which runs the one-level rules.
   and the relay's answer can reach the system master ahead of the ``Fault``.
   The epoch then completes and the ``Fault`` is only logged, against the
   Messenger and Relay rules of the specification. The four-socket build judges
-  every replay at its delivery. No group test loses such a message.
+  every replay at its delivery. ``group_replay_answer`` loses such a
+  ``FlushAck`` at four sockets (seed 248) and at eight (seed 250), and both
+  lines fail: the system master sends ``Resume`` 16 cycles after the replay
+  reached the relay, with no ``Abort``, and ``ABORT_LINK_LOSS`` stays at 0.
+  The same loss of a ``StopAck`` (seed 247) aborts only because the ``Fault``
+  arrives two cycles after the relay's ``StopAck``, during the hold, so a
+  ``Grant`` leaves first. The abort then reaches the holder before its first
+  write.
+* ``group_relay_unlock`` (seed 232) fails on its own check of the
+  ``AbortAck(E)`` that socket 3 and the relay send after the relay's copy is
+  reset: ``committed`` is clear and ``debt`` set, where the test expects both
+  set, as Decision 2 of the Eight sockets section intends. Read with the
+  relay's ``Init`` as the master's ``Init`` of socket 3, the Abort rule for
+  ``committed`` clears the bit, and the model's commit check accepts it. The
+  specification does not yet reconcile the two.

@@ -1932,6 +1932,28 @@ relayed group sends a burst of ``LockReq`` messages, such as
 ``group_contention`` or ``group_lockreq_burst``, can fail on it until the relay
 keeps its two credits.
 
+We ran the 28 lines of ``group.list`` on commit ``be1ed51``, which holds a
+relayed member's replayed answer to the abort rule, and the use case 6 lines
+of ``group_long.list`` with ``group_replay_answer`` at eight sockets.
+
+* Every line that passed on commit ``9f7f12d`` without the rule still passes,
+  and so do ``group_stuck``, ``group_loss_member``, ``group_loss_masters`` and
+  ``group_reset_member`` at eight sockets.
+* ``group_replay_answer`` passes with ``+lost_type=3`` (seed 247) and 9 (seed
+  249). The ``StopAck`` line aborts because the relay's ``Fault`` reaches the
+  system master two cycles after the relay's ``StopAck``, in the hold after
+  ``Grant``. The abort reaches the holder before its first write and the core
+  gets ``RspFaultAbort``.
+* ``group_replay_answer`` fails with ``+lost_type=7`` at four sockets (seed
+  248) and at eight (seed 250). The system master sends ``Resume`` 16 cycles
+  after the replayed ``FlushAck`` reached the relay, with no ``Abort``, and
+  ``ABORT_LINK_LOSS`` stays at 0. Both lines are listed as known failures.
+* ``group_relay_unlock`` (seed 232) fails on commit ``9f7f12d`` as well, on the
+  ``committed`` field: socket 3 and the relay answer ``AbortAck(E)`` with
+  ``committed`` clear and ``debt`` set, where the test expects both set. The
+  model's own commit check accepts the clear bit, because it takes the relay's
+  ``Init`` after its reset as the master's ``Init`` of socket 3.
+
 Functional coverage
 -------------------
 
