@@ -1476,7 +1476,9 @@ specification's Abort section:
   the epoch of the round's first message, and each replayed message that it
   delivers. After a delivered replay no ``Grant`` or ``Resume`` of the epoch
   may leave before that ``Abort``. After a round that the master sends, they
-  may still leave within 8 cycles. The grouped build is not held to this rule.
+  may still leave within 8 cycles. In the grouped build the system master's
+  own links are not held to this rule, and a relayed member's replays are
+  judged by the relay's rules below.
 * An epoch with order debt has a flush before its ``Resume``. Without an abort,
   every peer has answered ``FlushAck`` by then. After an abort in which every
   peer's ``AbortAck`` arrived, a ``Flush`` leaves after the last ``AbortAck``,
@@ -1737,6 +1739,21 @@ with nine link timeouts. The relay is checked against these rules:
   reported when the relay takes the system master's ``Init`` is never reported
   (Decision 25). A report that reaches the upward port within 4 cycles of that
   ``Init`` is taken as sent before it.
+* A member's ``StopAck`` or ``FlushAck`` that the relay delivers as a replay,
+  while it collects that answer for an epoch that the system master has open
+  and is not aborting, ends the epoch in ``Abort`` with ``CauseLinkLoss``. The
+  relay's answer may reach the system master ahead of its ``Fault``, so a
+  ``Resume`` of the epoch without an ``Abort`` fails at once, and a ``Grant``
+  fails only from 8 cycles after the ``Fault`` arrived. An ``Abort`` with
+  another cause may leave until the longest link latency to the relay plus
+  40 cycles after the replay. We do not check a report that finds eight
+  messages unacknowledged on the upward link, because the relay may then log
+  it without a ``Fault`` (Decision 11).
+* Every other ``Fault`` that the system master takes, other than one of
+  ``Init``, ``LockReq``, ``Deny`` or ``Unlock``, is a replay report of its
+  epoch. If that epoch is open and not aborting, no ``Grant`` or ``Resume`` of
+  it may leave more than 8 cycles after the ``Fault`` arrived, and its
+  ``Abort`` carries ``CauseLinkLoss``.
 * After the system master's ``Init`` the relay answers only once every member
   has answered or its init wait (6 x 2,048 plus its link timeout) has run, and
   no later than 256 cycles after that wait. A member's own ``Init`` counts as
@@ -1825,6 +1842,27 @@ group_lockreq_window      Every link 2 to 3 cycles and the default
                           one lock each in one cycle, and every lock gets
                           ``RspOk``. The relay's upward window is checked at
                           every ``LockReq``.
+group_replay_answer       Every link 6 cycles, the home at 150 cycles and the
+                          system master's ``TIMER_STOP``, ``TIMER_HOLD`` and
+                          ``TIMER_FLUSH`` at 1,500. Cluster 12 of socket 1
+                          takes a lock, and the first answer of one type from
+                          socket 3 is lost on its link to the relay, so its
+                          replay is the last answer that the relay collects.
+                          With ``+lost_type=3`` (seed 247) the lock is
+                          uncacheable and the ``StopAck`` is lost. With 7
+                          (seed 248) the lock is an MMIO add to root port 0 of
+                          socket 3, which takes four posted writes after the
+                          stop, so ``Unlock`` carries debt, and the
+                          ``FlushAck`` is lost. With 9 (seed 249) the same lock
+                          is aborted by the loss of the relay's ``Flush`` to
+                          socket 3, and socket 3's ``AbortAck`` is lost. Every
+                          socket must get ``Abort`` with ``CauseLinkLoss`` and
+                          answer ``AbortAck``. An epoch with debt must run its
+                          flush again in full after the last ``AbortAck``, and
+                          one without debt has no ``Flush``. ``Resume`` follows
+                          the last answer, ``ABORT_LINK_LOSS`` of the system
+                          master reads one more than before the lock, and its
+                          error log names socket 3.
 ========================= ====================================================
 
 The eight-socket lines are in ``dv/tests/cases/group_long.list`` and run with
@@ -1859,6 +1897,10 @@ group_power_up            As at four sockets, with the relay starting its three
                           member links over.
 group_lockreq_window      The 64 requesters of sockets 4 to 7 (seed 245), or
                           all 128 (seed 246).
+group_replay_answer       The ``FlushAck`` line at eight sockets (seed 250).
+                          Requester 28 (cluster 12 of socket 1) locks a
+                          register of root port 0 of socket 5, and socket 5's
+                          ``FlushAck`` is lost.
 ========================= ====================================================
 
 Status
@@ -1956,6 +1998,28 @@ The other lines of both lists were not run with the window check. A line whose
 relayed group sends a burst of ``LockReq`` messages, such as
 ``group_contention`` or ``group_lockreq_burst``, can fail on it until the relay
 keeps its two credits.
+
+We ran the 28 lines of ``group.list`` on commit ``be1ed51``, which holds a
+relayed member's replayed answer to the abort rule, and the use case 6 lines
+of ``group_long.list`` with ``group_replay_answer`` at eight sockets.
+
+* Every line that passed on commit ``9f7f12d`` without the rule still passes,
+  and so do ``group_stuck``, ``group_loss_member``, ``group_loss_masters`` and
+  ``group_reset_member`` at eight sockets.
+* ``group_replay_answer`` passes with ``+lost_type=3`` (seed 247) and 9 (seed
+  249). The ``StopAck`` line aborts because the relay's ``Fault`` reaches the
+  system master two cycles after the relay's ``StopAck``, in the hold after
+  ``Grant``. The abort reaches the holder before its first write and the core
+  gets ``RspFaultAbort``.
+* ``group_replay_answer`` fails with ``+lost_type=7`` at four sockets (seed
+  248) and at eight (seed 250). The system master sends ``Resume`` 16 cycles
+  after the replayed ``FlushAck`` reached the relay, with no ``Abort``, and
+  ``ABORT_LINK_LOSS`` stays at 0. Both lines are listed as known failures.
+* ``group_relay_unlock`` (seed 232) fails on commit ``9f7f12d`` as well, on the
+  ``committed`` field: socket 3 and the relay answer ``AbortAck(E)`` with
+  ``committed`` clear and ``debt`` set, where the test expects both set. The
+  model's own commit check accepts the clear bit, because it takes the relay's
+  ``Init`` after its reset as the master's ``Init`` of socket 3.
 
 Functional coverage
 -------------------
