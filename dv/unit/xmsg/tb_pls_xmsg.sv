@@ -2454,6 +2454,24 @@ module tb_pls_xmsg;
     end
   endtask
 
+  // Reset a copy and wait until its Init is on the port of every peer
+  task automatic restart_until_init(int child, int peers[$], int unsigned length, string what,
+                                    output longint unsigned released);
+    int unsigned waited;
+    bit pending;
+    rst_n[child] = 1'b0;
+    cycles(length);
+    rst_n[child] = 1'b1;
+    released = cycle + 1;
+    waited = 0;
+    do begin
+      cycles(1);
+      pending = 1'b0;
+      foreach (peers[i]) if (init_tx_cycle[child][peers[i]] < released) pending = 1'b1;
+      if (++waited > 64) fail($sformatf("socket %0d sent no Init after %s", child, what));
+    end while (pending);
+  endtask
+
   // A child copy is reset, and reset again so that the Init of its second
   // copy is on every port in the cycle in which the InitAck messages to the
   // first copy's Init arrive. Both Init messages are numbered 0, so those
@@ -2484,17 +2502,7 @@ module tb_pls_xmsg;
 
     // First copy
     @(negedge clk);
-    rst_n[child] = 1'b0;
-    cycles(3);
-    rst_n[child] = 1'b1;
-    released = cycle + 1;
-    waited = 0;
-    do begin
-      cycles(1);
-      pending = 1'b0;
-      foreach (peers[i]) if (init_tx_cycle[child][peers[i]] < released) pending = 1'b1;
-      if (++waited > 64) fail($sformatf("socket %0d sent no Init after its reset", child));
-    end while (pending);
+    restart_until_init(child, peers, 3, "its reset", released);
     first_init = 0;
     foreach (peers[i]) begin
       first_seq[peers[i]] = init_tx_seq[child][peers[i]];
@@ -2536,17 +2544,7 @@ module tb_pls_xmsg;
            arrival
            ));
     while (cycle + 1 < second_start) cycles(1);
-    rst_n[child] = 1'b0;
-    cycles(SecondReset);
-    rst_n[child] = 1'b1;
-    released = cycle + 1;
-    waited = 0;
-    do begin
-      cycles(1);
-      pending = 1'b0;
-      foreach (peers[i]) if (init_tx_cycle[child][peers[i]] < released) pending = 1'b1;
-      if (++waited > 64) fail($sformatf("socket %0d sent no Init after its second reset", child));
-    end while (pending);
+    restart_until_init(child, peers, SecondReset, "its second reset", released);
     foreach (peers[i]) begin
       int b;
       b = peers[i];
