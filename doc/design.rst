@@ -1892,6 +1892,6 @@ under Regulator, and the register file places its tally copies in
 they synthesize to 12,638 and 15,793 cells (the unit table above), so both fit
 the machine.
 
-The whole ``pls_top`` is synthesized and timed but not laid out. At 576,225
+The whole ``pls_top`` is synthesized and timed but not laid out. At 585,390
 cells it is about ten times the largest unit that fits the machine, and its
 77,848 input ports kept the flow's timing step running for hours.

@@ -175,8 +175,8 @@ Whole-block synthesis
 Tests not run or not yet passing
 --------------------------------
 
-* ``dv/tests/cases/known_failures.txt`` lists the two ``FlushAck`` lines of
-  ``group_replay_answer`` and ``group_relay_unlock`` (see Eight sockets).
+* ``dv/tests/cases/known_failures.txt`` lists ``group_relay_unlock`` (see
+  Eight sockets).
 * ``make seeds`` ran its fourth round on commit ``055c2e9``, whose RTL is
   that of the restart rules as landed. Each round ran the fixed list and 240
   fresh lines (20 seeds
@@ -418,6 +418,14 @@ Testbench and reference model
   leaves after its ``Resume`` reached the socket, also when the next
   ``StopReq`` has reached the socket since. Such ``StopAck`` messages are
   counted and printed.
+* The messenger checker cannot tell an ``InitAck`` that answers a restarted
+  copy's ``Init`` from one that answers its earlier copy's, because every copy
+  numbers its ``Init`` 0 on a link. It accepts either, as the specification
+  does, from the cycle in which the ``Init`` is on the port.
+* The status tests that read every counter (``check_counters`` in the status
+  tests and ``counters_irq``) name ``REPLAY_COUNT`` and ``LINK_DOWN_COUNT``
+  entries up to the socket count, so they cannot run at eight sockets.
+  ``status_relay_replays`` reads the four entries of each with its own list.
 * The 32-bit counter wrap, the saturation of ``ERR_COUNT`` and the
   ``TENANT_QUIESCED_HI`` latch with a non-zero high half are not checked,
   because no simulation reaches 2^32 events. ``TENANT_QUIESCED`` is compared
@@ -613,10 +621,28 @@ straps naming one group, which runs the one-level rules.
   ``abe75a1``, ``make synth DESIGN=pls_arb8``), where the scan is the worst
   path at +1,688 ps. They have not been laid out, nor timed inside an
   eight-socket ``pls_top``.
-* ``group_relay_unlock`` (seed 232) fails on its own check of the
-  ``AbortAck(E)`` that socket 3 and the relay send after the relay's copy is
-  reset: ``committed`` is clear and ``debt`` set, where the test expects both
-  set, as Decision 2 of the Eight sockets section intends. Read with the
-  relay's ``Init`` as the master's ``Init`` of socket 3, the Abort rule for
-  ``committed`` clears the bit, and the model's commit check accepts it. The
-  specification does not yet reconcile the two.
+* The relay's ``replay_logged`` event is one pulse a cycle, so several replays
+  logged in one cycle count once. No counter reads it.
+* A member that has not yet answered the relay's ``Init`` still has its
+  replayed message reported in a ``Fault``, although the relay drops the
+  message itself.
+* The relay's unit bench allows a replay ``Fault`` to be refused from 7
+  entries in use, so it does not check that the refusal starts at exactly 8.
+* In a grouped build the reference model holds to the replay rule only the
+  replays on member links. Replays on the system master's own links,
+  the link to the relay included, are not checked against an abort. It does
+  not check that every replay on a member link yields a ``Fault``, only that
+  each ``Fault`` matches a replay, and it waives the rule whenever the relay's
+  upward window is full, which is coarser than the relay's refusal rule.
+* ``group_relay_unlock`` (seed 232, ``make group``) fails. The relay's copy
+  restarts while socket 3's ``Unlock(E)`` is on the link, and socket 3 and the
+  relay then answer ``AbortAck(E)`` with ``debt`` set and ``committed`` clear.
+  Decision 2 of the Eight sockets section needs ``committed`` set, because the
+  system master takes that ``AbortAck`` as the commit in place of the lost
+  ``Unlock``. Socket 3 takes the relay's ``Init`` as its master's ``Init``, and
+  the Abort rule for ``committed`` (a restart rule of the four-socket build)
+  forgets a sent ``Unlock`` at the master's ``Init``. The line passes on the
+  parent of commit ``4463a82``, which brought that rule, and fails from it on.
+  The specification does not say which rule holds for a member whose relay
+  restarted, and neither was changed. The core still gets ``RspOk`` once,
+  after every older posted write is visible.

@@ -142,7 +142,7 @@ system testbench (`TB_CXX` names another compiler).
 | whole `pls_top` in ASAP7, 4 sockets, 3.0 ns, slow corner, every input driven by BUFx2 and every output loaded with 4 fF | 585,390 cells, 80,816 flops, 92,858 um2, 65 fakeregfile_32x46 and 50 fakeregfile_64x64 macros. +224 ps worst slack, TNS 0 (input to register +224 ps, input to output +242 ps, register to output +832 ps, register to register +712 ps) | positive slack | `make synth`, then `make sta` | `7e48b6d` |
 
 The block is laid out unit by unit. The whole `pls_top` is synthesized and
-timed but not laid out, because at 576,225 cells it is about ten times the
+timed but not laid out, because at 585,390 cells it is about ten times the
 largest unit that fits the machine (60,000 cells take 18 GB of its 24 GB), and
 on a chip its units sit beside the agents they serve. Each unit is laid out
 alone at 3.0 ns (`make pnr DESIGN=pls_<unit>`). Setup is at the slow corner
