@@ -1999,27 +1999,27 @@ relayed group sends a burst of ``LockReq`` messages, such as
 ``group_contention`` or ``group_lockreq_burst``, can fail on it until the relay
 keeps its two credits.
 
-We ran the 28 lines of ``group.list`` on commit ``be1ed51``, which holds a
-relayed member's replayed answer to the abort rule, and the use case 6 lines
-of ``group_long.list`` with ``group_replay_answer`` at eight sockets.
+We ran the 28 lines of ``group.list`` (``make group``) on commit ``4797b41``,
+which builds the relay's replay ``Fault`` from the delivery and the round
+start, and the use case 6, power-up, ``LockReq`` window, ``group_replay_answer``
+and ``status_relay_replays`` lines of ``group_long.list`` at eight sockets. The
+four lines of use cases 1 to 3 at eight sockets (seeds 221 to 224) were not
+run on that commit.
 
-* Every line that passed on commit ``9f7f12d`` without the rule still passes,
-  and so do ``group_stuck``, ``group_loss_member``, ``group_loss_masters`` and
-  ``group_reset_member`` at eight sockets.
-* ``group_replay_answer`` passes with ``+lost_type=3`` (seed 247) and 9 (seed
-  249). The ``StopAck`` line aborts because the relay's ``Fault`` reaches the
-  system master two cycles after the relay's ``StopAck``, in the hold after
-  ``Grant``. The abort reaches the holder before its first write and the core
-  gets ``RspFaultAbort``.
-* ``group_replay_answer`` fails with ``+lost_type=7`` at four sockets (seed
-  248) and at eight (seed 250). The system master sends ``Resume`` 16 cycles
-  after the replayed ``FlushAck`` reached the relay, with no ``Abort``, and
-  ``ABORT_LINK_LOSS`` stays at 0. Both lines are listed as known failures.
-* ``group_relay_unlock`` (seed 232) fails on commit ``9f7f12d`` as well, on the
-  ``committed`` field: socket 3 and the relay answer ``AbortAck(E)`` with
-  ``committed`` clear and ``debt`` set, where the test expects both set. The
-  model's own commit check accepts the clear bit, because it takes the relay's
-  ``Init`` after its reset as the master's ``Init`` of socket 3.
+* 27 of the 28 lines of ``group.list`` pass, ``group_replay_answer`` with
+  ``+lost_type`` 3, 7 and 9 (seeds 247 to 249) among them. On the relay before
+  that change the ``FlushAck`` line (seed 248) failed: the system master sent
+  ``Resume`` 16 cycles after the replayed ``FlushAck`` reached the relay, with
+  no ``Abort``, and ``ABORT_LINK_LOSS`` stayed at 0. The ``StopAck`` line
+  (seed 247) passed there too, because the relay's ``Fault`` reached the
+  system master in the hold after ``Grant``.
+* ``group_relay_unlock`` (seed 232) fails on the ``committed`` field: socket 3
+  and the relay answer ``AbortAck(E)`` with ``committed`` clear and ``debt``
+  set, where the test expects both set (see known issues, Eight sockets).
+* All nine eight-socket lines pass. ``group_replay_answer`` (seed 250) failed
+  in the same way as seed 248 on the relay before the change, and
+  ``status_relay_replays`` (seed 260) failed on the register file's checker
+  before it modelled only the four ``REPLAY_COUNT`` entries.
 
 Functional coverage
 -------------------
