@@ -10,12 +10,18 @@ recorded.
 Targets missed
 --------------
 
-* The whole CI run meets its 30-minute aim on 8 cores but not on 2. Pinned to
-  2 cores (``taskset -c 0,1 .ci/run``, a clean clone, an empty HOME) it took
-  43.5 minutes (2,612 s) and 5,206 s of processor time on commit
-  ``925d3c9``, 794 s under the 6,000 s limit, with a whole-block synthesis
-  and layouts running on the other cores. The 8-core figure (17.2 minutes,
-  commit ``347b7b1``) was not measured again. The stages of the pinned run
+* The whole CI run misses both of its limits pinned to 2 cores
+  (``taskset -c 0,1 .ci/run``, a clean clone, an empty HOME). The better of
+  two runs took 60.3 minutes (3,618 s) and 7,232 s of processor time on commit
+  ``fda13de``, against 60 minutes and 6,000 s, and the second, on ``a1ccd85``
+  with the same RTL and tests, took 64.4 minutes and 7,709 s. Both passed, 481
+  checks and none failed. The stages that did not change since the last
+  measurement (lint, elaboration and the proofs) took about 45% more
+  processor time than there in the better run and 9% to 27% more in the
+  second, so much of the rise is the machine's, but no
+  stage was trimmed and the run was not measured on another machine. It also
+  misses its 30-minute aim on 2 cores. The 8-core figure (17.2 minutes,
+  commit ``347b7b1``) was not measured again. The stages of the better run
   took:
 
   .. list-table::
@@ -26,20 +32,20 @@ Targets missed
        - wall time
        - processor time
      * - lint
-       - 145 s
-       - 34 s
+       - 136 s
+       - 50 s
      * - elaboration
-       - 172 s
-       - 46 s
+       - 170 s
+       - 67 s
      * - proofs (beside the test stage)
-       - 319 s
-       - 90 s
+       - 350 s
+       - 132 s
      * - test, with coverage
-       - 2,183 s
-       - 3,427 s
+       - 3,184 s
+       - 4,724 s
      * - mutants
-       - 1,277 s
-       - 1,602 s
+       - 1,830 s
+       - 2,255 s
 
 Layouts
 -------

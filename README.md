@@ -126,16 +126,16 @@ system testbench (`TB_CXX` names another compiler).
 | use case 3, the same split locks under trap policy | 101.22% of its throughput alone, no tenure | no quiesce | `make long` (`isolation 4 65`) | `501a51c` |
 | use case 5, far atomics on distinct lines of one slice (home latency 16), and back-to-back same-line adds | 1.000 per cycle (2,000 in 2,000 cycles), and 2.000 cycles per add at the response, 1.992 at acceptance | 1 per cycle, 2 cycles | `make test` (far unit tests `rate` and `chain`) | not recorded |
 | use case 5 at the top, distinct lines and same-line adds | 1.000 per cycle on each slice, 1.992 cycles per add | 1 per cycle, 2 cycles | `make test` (`far_rate`, `far_chain`, 2 sockets), `make long` (4 sockets) | not recorded |
-| unit and system tests | 364 passed, 0 failed, no listed known failure: 137 system test lines (82 at two sockets, 52 at four, 3 in the builds without far atomics and without the regulator) and 227 unit tests (the relay's 72, the eight-socket messenger's 20, the topology's 8 and the two-bank arbiter's 8 among them, and the regulator's on both the behavioural array and the macro models) | all pass | `make test` | `925d3c9` |
+| unit and system tests | 385 passed, 0 failed, no listed known failure: 138 system test lines (82 at two sockets, 53 at four, 3 in the builds without far atomics and without the regulator) and 247 unit tests (the relay's 84, the eight-socket messenger's 22, the register file's 4 at four and eight sockets, the topology's 8 and the two-bank arbiter's 8 among them, and the regulator's on both the behavioural array and the macro models) | all pass | `make test` | `fda13de` |
 | master restart in a peer's committed tail across two MMIO lines, peer `TIMER_ACCESS` 2,000 above the master's 1,024 | `Resume` follows the executor's last confirming read, and no other write reaches the lines between the lock's read and write (`init_floor`). With no peer answering, the init timeout in use expires at the floor of 29,696 cycles, the flush it owes ends at the flush watchdog, and the master's agents are released 33,797 cycles after its reset (`init_timeout`) | no intervening write, init floor of 2 x link timeout + 16,384 + 6 x 2,048 | `make test` (2 sockets) | `055c2e9` |
-| RTL line and branch coverage, two-socket build | 98.7% of lines (2,732 of 2,768) and 95.7% of branches (1,057 of 1,105). Files built only without far atomics, only at eight sockets or only with `GROUP_ENABLE`, and files of packages or wiring alone, have no coverage points | 90% | `make coverage` | `925d3c9` |
-| functional coverage | 106 of 106 bins hit over the 137 system test logs | every bin hit | `make coverage` | `925d3c9` |
-| mutants | 84 drawn rows (M00 to M91, 49 on control lines, M77 to M91 on the lines of the restart rules): 80 killed, M13 and M51 waived, M56 and M88 recorded as equivalent | every one killed or proved equivalent, at most two waived | `make mutants` | `925d3c9` |
-| planted faults (root-port shim order, messenger acknowledgement) | 4 of 4 killed (P01 to P03 by the root-port shim unit tests, P04 by the messenger unit test) | every one killed | `make mutants` | `925d3c9` |
+| RTL line and branch coverage, two-socket build | 98.7% of lines (2,732 of 2,768) and 95.7% of branches (1,057 of 1,105). Files built only without far atomics, only at eight sockets or only with `GROUP_ENABLE`, and files of packages or wiring alone, have no coverage points | 90% | `make coverage` | `fda13de` |
+| functional coverage | 106 of 106 bins hit over the 138 system test logs | every bin hit | `make coverage` | `fda13de` |
+| mutants | 85 drawn rows (M00 to M92, 50 on control lines, M77 to M91 on the lines of the restart rules, M92 on the relay's replay Fault): 81 killed, M13 and M51 waived, M56 and M88 recorded as equivalent | every one killed or proved equivalent, at most two waived | `make mutants` | `fda13de` |
+| planted faults (root-port shim order, messenger acknowledgement) | 4 of 4 killed (P01 to P03 by the root-port shim unit tests, P04 by the messenger unit test) | every one killed | `make mutants` | `fda13de` |
 | whole CI run, all 8 cores | 17.2 minutes (1,033 s) and 5,634 s of processor time, 413 passed, 0 failed | 30 minutes | `.ci/run` | `347b7b1` |
-| whole CI run pinned to 2 cores, from a clean clone with an empty HOME | 43.5 minutes (2,612 s) and 5,206 s of processor time, 459 passed, 0 failed | 60 minutes and 6,000 s of processor time | `taskset -c 0,1 .ci/run` | `925d3c9` |
+| whole CI run pinned to 2 cores, from a clean clone with an empty HOME | missed: 60.3 minutes (3,618 s) and 7,232 s of processor time, 481 passed, 0 failed (best of two runs; the second, on `a1ccd85` with the same RTL and tests, took 64.4 minutes and 7,709 s) | 60 minutes and 6,000 s of processor time | `taskset -c 0,1 .ci/run` | `fda13de` |
 | fresh seeds of the stop, contention, reset and link-fault tests | 261 passed, 0 failed (21 fixed lines and 240 fresh) on the RTL with the restart rules | no new failure | `make seeds` | `055c2e9` |
-| arbiter grant bound and single holder, one bank and two banks, and the sequencer's single holder and init phase | 6 proofs: 5 unbounded (abc pdr) and a cover run at depth 20. The two-bank grant bound is proved with two requesters per bank, and the init phase with `init_limit` below 16 | proved | `make formal` | `925d3c9` |
+| arbiter grant bound and single holder, one bank and two banks, and the sequencer's single holder and init phase | 6 proofs: 5 unbounded (abc pdr) and a cover run at depth 20. The two-bank grant bound is proved with two requesters per bank, and the init phase with `init_limit` below 16 | proved | `make formal` | `fda13de` |
 | one-bank arbiter at two and four sockets against its RTL of commit `a28f75b` | equivalent: 7,564 and 2,620 partitions, each closed by SAT induction, 14 min 22 s and 4 min 2 s. The messenger's pairs held before the restart rules and were taken out with them | equivalent | `make equiv` | `abe75a1` |
 | flat lock model and messenger models, with the master's restart rules | 14 lock configurations (61,048 to 2,281,155 states, 2 to 117 s) and 6 link configurations (9,014 to 2,691,274 states, 0 to 58 s), two threads | pass, each under 5 minutes | `make model` | `58dc375` |
 | two-level lock protocol model (eight sockets) | 25 configurations: 23 pass with 3 to 103 s each, `group_report_down` and `group_report_cut` fail (G6 and G7 of the model notes) | pass, each under 5 minutes | `make model` | `58dc375` |
