@@ -285,6 +285,9 @@ module pls_group_chk
   assign sent_lost   = msg_lost_type(sent_msg);
   assign sent_socket = msg_fault_socket(sent_msg);
 
+  // Answers that the collection counts in this cycle
+  assign counted_now = got_now & ~got_q;
+
   always_comb begin
     int unsigned replays;
     replays = 0;
@@ -293,8 +296,6 @@ module pls_group_chk
           has_epoch(member_msg[k].mtype);
       round_in[k] = live && slot_used[k] && !slot_own[k] && round_valid[slot_socket[k]] &&
           has_epoch(round_type[slot_socket[k]]);
-      counted_now[k] = member_take[k] && open_q && member_msg[k].mtype == open_type_q &&
-          member_msg[k].epoch == open_epoch_q && !got_q[k];
       replays = replays + int'(replay_in[k]) + int'(round_in[k]);
     end
     refusable  = int'(ack_count) + replays > FAULT_LIMIT;
